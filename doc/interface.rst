@@ -1,0 +1,510 @@
+Interface specification
+=======================
+
+Diamantina-GNSS is a 32-channel Galileo E1 Open Service baseband for timing
+receivers. It takes 4-bit complex samples from the RF front end, tracks up to
+32 satellites with CBOC replica correlators, searches for new satellites with
+an FFT acquisition engine, latches every channel at measurement epochs, and
+writes measurement, correlator-dump, acquisition and event records into rings
+in system memory. A steered PPS output fires on the core cycle nearest its
+commanded time and reports its quantization error.
+
+This document specifies what is seen at the ports and registers. The units'
+own specifications (``engine.rst``, ``trk.rst``, ``acq.rst``, ``fe.rst``,
+``codemem.rst``, ``time.rst``, ``dma.rst``) give the arithmetic that the
+reference model reproduces bit for bit. The register map is in
+``registers.rst``.
+
+Ports
+-----
+
+The top module is ``dm_top``. Its parameters select the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full build
+     - Layout build
+     - Meaning
+   * - ``ENGINES``
+     - 4
+     - 1
+     - correlator engines of eight channels each
+   * - ``FFT_POINTS``
+     - 16384
+     - 4096
+     - acquisition FFT length
+   * - ``DWELLS``
+     - 4
+     - 1
+     - acquisition dwells held in the snapshot
+
+Channels 8 x ``ENGINES`` and up do not exist in a smaller build. Their
+register pages read as zero and ignore writes, and a command to them has no
+effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 450 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - reset, active low, asynchronous assertion, released through a
+       synchronizer; also ARESETn of both AXI interfaces
+   * - ``fe_i``, ``fe_q``
+     - in
+     - 4 each
+     - front-end samples, two's complement, 56.25 Msps, changing once every
+       eight core cycles
+   * - ``fe_agc_gain``
+     - out
+     - 6
+     - gain word to the front end, registered
+   * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr[16:0]``,
+       ``s_axil_awprot[2:0]``
+     - slave
+     -
+     - AXI4-Lite write address
+   * - ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_wdata[31:0]``,
+       ``s_axil_wstrb[3:0]``
+     - slave
+     -
+     - AXI4-Lite write data
+   * - ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp[1:0]``
+     - slave
+     -
+     - AXI4-Lite write response
+   * - ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr[16:0]``,
+       ``s_axil_arprot[2:0]``
+     - slave
+     -
+     - AXI4-Lite read address
+   * - ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata[31:0]``,
+       ``s_axil_rresp[1:0]``
+     - slave
+     -
+     - AXI4-Lite read data
+   * - ``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awid[3:0]``,
+       ``m_axi_awaddr[39:0]``, ``m_axi_awlen[7:0]``, ``m_axi_awsize[2:0]``,
+       ``m_axi_awburst[1:0]``, ``m_axi_awcache[3:0]``, ``m_axi_awprot[2:0]``
+     - master
+     -
+     - AXI4 write address; ID 0, eight-beat INCR bursts of 64 bits
+   * - ``m_axi_wvalid``, ``m_axi_wready``, ``m_axi_wdata[63:0]``,
+       ``m_axi_wstrb[7:0]``, ``m_axi_wlast``
+     - master
+     -
+     - AXI4 write data, every strobe set
+   * - ``m_axi_bvalid``, ``m_axi_bready``, ``m_axi_bid[3:0]``,
+       ``m_axi_bresp[1:0]``
+     - master
+     -
+     - AXI4 write response
+   * - ``time_mark``
+     - in
+     - 1
+     - asynchronous time-mark input, rising edge
+   * - ``pps``
+     - out
+     - 1
+     - pulse per second, registered
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, active high, registered
+
+The master has no read channels, because the block never reads memory.
+
+Clock and reset
+---------------
+
+The block has one clock and one reset, so a reset always resets the whole
+block. While ``rst_n`` is low, every control register takes its reset value,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
+``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``pps`` and ``irq``
+are low, and ``m_axi_bready`` is low. RAM contents are not reset, so codes
+loaded into the code memory survive a reset. Because ``rst_n`` is the ARESETn
+of both AXI interfaces, the interconnect ports attached to the block must be
+reset with it, and no transfer survives a reset on either side.
+
+The release of ``rst_n`` reaches the core through a two-flop synchronizer, so
+the core leaves reset two or three cycles after the pin rises. An AXI4-Lite
+request presented in the first cycle after the core leaves reset is accepted
+and answered normally. A register write before the front end has aligned (see
+below) is performed, but a command that needs a sample index takes the index
+0.
+
+Sample time
+-----------
+
+The front-end samples change once every eight core cycles, at a phase the
+block does not know. After reset, and after a realign command, ``dm_fe``
+counts the input transitions in each of the eight cycle positions over 2,048
+cycles, takes the position with the most transitions as the change position,
+and captures the input a programmed number of cycles after it. ``fe.rst``
+gives the exact cycle at which sample 0 is captured.
+
+Time is the 64-bit sample count. The capture cycle of sample *n* is its slot
+0, and the following seven cycles are its slots 1 to 7. A point in time is a
+64.32 fixed-point sample time, so slot *s* of sample *n* is the time
+*n* + *s*/8. The sample index of a register write is the value of the sample
+bus index in the cycle in which the write's address and data handshakes have
+both completed. Every command lead below is counted from that index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lead
+     - Samples
+     - Rule
+   * - ``CMD_LEAD``
+     - 4
+     - a mode apply or stop takes effect at the channel's first integration
+       boundary at least this far after the write
+   * - ``START_LEAD``
+     - 64
+     - a channel start whose start index is closer than this is refused as
+       late
+   * - ``SLEW_LEAD``
+     - 64
+     - a slew applies at the first boundary that ends a full integration at
+       least this far after the write
+   * - ``MEAS_LEAD``
+     - 64
+     - a measurement start whose origin is closer than this is refused as late
+   * - ``ACQ_LEAD``
+     - 64
+     - a capture whose start index is closer than this is refused as late
+   * - ``UPDATE_LEAD``
+     - 16,384
+     - a loop update computed from a dump applies at the channel's first
+       boundary at least this far after the dump's end
+
+Channel operation
+-----------------
+
+Each channel keeps its code phase as a 32-bit chip fraction, a chip count, a
+code count (the position in the secondary-code period) and a 16-bit secondary
+count, and its carrier phase as a 32-bit cycle fraction and a 32-bit signed
+cycle count. Phase changes only by the NCO rates, by a commanded slew and by a
+bump jump, and every slew and jump is counted. ``engine.rst`` gives the exact
+arithmetic.
+
+A channel starts at a commanded sample index with a commanded code phase,
+carrier fraction and rates, and with the mode in its shadow registers. Its
+first integration ends at the first code-epoch boundary after the start phase,
+so the first dump is partial and flagged START. A sample belongs to the
+integration whose code epoch contains the prompt phase at that sample. Each
+integration ends, and its dump is taken, on the first sample whose prompt
+phase reaches the next code-epoch boundary. That sample is the first of the
+next integration, so every dump spans exactly the samples of its code epoch.
+
+Rate updates, slews, jumps and mode changes wait in pending registers and
+apply together on the first sample of an integration, in the order mode, loop
+update, moves. A move is applied only at a boundary that ends a full
+integration. The end boundary of an integration is the first code-epoch
+boundary after its phase once any move has applied, so a +0.5 chip jump gives
+a partial dump half a chip short and a -0.5 chip jump gives a partial dump of
+half a chip. A dump that covers less than a whole code epoch is flagged
+PARTIAL and is passed to the record ring without a loop run.
+
+Loop updates are computed by the loop processor from each full dump and carry
+the earliest sample index at which they may apply (the dump's end plus
+``UPDATE_LEAD``). An update that is not at the channel when that boundary
+comes applies at the following boundary, and the dump that starts there is
+flagged LATE_UPDATE. With the loop processor's bound of 100,000 cycles for 32
+channels, this does not happen in normal operation.
+
+At a measurement epoch every running channel copies, in its own slot of the
+epoch sample, the state used for that sample. All channels are therefore
+latched at the same sample index. When a code epoch, a measurement latch and a
+mode apply fall in the same sample, the latch holds the state of that sample
+with the new mode and with any move applied there.
+
+Records
+-------
+
+Every record is a whole number of 64-byte units, written as eight-beat bursts
+of 64-bit words. Word *w* of a record is at byte offset 8 *w* of its slot, in
+little-endian order. Word 0 of every record has the same header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [3:0]
+     - record type: 1 measurement, 2 correlator dump, 3 acquisition, 4 event
+   * - [7:4]
+     - zero
+   * - [8]
+     - DROP: one or more records of this ring were dropped since the previous
+       record written on it
+   * - [15:9]
+     - type-specific flags
+   * - [31:16]
+     - type-specific fields
+   * - [63:32]
+     - sequence number of this record on its ring
+
+Measurement record (ring 0, one unit, per channel per epoch, channels in
+ascending order):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [9]
+     - EPOCH_DROPPED: epochs were dropped since the previous record
+   * - 0
+     - [10], [11]
+     - RUNNING, GPS (1,023-chip code)
+   * - 0
+     - [23:16]
+     - channel
+   * - 1
+     - [63:0]
+     - epoch sample index
+   * - 2
+     - [31:0], [43:32], [48:44], [63:49]
+     - chip fraction (2^-32 chip), chip, code count, secondary count [14:0]
+   * - 3
+     - [47:0]
+     - carrier phase, 2^-16 cycle, accumulated since the start
+   * - 3
+     - [55:48], [63:56]
+     - slew count, jump count
+   * - 4
+     - [31:0], [63:32]
+     - code rate (2^-32 chip per sample), carrier rate (2^-32 cycle per
+       sample, signed)
+   * - 5
+     - [31:0]
+     - epoch number since the measurement start, dropped epochs included
+   * - 5
+     - [47:32], [63:48]
+     - dropped-epoch count (cumulative, saturating), tracking status
+   * - 6
+     - [31:0]
+     - measurement period in force, in samples
+   * - 7
+     - all
+     - zero
+
+Correlator-dump record (ring 1, two units, one per dump):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [9]..[15]
+     - PARTIAL, START, MODE_APPLIED, LATE_UPDATE, JUMPED, SLEWED, OVERRIDE
+   * - 0
+     - [23:16], [30]
+     - channel, GPS
+   * - 1
+     - [63:0]
+     - first sample index of the integration
+   * - 2
+     - [17:0]
+     - length in samples
+   * - 2
+     - [31:24], [39:32]
+     - jump count and slew count at the first sample
+   * - 2
+     - [44:40], [63:48]
+     - code count and secondary count at the first sample
+   * - 3
+     - [31:0], [63:32]
+     - code rate and carrier rate in force for the integration
+   * - 4
+     - [31:0], [43:32]
+     - chip fraction and chip at the first sample
+   * - 5 to 10
+     - [31:0] I, [63:32] Q
+     - sums of pilot VE, E, P, L, VL and data P
+   * - 11 to 15
+     -
+     - loop outputs, defined in ``trk.rst``; zero in a partial dump
+
+The rates, first sample index and length let the NCO be replayed from the
+record stream alone.
+
+Acquisition record (ring 2, one unit): the fields are given in ``acq.rst``.
+Word 0 carries REFUSED in bit 9, LATE in bit 10, TWO_CODES in bit 11, BPSK in
+bit 12 and the code slots in [23:16] and [31:24]. Word 1 is the capture start
+index. Words 2 to 5 carry the peak and the second peak (value, delay and
+Doppler), the mean cell power, the search cycle count and the search
+settings.
+
+Event record (ring 3, one unit): word 0 carries the event code in [23:16] and
+the channel in [31:24], and word 1 the sample index of the event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - Words 2 to 7
+   * - 0x10, 0x11
+     - code lock gained, lost
+     - ``trk.rst``
+   * - 0x12, 0x13
+     - phase lock gained, lost
+     - ``trk.rst``
+   * - 0x14
+     - channel start refused as late
+     - word 2 the commanded start index
+   * - 0x15
+     - loop update applied late
+     - ``trk.rst``
+   * - 0x20
+     - PPS fired
+     - word 2 commanded time, integer samples; word 3 [31:0] commanded
+       fraction, [63:32] quantization error
+   * - 0x21
+     - PPS skipped as late
+     - word 2 commanded time, integer samples; word 3 [31:0] fraction
+   * - 0x22
+     - time mark
+     - word 2 time-stamp, integer samples; word 3 [31:0] fraction
+   * - 0x23
+     - measurement epoch dropped
+     - word 2 epoch number
+
+Record rings
+------------
+
+There are four rings: 0 measurement, 1 correlator dump, 2 acquisition and 3
+event. A ring is an array of 2^k slots (k from 1 to 16) at a 4 KB-aligned
+base. Its slots are 128 bytes on ring 1 and 64 bytes on the others, so no
+burst crosses a 4 KB boundary. Firmware programs the base and size while the
+ring is disabled.
+
+Each ring has three free-running 32-bit indices: the allocation index A and
+the producer index P, both kept by the block, and the consumer index C,
+written by firmware. Record *i* is in slot *i* mod 2^k. A record takes its
+slot and its sequence number when it is allocated, and only when the ring is
+enabled, not halted, and A - C < 2^k, so a slot that firmware has not consumed
+is never overwritten. P advances in order, and only after the write response
+of a record's last burst, so every slot below P holds a complete record.
+
+A record is lost only when its ring is full, halted or disabled at
+allocation, or when its source queue is full. It is then counted in the
+ring's drop counter, and the next record written on that ring carries DROP.
+Measurement records wait for queue space rather than drop, and a measurement
+epoch that finds both latch banks full is dropped, counted and flagged in the
+next measurement record instead.
+
+An error response (SLVERR or DECERR) halts the ring. Every record allocated
+from the failing one on is counted as dropped, the failing index is latched,
+the halt interrupt is raised, and A and P both return to the failing index.
+Records that arrive while the ring is halted are dropped and counted. Firmware
+restarts the ring through its control register, and the first record written
+after the restart carries DROP. Disabling a ring stops allocation. The ring
+finishes its accepted bursts and collects every response before its status
+reports it stopped.
+
+Up to eight bursts are outstanding across all rings, all with ID 0, so
+responses return in order.
+
+Interrupts
+----------
+
+``irq`` is the OR of the interrupt status bits that are enabled. The status
+bits are set by hardware events and cleared by writing one. A hardware set in
+the same cycle as a clear leaves the bit set. Each ring sets its bit when the
+count of records published since the bit was last cleared reaches the ring's
+threshold, or when the oldest of them has waited the ring's timeout. A
+threshold or timeout of 0 disables that rule. ``registers.rst`` lists the
+bits.
+
+PPS and time mark
+-----------------
+
+The PPS is commanded as a 64.32 sample time T. Writing its last word arms the
+command. The PPS fires in the core cycle nearest T, that is in slot *s* of
+sample *n* with *n* + *s*/8 = round(8 T)/8, ties rounded up. The quantization
+error is T minus the firing time, in 2^-32 sample, signed. It goes into the
+PPS event record and the PPS_QERR register. A command whose firing cycle is
+less than K = 16 cycles after the handshake cycle of its arming write is late.
+A late command is skipped and flagged, never fired late. In free-running mode
+the PPS fires at a programmed period from the last commanded time, and in
+time-mark capture mode the PPS output stays low.
+
+Each rising edge of ``time_mark`` is time-stamped to the slot in which it
+reaches the core, minus the synchronizer latency of the input path, and
+reported as a 64.32 sample time in an event record and the TM registers. The
+PPS and time-mark unit is not built yet, so ``pps`` stays low and no PPS or
+time-mark event is written.
+
+Acquisition
+-----------
+
+A capture command stores up to ``DWELLS`` dwells of resampled input starting
+at a commanded sample index, dwell *j* starting 6 *j* ms later. A search
+command names one code slot or two, a replica, a Doppler centre, and uses the
+global span and dwell settings. A search is refused while the twiddle tables
+are being filled after reset, while a capture runs, and while another search
+runs. A capture is refused while a search still reads the snapshot.
+``acq.rst`` states the rules exactly. A refused command sets a status flag and
+writes an acquisition record with REFUSED set.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - W1C write and a hardware set of the same status bit in one cycle
+     - the bit stays set
+   * - firmware write and a hardware update of the same register
+     - firmware writes only to fields that hardware does not update, so the
+       two never meet on one field
+   * - AXI4-Lite read and write of the same register accepted in one cycle
+     - the read returns the value before the write
+   * - consumer-index write and an allocation on the same ring in one cycle
+     - the allocation uses the consumer index before the write
+   * - code-memory write and an engine fetch or acquisition read of the same
+       word
+     - the reader gets the old or the new word; the order is free
+   * - code epoch, measurement latch and mode apply in one sample
+     - the mode applies first, the latch holds the state of that sample with
+       the new mode and any move applied there
+   * - loop update arriving at the channel in the boundary sample where it
+       becomes eligible
+     - it applies if it has reached the channel's pending register before the
+       channel's slot in that sample; otherwise it applies at the next
+       boundary and is flagged LATE_UPDATE
+   * - slew written near a boundary
+     - it applies at the first boundary that ends a full integration at least
+       ``SLEW_LEAD`` samples after the write
+   * - second mode apply or slew before the first has taken effect
+     - the second replaces the first
+   * - start command to a running channel
+     - the channel restarts; the running integration is discarded without a
+       dump
+   * - global apply while measurement epochs are stopped
+     - the global settings take effect at once
+
+Register map
+------------
+
+.. include:: registers.rst
