@@ -1,0 +1,210 @@
+Design specification
+====================
+
+The block runs on one 450 MHz clock. The front end delivers one complex sample
+every eight core cycles, so every unit that handles samples works on a
+sample strobe and has eight cycles per sample. Four correlator engines each
+serve eight channels, one channel per cycle, and share the held sample. The
+loop processor, the measurement latch, the acquisition engine and the record
+DMA are shared by all channels.
+
+::
+
+   fe_i/q -> dm_fe -- sample bus --+--> 4 x (dm_nco -> dm_corr) -- dumps --> dm_trk -- records --+
+                                   |        ^  ^  |                          |  ^                 |
+                                   |  chips |  |  +-- latch --> dm_time      |  | (bj, sync)      |
+                                   |        |  +------ updates --------------+                    |
+                                   +--> dm_acq <-- code reads -- dm_codemem <-- dm_regs <-- AXI4-Lite
+                                         |                                                         |
+                                         +------------- records ----------------> dm_dma --> AXI4 master
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Role
+     - Specification
+   * - ``dm_top``
+     - instances, engine generate loop, interconnect
+     - this document
+   * - ``dm_fe``
+     - input alignment, sample strobe, DC removal, AGC, sample count
+     - ``fe.rst``
+   * - ``dm_codemem``
+     - code SRAM, fetch arbiter, firmware window
+     - ``codemem.rst``
+   * - ``dm_nco``, ``dm_corr``
+     - one engine: NCOs, code windows, replicas, wipe-off, accumulators,
+       dumps, latch
+     - ``engine.rst``
+   * - ``dm_trk``
+     - loop processor, dump slots, correlator-dump and lock event records
+     - ``trk.rst``
+   * - ``dm_time``
+     - measurement epochs, latch banks, measurement records
+     - ``time.rst``
+   * - ``dm_acq``
+     - resampler, snapshot, FFT search, acquisition records
+     - ``acq.rst``
+   * - ``dm_dma``
+     - record queues, rings, AXI4 write master, coalescing
+     - ``dma.rst``
+   * - ``dm_regs``
+     - AXI4-Lite slave, register file, shadow sets, interrupt
+     - ``registers.rst``
+   * - ``dm_ram_sp``, ``dm_sync2``, ``dm_rst_sync``
+     - single-port RAM, synchronizer and reset synchronizer wrappers
+     - this document
+
+The bump-jump unit ``dm_bj`` and the secondary-code sync unit ``dm_sync`` are
+not built yet. Until they are, the loop processor's jump request and sync
+inputs are tied inactive in ``dm_top``, so no bump jump is requested and
+coherent integration stays at one code period.
+
+Interfaces between units
+------------------------
+
+Units exchange data on valid/ready streams, except the sample bus, the
+engine dump and update ports, and the latch strobe, which are broadcast or
+always accepted. Every unit registers its outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - From, to
+     - Signals
+   * - sample bus
+     - ``dm_fe`` to engines, ``dm_acq``, ``dm_time``, ``dm_regs``
+     - ``sample_valid`` (slot 0), ``sample_i[5:0]``, ``sample_q[5:0]``
+       (signed, one fractional bit), ``sample_index[63:0]``, ``slot[2:0]``
+   * - code read
+     - engines and ``dm_acq`` to ``dm_codemem``
+     - ``m_code_valid``, ``m_code_ready``, ``m_code_addr[13:0]``,
+       ``m_code_rvalid``, ``m_code_rdata[31:0]``, in order
+   * - engine command
+     - ``dm_regs`` to engines
+     - ``cmd_valid``, ``cmd_channel``, ``cmd_op``, ``cmd_index`` and operands
+   * - dump
+     - engine to ``dm_trk``
+     - ``dump_valid`` and the dump fields, no ready
+   * - update
+     - ``dm_trk`` to engine
+     - ``upd_valid``, channel, rates, jump, ``upd_not_before``
+   * - latch
+     - ``dm_time`` to engines (``latch_now``), engines to ``dm_time``
+     - ``latch_valid``, ``latch_channel``, ``latch_sample_index``,
+       ``latch_data[255:0]``
+   * - record
+     - ``dm_time``, ``dm_trk``, ``dm_acq`` to ``dm_dma``
+     - 64-bit beats, ``valid``, ``ready``, ``last``
+
+The code memory holds 100 codes of 4,092 chips at word base 128 *s* (slots 0
+to 99) and 32 codes of 1,023 chips at word base 12,800 + 32 (*s* - 100)
+(slots 100 to 131), 32 chips per word, chip *c* in bit *c* mod 32 of word
+base + *c*/32. A bit of 0 is the chip value +1, as in the Galileo OS SIS ICD,
+section 2.
+
+Engine timing
+-------------
+
+Channel 8 *e* + *s* of engine *e* is processed in slot *s* of every sample.
+Each engine is a pipeline in which a channel's NCO state is read, advanced
+and written back within its eight-cycle turn, so no forwarding is needed.
+``engine.rst`` gives the stages. The four engines work in lockstep, so up to
+four dumps can leave the engines in one cycle, one per engine, and the loop
+processor accepts all of them.
+
+Replica weights
+---------------
+
+The CBOC(6,1,1/11) replica combines the BOC(1,1) and BOC(6,1) subcarriers at
+weights sqrt(10/11) and sqrt(1/11). The engines use the integer weights 3 and
+1, so every replica sample is one of -4, -2, 2 and 4 and needs no multiplier.
+The correlation of the 3:1 replica with the ideal CBOC signal is
+(3 sqrt(10/11) + sqrt(1/11)) / sqrt(10) = 0.99991 of the ideal replica's,
+a loss of 0.0004 dB. BPSK and BOC(1,1) replicas use the level 4.
+
+Accumulator width
+-----------------
+
+The wiped-off sample is y = (I + jQ)(cos - j sin) with 6-bit samples and a
+carrier table of amplitude 31, so each component is at most
+32 x 31 x 2 = 1,984 in magnitude. With replica levels up to 4, one product is
+at most 7,936. An integration never exceeds 262,143 samples, because the
+engine dumps any integration that reaches that length and flags it partial.
+The largest sum is therefore 2,080,367,424, below 2^31, and the 32-bit signed
+accumulators cannot overflow.
+
+C/N0
+----
+
+C/N0 in the targets and in the front-end model is that of the whole E1 signal,
+data and pilot together, each carrying half the power. ``trk.rst`` gives the
+estimator and how it combines the pilot and data prompt powers.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Figure
+     - Limit
+   * - code-memory fetches, four engines, 64 at once
+     - last served within 70 cycles
+     - half a chip, about 220 cycles
+   * - loop processor, 32 channels dumping in one sample
+     - ``trk.rst``
+     - 100,000 cycles
+   * - acquisition, one code, +/-6 kHz, four dwells
+     - ``acq.rst``
+     - 7.2 million cycles
+   * - records, 32 channels at 1 kHz dumps and 100 Hz epochs
+     - about 4.3 MB/s of AXI writes
+     - one beat per cycle, 3.6 GB/s
+
+Build configurations
+--------------------
+
+The full build has four engines, a 16,384-point FFT and four dwells
+(``rtl/full.f``). The layout build has one engine of eight channels, a
+4,096-point FFT and one dwell (``rtl/layout.f`` with the parameters in the
+Makefile). Arrays over 4,096 bits go through ``dm_ram_sp``, which maps them
+onto the ASAP7 single-port macros in synthesis (``DM_RAM_MACROS``) and onto a
+behavioural model in simulation.
+
+Settled cases
+-------------
+
+The sample strobe is placed relative to the front end's own data transitions,
+which ``dm_fe`` finds after every reset, so a reset never moves the sampling
+point against the data.
+
+Commands that name a sample index in the past are refused, never carried out
+late. A channel start, a measurement start and a capture each have a minimum
+lead, and a refused command sets a status flag and writes an event or
+acquisition record, leaving the channel, the epochs or the snapshot idle.
+
+Each channel has two dump entries in the loop processor, so the partial dump
+that follows a -0.5 chip jump never overwrites the full dump that waits for
+its loop run. Partial dumps are recorded without a loop run, and moves stay
+pending at a boundary that ends a partial dump.
+
+The loop processor keeps the code rate with extra fractional bits and carries
+the rounding remainder into the next update, so a narrow DLL is not biased by
+the 3.8 m/s step of the NCO's code rate.
+
+A carrier loop that settled half a dump rate (125 Hz) away from the signal
+sees pilot signs that are the secondary code times an alternating sequence.
+The sync unit is specified to test for that pattern and to step the carrier
+by 125 Hz through the loop processor's carrier-step input. That unit is not
+built yet.
+
+A capture is refused while a search still reads the snapshot, and a search is
+refused while a capture runs, so a snapshot never changes between the two
+Doppler passes of a search.
