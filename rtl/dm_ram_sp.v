@@ -11,9 +11,9 @@ module dm_ram_sp #(
     output [   WIDTH-1:0]   rdata
 );
 
+`ifdef DM_RAM_MACROS
   localparam BITS = WIDTH * DEPTH;
 
-`ifdef DM_RAM_MACROS
   generate
     if (BITS > 4096) begin : g_macro
       dm_ram_tiles #(
