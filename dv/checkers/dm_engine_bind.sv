@@ -1,0 +1,47 @@
+bind dm_nco dm_engine_checker u_engine_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .turn_valid(n7_valid),
+    .turn_channel(c7),
+    .turn_index(n7_index),
+    .turn_integrate(n7_integrate),
+    .turn_restart(n7_restart),
+    .turn_dump(n7_dump),
+    .turn_frac(n7_frac),
+    .turn_chip(n7_chip),
+    .turn_long(n7_long),
+    .turn_code_rate(n7_code_rate),
+    .turn_length(n7_length),
+    .turn_first(hdr_first_reg[c7]),
+    .turn_mode(mode_state[c7*52+:52]),
+    .window_assigned(u_window.assigned_reg),
+    .window_filled(u_window.filled_reg),
+    .window_tag(u_window.tag_reg),
+    .swap_valid(n5_integrate && n5_swap),
+    .swap_channel(c5),
+    .swap_chip(n5_chip),
+    .swap_long(n5_long),
+    .swap_target_valid(u_window.target_valid_reg[c5]),
+    .swap_offset(u_window.offset_wrapped),
+    .swap_target_pilot(u_window.target_pilot_reg[c5]),
+    .swap_target_data(u_window.target_data_reg[c5]),
+    .swap_target_long(u_window.target_long_reg[c5]),
+    .swap_slots(mode_slots[c5*16+:16]),
+    .decide_valid(n1_valid_reg),
+    .decide_slew_waiting(live && full && slew_usable && !n1_slew_norm_reg &&
+                         (n1_cmp_slew_reg[2] || (n1_cmp_slew_reg[1] && n1_cmp_slew_reg[0]))),
+    .m_code_valid(m_code_valid),
+    .m_code_ready(m_code_ready),
+    .m_code_addr(m_code_addr),
+    .m_code_rvalid(m_code_rvalid),
+    .fetches_outstanding(u_window.fifo_count_reg)
+);
+
+bind dm_corr_acc dm_engine_acc_checker u_acc_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .add_valid   (add_valid_reg),
+    .add_restart (add_restart_reg),
+    .add_sums    (add_sums_reg),
+    .add_products(add_products_reg)
+);

@@ -1,0 +1,240 @@
+module dm_engine_checker (
+    input clk,
+    input rst_n,
+
+    // N7 of the channel turn
+    input        turn_valid,
+    input [ 2:0] turn_channel,
+    input [63:0] turn_index,
+    input        turn_integrate,
+    input        turn_restart,
+    input        turn_dump,
+    input [31:0] turn_frac,
+    input [11:0] turn_chip,
+    input        turn_long,
+    input [31:0] turn_code_rate,
+    input [17:0] turn_length,
+    input [63:0] turn_first,
+    input [51:0] turn_mode,
+
+    // window state as the taps of that turn read it
+    input [47:0] window_assigned,
+    input [47:0] window_filled,
+    input [11:0] window_tag     [48],
+
+    // N5 of a swap
+    input        swap_valid,
+    input [ 2:0] swap_channel,
+    input [11:0] swap_chip,
+    input        swap_long,
+    input        swap_target_valid,
+    input [12:0] swap_offset,
+    input [ 7:0] swap_target_pilot,
+    input [ 7:0] swap_target_data,
+    input        swap_target_long,
+    input [15:0] swap_slots,
+
+    // N1 decision on a slew
+    input decide_valid,
+    input decide_slew_waiting,
+
+    // code fetch port
+    input        m_code_valid,
+    input        m_code_ready,
+    input [13:0] m_code_addr,
+    input        m_code_rvalid,
+    input [ 5:0] fetches_outstanding
+);
+
+  localparam int LENGTH_MAX = 262143;
+  localparam longint RATE_MAX = 64'h0800_0000;
+
+  // previous sample of each channel
+  logic          previous_valid[8];
+  longint        previous_index[8];
+  logic   [31:0] previous_frac [8];
+  logic   [11:0] previous_chip [8];
+  logic          previous_long [8];
+  logic   [31:0] previous_rate [8];
+  longint        boundary_index[8];
+  logic          boundary_known[8];
+
+  function automatic int code_length(input logic long_code);
+    return long_code ? 1023 : 4092;
+  endfunction
+
+  // tap chip from the replica phase, independent of the tap adders
+  function automatic int tap_chip(input logic [11:0] chip, input logic [31:0] frac,
+                                  input longint offset, input logic long_code);
+    longint span = longint'(code_length(long_code)) <<< 32;
+    longint position = (longint'(chip) <<< 32) + longint'(frac) + offset;
+    if (position < 0) position += span;
+    if (position >= span) position -= span;
+    return int'(position >>> 32);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 8; s++) begin
+        previous_valid[s] <= 1'b0;
+        boundary_known[s] <= 1'b0;
+      end
+    end else if (turn_valid) begin
+      automatic int s = turn_channel;
+      automatic int length = code_length(previous_long[s]);
+      automatic logic continued = previous_valid[s] && (previous_index[s] == turn_index - 1);
+      automatic
+      logic
+      crossing = continued && (previous_chip[s] == 12'(length - 1)) &&
+          ({1'b0, previous_frac[s]} + {1'b0, previous_rate[s]} >= 33'h1_0000_0000);
+
+      // every dump spans exactly the samples since the channel's last boundary
+      if (turn_dump) begin
+        a_dump_running :
+        assert (continued)
+        else $error("dump of channel %0d at %0d without a running integration", s, turn_index);
+        a_dump_first :
+        assert (boundary_known[s] && turn_first == 64'(boundary_index[s]))
+        else
+          $error(
+              "dump of channel %0d at %0d starts at %0d, last boundary %0d",
+              s,
+              turn_index,
+              turn_first,
+              boundary_index[s]
+          );
+        a_dump_length :
+        assert (longint'(turn_length) == turn_index - turn_first)
+        else
+          $error(
+              "dump of channel %0d at %0d has length %0d from %0d",
+              s,
+              turn_index,
+              turn_length,
+              turn_first
+          );
+        a_dump_cause :
+        assert (crossing || turn_length == 18'(LENGTH_MAX) || !turn_integrate)
+        else $error("dump of channel %0d at %0d without a crossing, cap or stop", s, turn_index);
+      end
+      if (crossing && turn_integrate) begin
+        a_crossing_dumps :
+        assert (turn_dump && turn_restart)
+        else $error("channel %0d crossed an epoch at %0d without a dump", s, turn_index);
+      end
+      if (continued && turn_integrate && !turn_dump) begin
+        a_no_cap_skip :
+        assert (turn_index - boundary_index[s] < LENGTH_MAX)
+        else $error("channel %0d passed the length cap at %0d", s, turn_index);
+      end
+
+      if (turn_restart) begin
+        boundary_index[s] <= turn_index;
+        boundary_known[s] <= 1'b1;
+      end
+      previous_valid[s] <= turn_integrate;
+      previous_index[s] <= turn_index;
+      previous_frac[s]  <= turn_frac;
+      previous_chip[s]  <= turn_chip;
+      previous_long[s]  <= turn_long;
+      previous_rate[s]  <= turn_code_rate;
+    end
+  end
+
+  // taps read filled entries that hold their chip
+  always_ff @(posedge clk) begin
+    if (rst_n && turn_valid && turn_integrate) begin
+      automatic longint early = longint'(turn_mode[35:20]) <<< 16;
+      automatic longint very = longint'(turn_mode[51:36]) <<< 16;
+      automatic longint offset[6] = '{very, early, 0, -early, -very, 0};
+      a_rate_limit :
+      assert (longint'(turn_code_rate) <= RATE_MAX)
+      else $error("channel %0d code rate %h above the window limit", turn_channel, turn_code_rate);
+      a_chip_range :
+      assert (int'(turn_chip) < code_length(turn_long))
+      else $error("channel %0d chip %0d out of range", turn_channel, turn_chip);
+      for (int t = 0; t < 6; t++) begin
+        automatic int chip = tap_chip(turn_chip, turn_frac, offset[t], turn_long);
+        automatic int entry = int'(turn_channel) * 6 + (t == 5 ? 3 : 0) + chip % 3;
+        a_tap_filled :
+        assert (window_assigned[entry] && window_filled[entry] && window_tag[entry] == 12'(chip))
+        else
+          $error(
+              "channel %0d tap %0d at %0d reads entry %0d (assigned %0b filled %0b tag %0d) for chip %0d",
+              turn_channel,
+              t,
+              turn_index,
+              entry,
+              window_assigned[entry],
+              window_filled[entry],
+              window_tag[entry],
+              chip
+          );
+      end
+    end
+  end
+
+  // a swap finds its target prefetched for the move it serves
+  always_ff @(posedge clk) begin
+    if (rst_n && swap_valid) begin
+      a_swap_target :
+      assert (swap_target_valid && swap_offset <= 13'd2 && swap_target_long == swap_long &&
+              {swap_target_data, swap_target_pilot} == swap_slots)
+      else
+        $error(
+            "swap of channel %0d at chip %0d: target valid %0b offset %0d slots %h/%h, mode slots %h",
+            swap_channel,
+            swap_chip,
+            swap_target_valid,
+            swap_offset,
+            swap_target_data,
+            swap_target_pilot,
+            swap_slots
+        );
+    end
+  end
+
+  // a slew is normalized by the time it is due at a full boundary
+  a_slew_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_valid |-> !decide_slew_waiting);
+
+  // fetch port
+  a_fetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_code_valid && !m_code_ready |=> m_code_valid && $stable(
+      m_code_addr
+  ));
+
+  a_fetch_address :
+  assert property (@(posedge clk) disable iff (!rst_n) m_code_valid |-> m_code_addr < 14'd13824);
+
+  a_fetch_response :
+  assert property (@(posedge clk) disable iff (!rst_n) m_code_rvalid |-> fetches_outstanding != 0);
+
+endmodule
+
+module dm_engine_acc_checker (
+    input         clk,
+    input         rst_n,
+    input         add_valid,
+    input         add_restart,
+    input [383:0] add_sums,
+    input [191:0] add_products
+);
+
+  localparam longint SUM_BOUND = 2080367424;
+
+  // the sum before it is cut to 32 bits, so a wrap cannot hide
+  always_ff @(posedge clk) begin
+    if (rst_n && add_valid) begin
+      for (int k = 0; k < 12; k++) begin
+        automatic longint base = add_restart ? 0 : longint'($signed(add_sums[k*32+:32]));
+        automatic longint sum = base + longint'($signed(add_products[k*16+:16]));
+        a_sum_bound :
+        assert (sum <= SUM_BOUND && sum >= -SUM_BOUND)
+        else $error("accumulator %0d reached %0d", k, sum);
+      end
+    end
+  end
+
+endmodule

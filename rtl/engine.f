@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/dm_nco_slew.v
+rtl/dm_nco_window.v
+rtl/dm_nco_replica.v
+rtl/dm_nco_phase.v
+rtl/dm_nco.v
+rtl/dm_corr_acc.v
+rtl/dm_corr.v
