@@ -125,8 +125,8 @@ The CBOC(6,1,1/11) replica combines the BOC(1,1) and BOC(6,1) subcarriers at
 weights sqrt(10/11) and sqrt(1/11). The engines use the integer weights 3 and
 1, so every replica sample is one of -4, -2, 2 and 4 and needs no multiplier.
 The correlation of the 3:1 replica with the ideal CBOC signal is
-(3 sqrt(10/11) + sqrt(1/11)) / sqrt(10) = 0.99991 of the ideal replica's,
-a loss of 0.0004 dB. BPSK and BOC(1,1) replicas use the level 4.
+(3 sqrt(10/11) + sqrt(1/11)) / sqrt(10) = 0.99988 of the ideal replica's,
+a loss of 0.001 dB in power. BPSK and BOC(1,1) replicas use the level 4.
 
 Accumulator width
 -----------------

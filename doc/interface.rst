@@ -169,7 +169,9 @@ both completed. Every command lead below is counted from that index.
    * - ``CMD_LEAD``
      - 4
      - a mode apply or stop takes effect at the channel's first integration
-       boundary at least this far after the write
+       boundary at least this far after the write; a mode apply that changes
+       a code slot waits for ``SLEW_LEAD`` instead and applies only where a
+       move may apply, because the new code's window must be fetched first
    * - ``START_LEAD``
      - 64
      - a channel start whose start index is closer than this is refused as
@@ -369,7 +371,7 @@ the channel in [31:24], and word 1 the sample index of the event.
      - ``trk.rst``
    * - 0x14
      - channel start refused as late
-     - word 2 the commanded start index
+     - none; word 1 holds the sample index of the start command
    * - 0x15
      - loop update applied late
      - ``trk.rst``
