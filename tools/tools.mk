@@ -1,0 +1,15 @@
+# simulator
+# The design under test is instantiated as dut in every testbench top, and the
+# whole subtree below it starts from random two-state values drawn from the seed.
+SIM_COMMANDS = poppy
+SIM_RUN = poppy sim --top {top} --seed {seed} --two-state=random:{seed} --two-state-scope {top}.dut --status {status} --status-ended -f {files} {csources} {plusargs}
+SIM_RAN = ^ran
+SIM_FAIL = ^(ERROR|FATAL):|ProcAssertFail
+
+# synthesis lint
+# $(call ELAB_CHECK,top,NAME=VALUE ...,file list)
+ELAB_COMMANDS = gatesyn
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -G ,$(2)) -f $(3)
+
+TOOL_COMMANDS = $(SIM_COMMANDS) $(ELAB_COMMANDS)
+TOOL_VERSIONS = poppy --version && gatesyn --version
