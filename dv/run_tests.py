@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+
+def read_tests(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split('#', 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) != 6:
+            sys.exit(f'{path}:{number}: expected 6 fields, found {len(fields)}')
+        name, top, files, csources, plusargs, seeds = fields
+        if not re.fullmatch(r'\d+(,\d+)*', seeds):
+            sys.exit(f'{path}:{number}: bad seed list {seeds}')
+        if name in {test['name'] for test in tests}:
+            sys.exit(f'{path}:{number}: {name} is listed twice')
+        tests.append({
+            'name': name,
+            'top': top,
+            'files': files,
+            'csources': [] if csources == '-' else csources.split(','),
+            'plusargs': [] if plusargs == '-' else plusargs.split(','),
+            'seeds': [int(seed) for seed in seeds.split(',')],
+        })
+    return tests
+
+
+def read_known_issues(path):
+    known = {}
+    if path is None:
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split('#', 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 1)
+        if len(fields) != 2:
+            sys.exit(f'{path}:{number}: a known issue needs a test name and a reason')
+        known[fields[0]] = fields[1]
+    return known
+
+
+def run_one(test, seed, root, build, timeout, simulator):
+    workdir = build / f"{test['name']}.{seed}"
+    shutil.rmtree(workdir, ignore_errors=True)
+    workdir.mkdir(parents=True)
+    log = workdir / 'sim.log'
+    status = workdir / 'status'
+
+    missing = [name for name in [test['files']] + test['csources'] if not (root / name).is_file()]
+    if missing:
+        return 'ERROR', f"missing {' '.join(missing)}", 0.0
+
+    plusargs = [arg if arg.startswith('+') else '+' + arg for arg in test['plusargs']]
+    if not any(arg.startswith('+seed=') for arg in plusargs):
+        plusargs.append(f'+seed={seed}')
+    command = simulator['run'].format(
+        top=test['top'],
+        seed=seed,
+        files=test['files'],
+        csources=' '.join(test['csources']),
+        plusargs=' '.join(shlex.quote(arg) for arg in plusargs),
+        status=status.resolve(),
+        workdir=workdir.resolve(),
+    )
+
+    start = time.monotonic()
+    with open(log, 'w') as output:
+        try:
+            process = subprocess.Popen(shlex.split(command), cwd=root, stdin=subprocess.DEVNULL,
+                                       stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
+        except OSError as error:
+            return 'ERROR', str(error), 0.0
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return 'TIMEOUT', f'no end after {timeout} s ({log})', time.monotonic() - start
+    elapsed = time.monotonic() - start
+
+    state = status.read_text().strip() if status.is_file() else ''
+    if not re.search(simulator['ran'], state, re.M):
+        first = state.splitlines()[0] if state else 'no status'
+        return 'ERROR', f'did not build or run: {first} ({log})', elapsed
+
+    lines = log.read_text(errors='replace').splitlines()
+    failures = [line for line in lines if re.search(simulator['fail'], line) or 'TEST FAILED' in line]
+    if failures:
+        return 'FAIL', f'{failures[0].strip()} ({log})', elapsed
+    if code != 0:
+        return 'FAIL', f'exit code {code} ({log})', elapsed
+    if not any(line.strip() == 'TEST PASSED' for line in lines):
+        return 'FAIL', f'no TEST PASSED line ({log})', elapsed
+    return 'PASS', '', elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--root', default='.')
+    parser.add_argument('--list', default='dv/tests.list')
+    parser.add_argument('--known-issues', default='dv/known_issues.list',
+                        help="'-' for none")
+    parser.add_argument('--build', default='build/test')
+    parser.add_argument('--only', default='', help='comma-separated test names')
+    parser.add_argument('--jobs', type=int, default=min(os.cpu_count() or 1, 8))
+    parser.add_argument('--timeout', type=float, default=300.0, help='seconds for each run')
+    args = parser.parse_args()
+
+    try:
+        simulator = {key: os.environ['SIM_' + key.upper()] for key in ('run', 'ran', 'fail')}
+    except KeyError as missing:
+        sys.exit(f'{missing} is not set: run the tests through make')
+
+    root = Path(args.root)
+    tests = read_tests(root / args.list)
+    known = read_known_issues(None if args.known_issues == '-' else root / args.known_issues)
+    if args.only:
+        wanted = args.only.split(',')
+        unknown = [name for name in wanted if name not in {test['name'] for test in tests}]
+        if unknown:
+            sys.exit(f"not in {args.list}: {' '.join(unknown)}")
+        tests = [test for test in tests if test['name'] in wanted]
+    else:
+        for name in sorted(set(known) - {test['name'] for test in tests}):
+            print(f'note: known issue {name} names no test in {args.list}')
+
+    runs = [(test, seed) for test in tests for seed in test['seeds']]
+    passed = failed = 0
+    known_lines = []
+    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        futures = {pool.submit(run_one, test, seed, root, Path(args.build), args.timeout, simulator):
+                   (test, seed) for test, seed in runs}
+        for future in as_completed(futures):
+            test, seed = futures[future]
+            result, detail, elapsed = future.result()
+            name = test['name']
+            line = f'{result:7} {name} seed={seed} {elapsed:.1f} s {detail}'.rstrip()
+            if result == 'PASS':
+                passed += 1
+                if name in known:
+                    line += ' (listed as a known issue, now passes)'
+            elif name in known:
+                known_lines.append(f'known issue: {name} seed={seed}: {known[name]} [{result} {detail}]')
+                line += ' (known issue)'
+            else:
+                failed += 1
+            print(line, flush=True)
+
+    for line in sorted(known_lines):
+        print(line)
+    if not runs:
+        print(f'no tests in {args.list}')
+    print(f'{passed} passed, {failed} failed')
+    return 0 if runs and failed == 0 else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())
