@@ -1,0 +1,155 @@
+module dm_regs_checker (
+    input        clk,
+    input        rst_n,
+    input        s_axil_awvalid,
+    input        s_axil_awready,
+    input [16:0] s_axil_awaddr,
+    input        s_axil_wvalid,
+    input        s_axil_wready,
+    input        s_axil_bvalid,
+    input        s_axil_bready,
+    input [ 1:0] s_axil_bresp,
+    input        s_axil_arvalid,
+    input        s_axil_arready,
+    input [16:0] s_axil_araddr,
+    input        s_axil_rvalid,
+    input        s_axil_rready,
+    input [31:0] s_axil_rdata,
+    input [ 1:0] s_axil_rresp,
+    input        cm_valid,
+    input        cm_ready,
+    input        cm_write,
+    input [13:0] cm_addr,
+    input [31:0] cm_wdata,
+    input        cm_rvalid,
+    input        irq
+);
+
+  localparam int CODE_WORDS = 13824;
+  localparam int REGISTER_READ_CYCLES = 3;
+  localparam int REGISTER_WRITE_CYCLES = 2;
+
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire w_fire = s_axil_wvalid && s_axil_wready;
+  wire b_fire = s_axil_bvalid && s_axil_bready;
+  wire ar_fire = s_axil_arvalid && s_axil_arready;
+  wire r_fire = s_axil_rvalid && s_axil_rready;
+  wire cm_read_fire = cm_valid && cm_ready && !cm_write;
+
+  int aw_count;
+  int w_count;
+  int b_count;
+  int ar_count;
+  int r_count;
+  int cm_reads;
+  logic aw_waiting;
+  logic w_waiting;
+  logic [16:0] aw_addr_held;
+
+  // the cycle in which both halves of a write have been accepted
+  wire write_paired = (aw_waiting || aw_fire) && (w_waiting || w_fire);
+  wire [16:0] paired_addr = aw_fire ? s_axil_awaddr : aw_addr_held;
+
+  // request and response bookkeeping
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_count   <= 0;
+      w_count    <= 0;
+      b_count    <= 0;
+      ar_count   <= 0;
+      r_count    <= 0;
+      cm_reads   <= 0;
+      aw_waiting <= 1'b0;
+      w_waiting  <= 1'b0;
+    end else begin
+      aw_count <= aw_count + int'(aw_fire);
+      w_count <= w_count + int'(w_fire);
+      b_count <= b_count + int'(b_fire);
+      ar_count <= ar_count + int'(ar_fire);
+      r_count <= r_count + int'(r_fire);
+      cm_reads <= cm_reads + int'(cm_read_fire) - int'(cm_rvalid);
+      aw_waiting <= (aw_waiting || aw_fire) && !write_paired;
+      w_waiting <= (w_waiting || w_fire) && !write_paired;
+      if (aw_fire) aw_addr_held <= s_axil_awaddr;
+    end
+  end
+
+  // reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid && !cm_valid && !irq);
+
+  a_first_cycle :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  // response channels hold until taken
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10});
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10});
+
+  // one response per request
+  a_b_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid |-> b_count < aw_count && b_count < w_count);
+
+  a_r_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> r_count < ar_count);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_count - b_count <= 1 && w_count - b_count <= 1);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_count - r_count <= 1);
+
+  // register accesses answer at a fixed latency
+  a_register_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_fire && s_axil_araddr[16] |-> ##REGISTER_READ_CYCLES s_axil_rvalid);
+
+  a_register_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_paired && paired_addr[16] |-> ##REGISTER_WRITE_CYCLES s_axil_bvalid);
+
+  // code memory port
+  a_cm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_valid && !cm_ready |=> cm_valid && $stable(
+      cm_write
+  ) && $stable(
+      cm_addr
+  ) && (!cm_write || $stable(
+      cm_wdata
+  )));
+
+  a_cm_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_valid |-> cm_addr < CODE_WORDS);
+
+  a_cm_response :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_rvalid |-> cm_reads > 0);
+
+  c_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && write_paired);
+
+endmodule

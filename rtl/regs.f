@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/dm_regs_axil.v
+rtl/dm_regs_page.v
+rtl/dm_regs_chan.v
+rtl/dm_regs_glob.v
+rtl/dm_regs_fe.v
+rtl/dm_regs_ring.v
+rtl/dm_regs.v
