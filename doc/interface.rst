@@ -137,8 +137,10 @@ of both AXI interfaces, the interconnect ports attached to the block must be
 reset with it, and no transfer survives a reset on either side.
 
 The release of ``rst_n`` reaches the core through a two-flop synchronizer, so
-the core leaves reset two or three cycles after the pin rises. An AXI4-Lite
-request presented in the first cycle after the core leaves reset is accepted
+the core leaves reset two or three cycles after the pin rises. Assertion
+reaches the core through the same two flops, so the outputs above are low
+from the third cycle after the pin falls. An AXI4-Lite request presented in
+the first cycle after the core leaves reset is accepted in the following cycle
 and answered normally. A register write before the front end has aligned (see
 below) is performed, but a command that needs a sample index takes the index
 0.
