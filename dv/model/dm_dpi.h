@@ -1,0 +1,72 @@
+#ifndef DM_DPI_H
+#define DM_DPI_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* front end */
+int fe_init(long long seed);
+int fe_load_codes(const char *path);
+int fe_load_secondary(const char *path);
+int fe_code_word(int index);
+int fe_secondary_code(int index);
+void fe_set_front(double sigma, int agc_nominal, double agc_step_db, double dc_i, double dc_q,
+                  int quant_floor);
+int fe_add_e1(int data_slot, int pilot_slot, int secondary_index, double cn0_dbhz, double code_phase,
+              double doppler, double doppler_rate, double carrier_phase);
+int fe_add_gps(int slot, double cn0_dbhz, double code_phase, double doppler, double doppler_rate,
+               double carrier_phase);
+void fe_set_data_seed(int sat, long long seed);
+void fe_set_enable(int sat, int enable);
+void fe_next_sample(int agc_word, int *sample_i, int *sample_q);
+void fe_next_analog(int agc_word, double *sample_i, double *sample_q);
+long long fe_sample_count(void);
+double fe_code_phase(int sat, long long sample);
+long long fe_code_epoch(int sat, long long sample);
+double fe_carrier_phase(int sat, long long sample);
+double fe_doppler(int sat, long long sample);
+int fe_data_symbol(int sat, long long epoch);
+int fe_satellites(void);
+double fe_amplitude(int sat);
+double fe_noise_sigma(void);
+
+int fe_check(long long seed);
+
+/* reference model */
+void model_reset(void);
+void model_code_write(int word, int value);
+void model_sample(long long index, int sample_i, int sample_q, int latch_now);
+void model_engine_command(int op, int channel, long long index, long long start_index, int fraction, int chip,
+                          int code_count, int second, int carr_phase, int code_rate, int carr_rate, long long mode,
+                          long long slew);
+void model_trk_config(int channel, int word, int value);
+int model_trk_status(int channel);
+int model_expected_count(int ring);
+int model_expected_words(int ring, int record);
+long long model_expected_word(int ring, int record, int word);
+int model_find_record(int ring, long long word0, long long word1);
+void model_mark_matched(int ring, int record);
+int model_unmatched(int ring);
+int model_latch_count(void);
+int model_unmatched_before(int ring, long long index);
+void model_fe_reset(void);
+void model_fe_release(long long edge0);
+void model_fe_edge(long long edge, int value, int latch_now);
+long long model_fe_index_at(long long cycle);
+long long model_fe_input_cycle(long long n);
+int model_fe_aligned(void);
+int model_check(long long seed);
+void model_regs_reset(int build_engines);
+int model_reg_count(void);
+int model_reg_info(int index, int *address, int *reset, int *rw_mask, int *w1c_mask);
+int model_reg_write(int address, int data, int strb);
+int model_reg_read(int address, int *data);
+int model_reg_write_at(int address, int data, int strb, long long index);
+void model_code_window_preset(int word, int value);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

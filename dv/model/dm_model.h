@@ -1,0 +1,130 @@
+#ifndef DM_MODEL_H
+#define DM_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MODEL_CHANNELS 32
+#define MODEL_CODE_WORDS 13824
+#define MODEL_RECORD_WORDS 16
+#define MODEL_RINGS 4
+
+#define RING_MEAS 0
+#define RING_DUMP 1
+#define RING_ACQ 2
+#define RING_EVENT 3
+
+#define REC_MEAS 1
+#define REC_DUMP 2
+#define REC_ACQ 3
+#define REC_EVENT 4
+
+#define OP_START 1
+#define OP_STOP 2
+#define OP_SLEW 3
+#define OP_MODE 4
+
+#define EVT_CODE_LOCK 0x10
+#define EVT_CODE_UNLOCK 0x11
+#define EVT_PHASE_LOCK 0x12
+#define EVT_PHASE_UNLOCK 0x13
+#define EVT_START_LATE 0x14
+#define EVT_UPDATE_LATE 0x15
+
+/* engine dump flags */
+#define DUMP_PARTIAL 0x01
+#define DUMP_START 0x02
+#define DUMP_MODE_APPLIED 0x04
+#define DUMP_LATE_UPDATE 0x08
+#define DUMP_JUMPED 0x10
+#define DUMP_SLEWED 0x20
+#define DUMP_GPS 0x40
+
+typedef struct {
+  int ring;
+  int words;
+  uint64_t word[MODEL_RECORD_WORDS];
+} record_t;
+
+typedef struct {
+  uint32_t fraction;
+  uint32_t chip;
+  uint32_t code_count;
+  uint32_t second;
+} code_phase_t;
+
+typedef struct {
+  int channel;
+  int32_t sums[12];
+  uint64_t first_index;
+  uint32_t length;
+  code_phase_t phase;
+  uint32_t jumps;
+  uint32_t slews;
+  uint32_t code_rate;
+  int32_t carr_rate;
+  uint32_t flags;
+} dump_t;
+
+typedef struct {
+  int channel;
+  uint32_t code_rate;
+  int32_t carr_rate;
+  int jump;
+  uint64_t not_before;
+} update_t;
+
+typedef struct {
+  int channel;
+  uint64_t index;
+  code_phase_t phase;
+  uint64_t carrier;
+  uint32_t code_rate;
+  int32_t carr_rate;
+  uint32_t slews;
+  uint32_t jumps;
+  int running;
+  int gps;
+} latch_t;
+
+/* code memory */
+void model_code_store(int word, uint32_t value);
+int model_code_chip(int slot, int chip);
+
+/* engines */
+void engine_reset(void);
+void engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
+                    uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew);
+void engine_sample(uint64_t index, int sample_i, int sample_q, int latch_now);
+void engine_update(const update_t *update);
+int engine_running(int channel);
+void engine_channel_state(int channel, code_phase_t *phase, uint64_t *carrier, uint32_t *code_rate,
+                          int32_t *carr_rate);
+
+/* loop processor */
+void trk_reset(void);
+void trk_config(int channel, int word, uint32_t value);
+void trk_set_sync(int channel, int done, int polarity);
+void trk_set_secondary_code(int index, uint32_t code);
+void trk_set_secondary_select(int channel, int index);
+void trk_dump(const dump_t *dump);
+uint32_t trk_status(int channel);
+
+/* outputs of the units, consumed by the top */
+void model_emit_dump_record(const record_t *record);
+void model_emit_event(int channel, int code, uint64_t index, const uint64_t *words);
+void model_emit_update(const update_t *update);
+void model_emit_latch(const latch_t *latch);
+void model_emit_mode_applied(int channel);
+
+/* registers */
+void regs_mode_applied(int channel);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,497 @@
+#include <math.h>
+#include <string.h>
+
+#include "dm_model.h"
+
+#define CMD_LEAD 4
+#define START_LEAD 64
+#define SLEW_LEAD 64
+#define LENGTH_CAP 262143
+#define SPACING_MAX 0x8000u
+#define E1_CHIPS 4092
+#define GPS_CHIPS 1023
+#define E1_SECONDARY 25
+#define GPS_SECONDARY 20
+#define E1_SLOTS 100
+#define HALF_CHIP 0x80000000ll
+
+typedef __int128 wide_t;
+
+typedef struct {
+  int valid;
+  int effective;
+  uint64_t index;
+  uint64_t start_index;
+  code_phase_t phase;
+  uint32_t carr_phase;
+  uint32_t code_rate;
+  int32_t carr_rate;
+  uint64_t mode;
+} start_command;
+
+typedef struct {
+  int valid;
+  int older;
+  uint64_t index;
+  uint64_t mode;
+  int slot_change;
+} mode_command;
+
+typedef struct {
+  int valid;
+  int older;
+  uint64_t index;
+  int64_t move;
+} slew_command;
+
+typedef struct {
+  int valid;
+  int older;
+  uint64_t index;
+} stop_command;
+
+typedef struct {
+  int running;
+  int waiting;
+  int length;
+  int period;
+  wide_t phase;
+  int crossing;
+  uint32_t code_rate;
+  int32_t carr_rate;
+  uint64_t carrier;
+  uint64_t mode;
+  uint32_t jumps;
+  uint32_t slews;
+  uint32_t late_count;
+
+  int integrating;
+  int partial_at_start;
+  dump_t acc;
+
+  start_command start;
+  stop_command stop;
+  mode_command mode_cmd;
+  slew_command slew;
+  int update_valid;
+  update_t update;
+  int pending_jump;
+} channel_t;
+
+static channel_t channels[MODEL_CHANNELS];
+static uint32_t code_memory[MODEL_CODE_WORDS];
+static int cos_table[64];
+static int sin_table[64];
+static int tables_ready;
+
+void model_code_store(int word, uint32_t value) {
+  if (word >= 0 && word < MODEL_CODE_WORDS) code_memory[word] = value;
+}
+
+static int word_base(int slot) { return slot < E1_SLOTS ? 128 * slot : 12800 + 32 * (slot - E1_SLOTS); }
+
+int model_code_chip(int slot, int chip) {
+  int word;
+  if (slot < 0 || slot > 131) return 1;
+  word = word_base(slot) + (chip >> 5);
+  if (word >= MODEL_CODE_WORDS) return 1;
+  return ((code_memory[word] >> (chip & 31)) & 1) ? -1 : 1;
+}
+
+static void build_tables(void) {
+  int k;
+  for (k = 0; k < 64; k++) {
+    double angle = 2.0 * 3.14159265358979323846 * (k + 0.5) / 64.0;
+    cos_table[k] = (int)lround(31.0 * cos(angle));
+    sin_table[k] = (int)lround(31.0 * sin(angle));
+  }
+  tables_ready = 1;
+}
+
+static int mode_pilot_replica(uint64_t mode) { return (int)(mode & 3); }
+static int mode_data_replica(uint64_t mode) { return (int)((mode >> 2) & 3); }
+static int mode_pilot_slot(uint64_t mode) { return (int)((mode >> 4) & 0xff); }
+static int mode_data_slot(uint64_t mode) { return (int)((mode >> 12) & 0xff); }
+
+static uint32_t clamp_spacing(uint64_t value) {
+  uint32_t spacing = (uint32_t)(value & 0xffff);
+  return spacing > SPACING_MAX ? SPACING_MAX : spacing;
+}
+
+static uint64_t clamp_mode(uint64_t mode) {
+  uint64_t early = clamp_spacing(mode >> 20);
+  uint64_t very_early = clamp_spacing(mode >> 36);
+  mode &= ~((uint64_t)0xffffffff << 20);
+  return mode | (early << 20) | (very_early << 36);
+}
+
+static wide_t modulus(const channel_t *ch) { return (((wide_t)65536 * ch->period * ch->length) << 32); }
+
+static wide_t wrap(const channel_t *ch, wide_t value) {
+  wide_t m = modulus(ch);
+  value %= m;
+  if (value < 0) value += m;
+  return value;
+}
+
+static wide_t phase_of(const channel_t *ch, code_phase_t p) {
+  wide_t chips = ((wide_t)p.second * ch->period + p.code_count) * ch->length + p.chip;
+  return wrap(ch, (chips << 32) + p.fraction);
+}
+
+static code_phase_t digits(const channel_t *ch, wide_t phase) {
+  code_phase_t p;
+  wide_t chips = phase >> 32;
+  wide_t periods = chips / ch->length;
+  p.fraction = (uint32_t)(phase & 0xffffffffu);
+  p.chip = (uint32_t)(chips % ch->length);
+  p.code_count = (uint32_t)(periods % ch->period);
+  p.second = (uint32_t)((periods / ch->period) & 0xffff);
+  return p;
+}
+
+static int level(int replica, int slot, int chip, uint32_t fraction) {
+  int c = model_code_chip(slot, chip);
+  int sa = fraction < 0x80000000u ? 1 : -1;
+  int sb = ((((uint64_t)fraction * 12) >> 32) & 1) ? -1 : 1;
+  switch (replica) {
+    case 0: return 4 * c;
+    case 1: return 4 * c * sa;
+    case 2: return c * (3 * sa + sb);
+    default: return c * (3 * sa - sb);
+  }
+}
+
+/* tap at the prompt plus offset (2^-32 chip, within half a chip either way) */
+static void tap_phase(const channel_t *ch, code_phase_t prompt, int64_t offset, int *chip, uint32_t *fraction) {
+  int64_t sum = (int64_t)prompt.fraction + offset;
+  int carry = 0;
+  if (sum >= (int64_t)1 << 32) carry = 1;
+  if (sum < 0) carry = -1;
+  *fraction = (uint32_t)sum;
+  *chip = ((int)prompt.chip + carry + ch->length) % ch->length;
+}
+
+static void clear_pending_after_stop(channel_t *ch) {
+  ch->mode_cmd.valid = 0;
+  ch->slew.valid = 0;
+  ch->update_valid = 0;
+  ch->pending_jump = 0;
+}
+
+static void emit_idle_latch(int channel, uint64_t index) {
+  latch_t latch;
+  memset(&latch, 0, sizeof(latch));
+  latch.channel = channel;
+  latch.index = index;
+  model_emit_latch(&latch);
+}
+
+static dump_t finish_integration(const channel_t *ch, int ends_at_cap) {
+  dump_t dump = ch->acc;
+  if (ch->partial_at_start || ends_at_cap) dump.flags |= DUMP_PARTIAL;
+  return dump;
+}
+
+static void begin_integration(channel_t *ch, int channel, uint64_t index, uint32_t flags, int partial) {
+  memset(&ch->acc, 0, sizeof(ch->acc));
+  ch->acc.channel = channel;
+  ch->acc.first_index = index;
+  ch->acc.phase = digits(ch, ch->phase);
+  ch->acc.jumps = ch->jumps;
+  ch->acc.slews = ch->slews;
+  ch->acc.code_rate = ch->code_rate;
+  ch->acc.carr_rate = ch->carr_rate;
+  ch->acc.flags = flags | (ch->length == GPS_CHIPS ? DUMP_GPS : 0);
+  ch->partial_at_start = partial;
+  ch->integrating = 1;
+}
+
+static void integrate(channel_t *ch, code_phase_t prompt, int sample_i, int sample_q) {
+  int k = (int)(((uint32_t)ch->carrier) >> 26);
+  int yi = sample_i * cos_table[k] + sample_q * sin_table[k];
+  int yq = sample_q * cos_table[k] - sample_i * sin_table[k];
+  int64_t early = (int64_t)clamp_spacing(ch->mode >> 20) << 16;
+  int64_t very_early = (int64_t)clamp_spacing(ch->mode >> 36) << 16;
+  int64_t offsets[5];
+  int pilot_replica = mode_pilot_replica(ch->mode);
+  int pilot_slot = mode_pilot_slot(ch->mode);
+  int levels[6];
+  int tap;
+
+  offsets[0] = very_early;
+  offsets[1] = early;
+  offsets[2] = 0;
+  offsets[3] = -early;
+  offsets[4] = -very_early;
+  for (tap = 0; tap < 5; tap++) {
+    int chip;
+    uint32_t fraction;
+    tap_phase(ch, prompt, offsets[tap], &chip, &fraction);
+    levels[tap] = level(pilot_replica, pilot_slot, chip, fraction);
+  }
+  levels[5] = level(mode_data_replica(ch->mode), mode_data_slot(ch->mode), (int)prompt.chip, prompt.fraction);
+
+  for (tap = 0; tap < 6; tap++) {
+    ch->acc.sums[2 * tap] = (int32_t)((uint32_t)ch->acc.sums[2 * tap] + (uint32_t)(yi * levels[tap]));
+    ch->acc.sums[2 * tap + 1] = (int32_t)((uint32_t)ch->acc.sums[2 * tap + 1] + (uint32_t)(yq * levels[tap]));
+  }
+  ch->acc.length++;
+}
+
+static void emit_running_latch(const channel_t *ch, int channel, uint64_t index, code_phase_t prompt) {
+  latch_t latch;
+  memset(&latch, 0, sizeof(latch));
+  latch.channel = channel;
+  latch.index = index;
+  latch.phase = prompt;
+  latch.carrier = (ch->carrier >> 16) & 0xffffffffffffull;
+  latch.code_rate = ch->code_rate;
+  latch.carr_rate = ch->carr_rate;
+  latch.slews = ch->slews;
+  latch.jumps = ch->jumps;
+  latch.running = 1;
+  latch.gps = ch->length == GPS_CHIPS;
+  model_emit_latch(&latch);
+}
+
+static void begin_run(channel_t *ch) {
+  int slot = mode_pilot_slot(ch->start.mode);
+  ch->length = slot < E1_SLOTS ? E1_CHIPS : GPS_CHIPS;
+  ch->period = slot < E1_SLOTS ? E1_SECONDARY : GPS_SECONDARY;
+  ch->phase = phase_of(ch, ch->start.phase);
+  ch->carrier = ch->start.carr_phase;
+  ch->code_rate = ch->start.code_rate;
+  ch->carr_rate = ch->start.carr_rate;
+  ch->mode = ch->start.mode;
+  ch->jumps = 0;
+  ch->slews = 0;
+  ch->late_count = 0;
+  ch->crossing = 0;
+  ch->running = 1;
+  ch->waiting = 0;
+  ch->start.valid = 0;
+}
+
+static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, int latch_now) {
+  channel_t *ch = &channels[channel];
+  int first_of_run = 0;
+  int boundary;
+  uint32_t flags = 0;
+  int partial = 0;
+  code_phase_t prompt;
+  uint32_t old_chip;
+
+  if (ch->start.valid && !ch->start.effective && n >= ch->start.index + CMD_LEAD) {
+    ch->running = 0;
+    ch->integrating = 0;
+    if (ch->mode_cmd.valid && ch->mode_cmd.older) ch->mode_cmd.valid = 0;
+    if (ch->slew.valid && ch->slew.older) ch->slew.valid = 0;
+    if (ch->stop.valid && ch->stop.older) ch->stop.valid = 0;
+    ch->update_valid = 0;
+    ch->pending_jump = 0;
+    ch->start.effective = 1;
+    ch->waiting = 1;
+  }
+
+  if (!ch->running && ch->stop.valid && n >= ch->stop.index + CMD_LEAD) {
+    ch->start.valid = 0;
+    ch->waiting = 0;
+    clear_pending_after_stop(ch);
+    ch->stop.valid = 0;
+  }
+
+  if (ch->waiting && ch->start.valid && n == ch->start.start_index) {
+    begin_run(ch);
+    first_of_run = 1;
+  }
+
+  if (!ch->running) {
+    if (latch_now) emit_idle_latch(channel, n);
+    return;
+  }
+
+  boundary = first_of_run || ch->crossing || (ch->integrating && ch->acc.length >= LENGTH_CAP);
+
+  if (first_of_run) {
+    flags |= DUMP_START;
+    partial = 1;
+    if (ch->mode_cmd.valid && !ch->mode_cmd.slot_change && n >= ch->mode_cmd.index + CMD_LEAD) {
+      ch->mode = ch->mode_cmd.mode;
+      ch->mode_cmd.valid = 0;
+      flags |= DUMP_MODE_APPLIED;
+      model_emit_mode_applied(channel);
+    }
+  } else if (boundary) {
+    int ends_at_cap = !ch->crossing;
+    int ending_partial = ch->partial_at_start || ends_at_cap;
+    wide_t move = 0;
+    int moved = 0;
+
+    dump_t finished = finish_integration(ch, ends_at_cap);
+
+    /* the loop run of this dump ends long after the boundary, so its update
+       is handed over only after the pending registers have applied */
+    if (ch->stop.valid && n >= ch->stop.index + CMD_LEAD) {
+      ch->running = 0;
+      ch->integrating = 0;
+      ch->stop.valid = 0;
+      clear_pending_after_stop(ch);
+      trk_dump(&finished);
+      if (latch_now) emit_idle_latch(channel, n);
+      return;
+    }
+
+    if (ch->mode_cmd.valid && !ch->mode_cmd.slot_change && n >= ch->mode_cmd.index + CMD_LEAD) {
+      ch->mode = ch->mode_cmd.mode;
+      ch->mode_cmd.valid = 0;
+      flags |= DUMP_MODE_APPLIED;
+      model_emit_mode_applied(channel);
+    }
+
+    if (ch->update_valid && n >= ch->update.not_before) {
+      ch->code_rate = ch->update.code_rate;
+      ch->carr_rate = ch->update.carr_rate;
+      if (ch->acc.first_index >= ch->update.not_before) {
+        flags |= DUMP_LATE_UPDATE;
+        ch->late_count = (ch->late_count + 1) & 0xff;
+        model_emit_event(channel, EVT_UPDATE_LATE, n, NULL);
+      }
+      if (ch->update.jump != 0) ch->pending_jump = ch->update.jump;
+      ch->update_valid = 0;
+    }
+
+    if (!ending_partial) {
+      int slew_due = ch->slew.valid && n >= ch->slew.index + SLEW_LEAD;
+      int switch_pending = ch->mode_cmd.valid && ch->mode_cmd.slot_change;
+      int switch_due = switch_pending && n >= ch->mode_cmd.index + SLEW_LEAD;
+      int apply_slew = slew_due && (!switch_pending || switch_due);
+      int apply_switch = switch_due && (!ch->slew.valid || slew_due);
+
+      if (ch->pending_jump != 0) {
+        move += ch->pending_jump == 1 ? HALF_CHIP : -HALF_CHIP;
+        ch->jumps = (ch->jumps + 1) & 0xff;
+        ch->pending_jump = 0;
+        flags |= DUMP_JUMPED;
+        moved = 1;
+      }
+      if (apply_slew) {
+        move += ch->slew.move;
+        ch->slews = (ch->slews + 1) & 0xff;
+        ch->slew.valid = 0;
+        flags |= DUMP_SLEWED;
+        moved = 1;
+      }
+      if (apply_switch) {
+        ch->mode = ch->mode_cmd.mode;
+        ch->mode_cmd.valid = 0;
+        flags |= DUMP_MODE_APPLIED;
+        model_emit_mode_applied(channel);
+      }
+      if (moved) {
+        wide_t whole = (wide_t)ch->length << 32;
+        wide_t rest = move % whole;
+        if (rest != 0) partial = 1;
+        ch->phase = wrap(ch, ch->phase + move);
+      }
+    }
+    trk_dump(&finished);
+  }
+
+  if (boundary) begin_integration(ch, channel, n, flags, partial);
+
+  prompt = digits(ch, ch->phase);
+  integrate(ch, prompt, sample_i, sample_q);
+  if (latch_now) emit_running_latch(ch, channel, n, prompt);
+
+  old_chip = prompt.chip;
+  ch->phase = wrap(ch, ch->phase + ch->code_rate);
+  ch->crossing = old_chip == (uint32_t)(ch->length - 1) && digits(ch, ch->phase).chip == 0;
+  ch->carrier += (uint64_t)(int64_t)ch->carr_rate;
+}
+
+void engine_reset(void) {
+  memset(channels, 0, sizeof(channels));
+  if (!tables_ready) build_tables();
+}
+
+void engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
+                    uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew) {
+  channel_t *ch;
+  if (channel < 0 || channel >= MODEL_CHANNELS) return;
+  ch = &channels[channel];
+
+  switch (op) {
+    case OP_START:
+      if (start_index < index + START_LEAD) {
+        uint64_t words[6] = {start_index, 0, 0, 0, 0, 0};
+        model_emit_event(channel, EVT_START_LATE, index, words);
+        return;
+      }
+      ch->start.valid = 1;
+      ch->start.effective = 0;
+      ch->start.index = index;
+      ch->start.start_index = start_index;
+      ch->start.phase = phase;
+      ch->start.carr_phase = carr_phase;
+      ch->start.code_rate = code_rate;
+      ch->start.carr_rate = carr_rate;
+      ch->start.mode = clamp_mode(mode);
+      ch->mode_cmd.older = 1;
+      ch->slew.older = 1;
+      ch->stop.older = 1;
+      break;
+
+    case OP_STOP:
+      ch->stop.valid = 1;
+      ch->stop.older = 0;
+      ch->stop.index = index;
+      break;
+
+    case OP_MODE: {
+      uint64_t before = (ch->start.valid) ? ch->start.mode : ch->mode;
+      mode = clamp_mode(mode);
+      ch->mode_cmd.valid = 1;
+      ch->mode_cmd.older = 0;
+      ch->mode_cmd.index = index;
+      ch->mode_cmd.mode = mode;
+      ch->mode_cmd.slot_change =
+          mode_pilot_slot(mode) != mode_pilot_slot(before) || mode_data_slot(mode) != mode_data_slot(before);
+      break;
+    }
+
+    case OP_SLEW:
+      ch->slew.valid = 1;
+      ch->slew.older = 0;
+      ch->slew.index = index;
+      ch->slew.move = slew;
+      break;
+
+    default:
+      break;
+  }
+}
+
+void engine_update(const update_t *update) {
+  channel_t *ch;
+  if (update->channel < 0 || update->channel >= MODEL_CHANNELS) return;
+  ch = &channels[update->channel];
+  ch->update = *update;
+  ch->update_valid = 1;
+}
+
+void engine_sample(uint64_t index, int sample_i, int sample_q, int latch_now) {
+  int channel;
+  for (channel = 0; channel < MODEL_CHANNELS; channel++) channel_sample(channel, index, sample_i, sample_q, latch_now);
+}
+
+int engine_running(int channel) { return channels[channel].running; }
+
+void engine_channel_state(int channel, code_phase_t *phase, uint64_t *carrier, uint32_t *code_rate,
+                          int32_t *carr_rate) {
+  const channel_t *ch = &channels[channel];
+  *phase = digits(ch, ch->phase);
+  *carrier = ch->carrier;
+  *code_rate = ch->code_rate;
+  *carr_rate = ch->carr_rate;
+}

@@ -1,0 +1,299 @@
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dm_dpi.h"
+#include "dm_model.h"
+
+#define RESP_OKAY 0
+#define RESP_SLVERR 2
+
+#define CODE_WORDS 13824
+#define CHANNELS 32
+
+/* access flags of a register */
+#define REG_RO 0x01
+#define REG_WO 0x02
+#define REG_COMMAND 0x04
+#define REG_VOLATILE 0x08
+#define REG_SIDE_EFFECT 0x10
+#define REG_UNDEFINED 0x20
+
+typedef struct {
+  uint32_t address;
+  uint32_t reset;
+  uint32_t rw_mask;
+  uint32_t w1c_mask;
+  int flags;
+  uint32_t value;
+} reg_t;
+
+static reg_t *regs;
+static int reg_count;
+static int reg_capacity;
+static uint32_t pending_loop[CHANNELS][10];
+static int pending_valid[CHANNELS];
+static int engines = 4;
+static uint32_t code_window[CODE_WORDS];
+
+static void add(uint32_t address, uint32_t reset, uint32_t rw_mask, uint32_t w1c_mask, int flags) {
+  reg_t *r;
+  if (reg_count == reg_capacity) {
+    reg_capacity = reg_capacity ? 2 * reg_capacity : 512;
+    regs = (reg_t *)realloc(regs, (size_t)reg_capacity * sizeof(reg_t));
+  }
+  r = &regs[reg_count++];
+  r->address = address;
+  r->reset = reset;
+  r->rw_mask = rw_mask;
+  r->w1c_mask = w1c_mask;
+  r->flags = flags;
+  r->value = reset;
+}
+
+static void build(void) {
+  int ring;
+  int channel;
+  uint32_t caps = engines == 4 ? 0x00040E04u : 0x00010C01u;
+
+  reg_count = 0;
+
+  /* global */
+  add(0x10000, 0x444D4731u, 0, 0, REG_RO);
+  add(0x10004, 0x00010000u, 0, 0, REG_RO);
+  add(0x10008, caps, 0, 0, REG_RO);
+  add(0x1000C, 0, 0, 0, REG_UNDEFINED);
+  add(0x10010, 0, 0, 0x1ffff, 0);
+  add(0x10014, 0, 0x1ffff, 0, 0);
+  add(0x10018, 0, 0, 0, REG_RO | REG_VOLATILE);
+  add(0x1001C, 0, 0, 0, REG_RO);
+  add(0x10020, 0, 0x1ffffff, 0, 0);
+  add(0x10024, 0, 0x1ffffff, 0, 0);
+  add(0x10028, 0, 0x1ffffff, 0, 0);
+  add(0x1002C, 0, 0x1ffffff, 0, 0);
+
+  /* measurement, PPS and time mark */
+  add(0x10200, 0, 0, 0, REG_WO | REG_COMMAND);
+  add(0x10204, 0, 0xffffffffu, 0, 0);
+  add(0x10208, 0, 0xffffffffu, 0, 0);
+  add(0x1020C, 0x035A4E90u, 0xffffffffu, 0, 0);
+  add(0x10210, 0, 0, 0x700, 0);
+  add(0x10214, 0, 0, 0, REG_RO);
+  add(0x10218, 0, 0, 0, REG_RO);
+  add(0x10220, 0, 0x3, 0, 0);
+  add(0x10224, 0, 0xffffffffu, 0, 0);
+  add(0x10228, 0, 0xffffffffu, 0, 0);
+  add(0x1022C, 0, 0xffffffffu, 0, REG_SIDE_EFFECT);
+  add(0x10230, 0, 0xffffffffu, 0, 0);
+  add(0x10234, 0, 0xffffffffu, 0, 0);
+  add(0x10238, 0, 0, 0x300, 0);
+  add(0x1023C, 0, 0, 0, REG_RO);
+  add(0x10240, 0, 0, 0x300, 0);
+  add(0x10244, 0, 0, 0, REG_RO);
+  add(0x10248, 0, 0, 0, REG_RO);
+  add(0x1024C, 0, 0, 0, REG_RO);
+
+  /* acquisition; TWIDDLE_READY rises once the tables are filled after reset */
+  add(0x10400, 0, 0, 0, REG_WO | REG_COMMAND);
+  add(0x10404, 0, 0, 0xf00, REG_VOLATILE);
+  add(0x10408, 0, 0xffffffffu, 0, 0);
+  add(0x1040C, 0, 0xffffffffu, 0, 0);
+  add(0x10410, 1, 0x7, 0, 0);
+  add(0x10414, 0, 0x3ffff, 0, 0);
+  add(0x10418, 0, 0xffffffffu, 0, 0);
+  add(0x1041C, 0, 0x3f, 0, 0);
+  add(0x10420, 1, 0x7, 0, 0);
+
+  for (ring = 0; ring < 4; ring++) {
+    uint32_t base = 0x10600 + 0x40 * (uint32_t)ring;
+    add(base + 0x00, 0, 0xfffff000u, 0, 0);
+    add(base + 0x04, 0, 0xff, 0, 0);
+    add(base + 0x08, 0, 0x1f, 0, 0);
+    add(base + 0x0C, 0, 0x1, 0, REG_SIDE_EFFECT);
+    add(base + 0x10, 0, 0xffffffffu, 0, 0);
+    add(base + 0x14, 0, 0, 0, REG_RO);
+    add(base + 0x18, 0, 0, 0, REG_RO);
+    add(base + 0x1C, 0, 0, 0, REG_RO);
+    add(base + 0x20, 0x2, 0, 0, REG_RO);
+    add(base + 0x24, 0, 0, 0, REG_RO);
+    add(base + 0x28, 0, 0xffff, 0, 0);
+    add(base + 0x2C, 0, 0xffffffffu, 0, 0);
+  }
+
+  for (channel = 0; channel < CHANNELS; channel++) {
+    uint32_t base = 0x11000 + 0x80 * (uint32_t)channel;
+    int absent = channel >= 8 * engines;
+    uint32_t keep = absent ? 0 : 0xffffffffu;
+    int flags = absent ? REG_RO : 0;
+    add(base + 0x00, 0, 0, 0, REG_WO | REG_COMMAND);
+    add(base + 0x04, 0, 0, absent ? 0 : 0x300, 0);
+    add(base + 0x08, 0, keep & 0x1ffffff, 0, flags);
+    add(base + 0x0C, 0, keep, 0, flags);
+    add(base + 0x10, 0, keep & 0xffff, 0, flags);
+    add(base + 0x14, 0, keep & 0x0fff077f, 0, flags);
+    add(base + 0x18, 0, keep & 0x1fffff, 0, flags);
+    add(base + 0x1C, 0, keep & 0x1fffff, 0, flags);
+    add(base + 0x20, 0, keep & 0x1fffff, 0, flags);
+    add(base + 0x24, 0, keep & 0x1fffff, 0, flags);
+    add(base + 0x28, 0, keep & 0x1fffff, 0, flags);
+    add(base + 0x2C, 0, keep & 0x1fffff, 0, flags);
+    add(base + 0x30, 0, keep, 0, flags);
+    add(base + 0x34, 0, keep, 0, flags);
+    add(base + 0x38, 0, keep, 0, flags);
+    add(base + 0x3C, 0, keep, 0, flags);
+    add(base + 0x40, 0, keep, 0, flags);
+    add(base + 0x44, 0, keep, 0, flags);
+    add(base + 0x48, 0, keep & 0x1ffff, 0, flags);
+    add(base + 0x4C, 0, keep & 0xffff, 0, flags);
+    add(base + 0x50, 0, keep, 0, flags);
+    add(base + 0x54, 0, keep, 0, flags);
+    add(base + 0x58, 0, keep, 0, flags);
+    add(base + 0x5C, 0, keep, 0, flags);
+    add(base + 0x60, 0, keep, 0, flags);
+    add(base + 0x64, 0, 0, 0, REG_RO);
+    add(base + 0x68, 0, 0, 0, REG_RO);
+    add(base + 0x6C, 0, 0, 0, REG_RO);
+  }
+}
+
+static reg_t *find(uint32_t address) {
+  int k;
+  address &= ~3u;
+  for (k = 0; k < reg_count; k++) {
+    if (regs[k].address == address) return &regs[k];
+  }
+  return NULL;
+}
+
+static int in_code_window(uint32_t address) { return address < 0x10000; }
+
+void model_regs_reset(int build_engines) {
+  engines = build_engines;
+  memset(pending_valid, 0, sizeof(pending_valid));
+  build();
+}
+
+int model_reg_count(void) { return reg_count; }
+
+int model_reg_info(int index, int *address, int *reset, int *rw_mask, int *w1c_mask) {
+  if (index < 0 || index >= reg_count) return -1;
+  *address = (int)regs[index].address;
+  *reset = (int)regs[index].reset;
+  *rw_mask = (int)regs[index].rw_mask;
+  *w1c_mask = (int)regs[index].w1c_mask;
+  return regs[index].flags;
+}
+
+int model_reg_write(int address, int data, int strb) {
+  uint32_t a = (uint32_t)address & 0x1ffff;
+  reg_t *r;
+  if (in_code_window(a)) {
+    if ((a >> 2) >= CODE_WORDS || strb != 0xf) return RESP_SLVERR;
+    code_window[a >> 2] = (uint32_t)data;
+    model_code_write((int)(a >> 2), data);
+    return RESP_OKAY;
+  }
+  r = find(a);
+  if (!r || strb != 0xf) return RESP_SLVERR;
+  if ((r->flags & REG_COMMAND) && __builtin_popcount((unsigned)data & 0xf) > 1) return RESP_SLVERR;
+  r->value = (r->value & ~r->rw_mask) | ((uint32_t)data & r->rw_mask);
+  r->value &= ~((uint32_t)data & r->w1c_mask);
+  return RESP_OKAY;
+}
+
+int model_reg_read(int address, int *data) {
+  uint32_t a = (uint32_t)address & 0x1ffff;
+  reg_t *r;
+  *data = 0;
+  if (in_code_window(a)) {
+    if ((a >> 2) >= CODE_WORDS) return RESP_SLVERR;
+    *data = (int)code_window[a >> 2];
+    return RESP_OKAY;
+  }
+  r = find(a);
+  if (!r) return RESP_SLVERR;
+  *data = (r->flags & REG_WO) ? 0 : (int)r->value;
+  return RESP_OKAY;
+}
+
+static uint32_t value_at(uint32_t address) {
+  reg_t *r = find(address);
+  return r ? r->value : 0;
+}
+
+
+static uint32_t pending_select[CHANNELS];
+
+static void load_loop_words(int channel, uint32_t base) {
+  int word;
+  for (word = 0; word < 10; word++) trk_config(channel, word, value_at(base + 0x14 + 4 * (uint32_t)word));
+  trk_set_secondary_select(channel, (int)((value_at(base + 0x08) >> 20) & 3));
+}
+
+/* the engine applied the MODE of an APPLY, so its loop fields become active */
+void regs_mode_applied(int channel) {
+  int word;
+  if (channel < 0 || channel >= CHANNELS || !pending_valid[channel]) return;
+  for (word = 0; word < 10; word++) trk_config(channel, word, pending_loop[channel][word]);
+  trk_set_secondary_select(channel, (int)pending_select[channel]);
+  pending_valid[channel] = 0;
+}
+
+static void channel_command(int channel, uint32_t command, uint64_t index) {
+  uint32_t base = 0x11000 + 0x80 * (uint32_t)channel;
+  code_phase_t phase;
+  uint64_t start_index = ((uint64_t)value_at(base + 0x40) << 32) | value_at(base + 0x3C);
+  uint64_t mode = (uint64_t)(value_at(base + 0x08) & 0xfffff) | ((uint64_t)value_at(base + 0x0C) << 20);
+  int64_t slew = (int64_t)(((uint64_t)value_at(base + 0x60) << 32) | value_at(base + 0x5C));
+  int op = 0;
+  int word;
+
+  if (channel >= 8 * engines) return;
+  phase.fraction = value_at(base + 0x44);
+  phase.chip = value_at(base + 0x48) & 0xfff;
+  phase.code_count = (value_at(base + 0x48) >> 12) & 0x1f;
+  phase.second = value_at(base + 0x4C) & 0xffff;
+
+  switch (command) {
+    case 1:
+      op = OP_START;
+      load_loop_words(channel, base);
+      pending_valid[channel] = 0;
+      break;
+    case 2:
+      op = OP_STOP;
+      break;
+    case 4:
+      op = OP_SLEW;
+      break;
+    case 8:
+      op = OP_MODE;
+      for (word = 0; word < 10; word++) pending_loop[channel][word] = value_at(base + 0x14 + 4 * (uint32_t)word);
+      pending_select[channel] = (value_at(base + 0x08) >> 20) & 3;
+      pending_valid[channel] = 1;
+      break;
+    default:
+      return;
+  }
+  engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
+                 (int32_t)value_at(base + 0x58), mode, slew);
+}
+
+/* a write with the sample index of its handshake; commands act on the page as it was */
+int model_reg_write_at(int address, int data, int strb, long long index) {
+  uint32_t a = (uint32_t)address & 0x1fffc;
+  int resp;
+  if (a >= 0x11000 && a < 0x12000 && (a & 0x7f) == 0 && strb == 0xf &&
+      __builtin_popcount((unsigned)data & 0xf) == 1) {
+    channel_command((int)((a - 0x11000) >> 7), (uint32_t)data & 0xf, (uint64_t)index);
+  }
+  resp = model_reg_write(address, data, strb);
+  if (resp == RESP_OKAY && a >= 0x10020 && a <= 0x1002C) trk_set_secondary_code((int)((a - 0x10020) >> 2), (uint32_t)data);
+  return resp;
+}
+
+/* code memory words that the testbench loaded behind the model's back */
+void model_code_window_preset(int word, int value) {
+  if (word >= 0 && word < CODE_WORDS) code_window[word] = (uint32_t)value;
+  model_code_write(word, value);
+}

@@ -1,0 +1,8 @@
+-f rtl/full.f
++incdir+dv/tb
+dv/tb/dm_tb_pkg.sv
+dv/tb/fe_driver.sv
+dv/tb/axil_host.sv
+dv/tb/axi_mem.sv
+dv/tb/time_mark_source.sv
+dv/tb/tb_top.sv
