@@ -11,8 +11,10 @@ six tap levels, the carrier table index and the sample then pass to
 adds the products into the channel's six complex accumulators. When a sample
 starts a new integration, the old sums leave on the dump port.
 
-``dm_nco`` is split into ``dm_nco`` (command intake, pending registers,
-decisions, dump headers, latch), ``dm_nco_phase`` (NCO state and arithmetic),
+``dm_nco`` is split into ``dm_nco`` (decisions, dump headers, latch),
+``dm_nco_intake`` (command and update intake, pending registers, control
+state, threshold compares, swap-set targets and the event queue),
+``dm_nco_phase`` (NCO state and arithmetic),
 ``dm_nco_window`` (code windows and fetches), ``dm_nco_replica`` (tap phases,
 subcarriers and levels) and ``dm_nco_slew`` (slew normalization).
 ``dm_corr`` contains the wipe-off and the products, and ``dm_corr_acc`` the
@@ -689,12 +691,38 @@ The checkers in ``dv/checkers/dm_engine_checker.sv``, bound by
        request
 
 The unit test in ``dv/unit/engine`` drives one engine (``dm_nco`` and
-``dm_corr``) with random samples, a code memory with backpressure and
-varying latency, starts, stops, slews, mode changes and loop updates with
-jumps and late updates, and compares every dump, latch record and event with
-a sample-level C model written from this document. The model keeps the code
+``dm_corr``) and compares every dump, latch record and event with a
+sample-level C model written from this document. The model keeps the code
 phase as one integer modulo *M*, so it checks the engine's digit arithmetic
-and slew normalization independently.
+and slew normalization independently. The plusarg ``mode`` selects the
+stimulus:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mode``
+     - Stimulus
+   * - ``random`` (default)
+     - random samples, starts, stops, slews, mode changes and loop updates
+       with jumps and late updates
+   * - ``r2``
+     - all eight channels cross into chip 0 of two different 1,023-chip codes
+       in the same sample at the end of a full epoch, where a loop update's
+       jump (``jump=1`` for +0.5 chip, ``jump=2`` for -0.5 chip) applies on
+       every channel, with both very early and very late spacings at 0.5 chip
+   * - ``cluster``
+     - START, STOP, MODE and SLEW commands on one channel, either written
+       within four samples of each other with one on a boundary sample or
+       due within four samples of each other with one due on it
+   * - ``wrap``
+     - backward slews of whole code periods across the secondary-code wrap
+       (and the wrap of *N*) and fractional backward slews at the 4,092-chip
+       and 1,023-chip wraps, each applied at the end of a full integration
+
+``fetch=slow`` replaces the code memory's random latency of 2 to 40 cycles by
+the bound of the code windows: every fetch is answered 70 cycles after the
+first request of its burst at the latest, with not-ready runs of up to 54
+cycles.
 
 Limits
 ------

@@ -40,13 +40,13 @@ module dm_nco #(
     output     [63:0] ch_late_count,
     output reg        mode_applied_valid,
     output reg [ 4:0] mode_applied_channel,
-    output reg        start_late_valid,
-    output reg [ 4:0] start_late_channel,
+    output            start_late_valid,
+    output     [ 4:0] start_late_channel,
 
-    output reg        ev_valid,
-    output reg [ 4:0] ev_channel,
-    output reg [ 7:0] ev_code,
-    output reg [63:0] ev_index,
+    output        ev_valid,
+    output [ 4:0] ev_channel,
+    output [ 7:0] ev_code,
+    output [63:0] ev_index,
 
     output reg         latch_valid,
     output reg [  4:0] latch_channel,
@@ -70,9 +70,7 @@ module dm_nco #(
   localparam CHANNELS = 8;
   localparam [17:0] LENGTH_MAX = 18'h3ffff;
   localparam MODE_W = 52;
-  localparam [15:0] HALF_CHIP = `DM_HALF_CHIP_SPACING;
   localparam [1:0] ENGINE_ID = ENGINE;
-  localparam EVENT_DEPTH = 8;
   localparam FLAG_PARTIAL = `DM_DUMP_PARTIAL;
   localparam FLAG_START = `DM_DUMP_START;
   localparam FLAG_MODE_APPLIED = `DM_DUMP_MODE_APPLIED;
@@ -81,37 +79,10 @@ module dm_nco #(
   localparam FLAG_SLEWED = `DM_DUMP_SLEWED;
   localparam FLAG_GPS = `DM_DUMP_GPS;
 
-  function [11:0] code_length;
-    input long_code;
-    begin
-      code_length = long_code ? `DM_GPS_CHIPS : `DM_E1_CHIPS;
-    end
-  endfunction
-
-  function [4:0] secondary_length;
-    input long_code;
-    begin
-      secondary_length = long_code ? `DM_GPS_SECONDARY : `DM_E1_SECONDARY;
-    end
-  endfunction
-
   function gps_slot;
     input [7:0] slot_number;
     begin
       gps_slot = slot_number >= `DM_E1_SLOTS;
-    end
-  endfunction
-
-  // threshold compare split in halves: {high greater, high equal, low greater or equal}
-  function [2:0] split_compare;
-    input [63:0] value;
-    input [63:0] threshold;
-    begin
-      split_compare = {
-        value[63:32] > threshold[63:32],
-        value[63:32] == threshold[63:32],
-        value[31:0] >= threshold[31:0]
-      };
     end
   endfunction
 
@@ -160,49 +131,6 @@ module dm_nco #(
     turn_reg <= slot;
   end
 
-  // control state
-  reg [CHANNELS-1:0] run_reg;
-  reg [CHANNELS-1:0] wait_reg;
-  reg [CHANNELS-1:0] start_pend_reg;
-  reg [CHANNELS-1:0] stop_pend_reg;
-  reg [CHANNELS-1:0] stop_old_reg;
-  reg [CHANNELS-1:0] mode_pend_reg;
-  reg [CHANNELS-1:0] mode_old_reg;
-  reg [CHANNELS-1:0] mode_slot_reg;
-  reg [CHANNELS-1:0] slew_pend_reg;
-  reg [CHANNELS-1:0] slew_old_reg;
-  reg [CHANNELS-1:0] slew_norm_reg;
-  reg [CHANNELS-1:0] upd_pend_reg;
-  reg [1:0] jump_pend_reg[0:CHANNELS-1];
-  reg [1:0] start_gen_reg[0:CHANNELS-1];
-  reg [1:0] stop_gen_reg[0:CHANNELS-1];
-  reg [1:0] mode_gen_reg[0:CHANNELS-1];
-  reg [1:0] slew_gen_reg[0:CHANNELS-1];
-  reg [1:0] upd_gen_reg[0:CHANNELS-1];
-  reg [7:0] late_count_reg[0:CHANNELS-1];
-
-  // pending operands
-  reg [63:0] start_index_reg[0:CHANNELS-1];
-  reg [63:0] start_thresh_reg[0:CHANNELS-1];
-  reg [64:0] start_phase_reg[0:CHANNELS-1];
-  reg [31:0] start_carr_reg[0:CHANNELS-1];
-  reg [31:0] start_code_rate_reg[0:CHANNELS-1];
-  reg [31:0] start_carr_rate_reg[0:CHANNELS-1];
-  reg [MODE_W-1:0] start_mode_reg[0:CHANNELS-1];
-  reg [63:0] stop_thresh_reg[0:CHANNELS-1];
-  reg [MODE_W-1:0] mode_value_reg[0:CHANNELS-1];
-  reg [63:0] mode_thresh_reg[0:CHANNELS-1];
-  reg [31:0] slew_frac_reg[0:CHANNELS-1];
-  reg [31:0] slew_whole_reg[0:CHANNELS-1];
-  reg [63:0] slew_thresh_reg[0:CHANNELS-1];
-  reg [11:0] slew_chip_reg[0:CHANNELS-1];
-  reg [4:0] slew_epoch_reg[0:CHANNELS-1];
-  reg [15:0] slew_second_reg[0:CHANNELS-1];
-  reg [CHANNELS-1:0] slew_period_reg;
-  reg [31:0] upd_code_rate_reg[0:CHANNELS-1];
-  reg [31:0] upd_carr_rate_reg[0:CHANNELS-1];
-  reg [1:0] upd_jump_reg[0:CHANNELS-1];
-  reg [63:0] upd_not_before_reg[0:CHANNELS-1];
 
   reg [17:0] length_reg[0:CHANNELS-1];
 
@@ -243,7 +171,6 @@ module dm_nco #(
   wire [15:0] n7_carr_high;
   wire [31:0] n7_cycle;
 
-
   // header of the running integration
   reg [63:0] hdr_first_reg[0:CHANNELS-1];
   reg [43:0] hdr_phase_reg[0:CHANNELS-1];
@@ -256,256 +183,23 @@ module dm_nco #(
   reg [6:0] hdr_flags_reg[0:CHANNELS-1];
 
   wire [127:0] mode_slots;
-  wire [127:0] start_slots;
 
   genvar g;
   generate
     for (g = 0; g < CHANNELS; g = g + 1) begin : g_mode_slots
-      assign mode_slots[g*16+:16]  = mode_state[g*MODE_W+4+:16];
-      assign start_slots[g*16+:16] = start_mode_reg[g][19:4];
+      assign mode_slots[g*16+:16] = mode_state[g*MODE_W+4+:16];
     end
   endgenerate
 
-  // bits 63:52 of the mode word are reserved
-  wire [11:0] mode_reserved_unused = cmd_mode[63:52];
-
-  // command intake
-  wire command_here = cmd_valid && (cmd_channel[4:3] == ENGINE_ID);
-
-  reg in_valid_reg;
-  reg [2:0] in_channel_reg;
-  reg [2:0] in_op_reg;
-  reg [63:0] in_index_reg;
-  reg [63:0] in_start_index_reg;
-  reg [64:0] in_phase_reg;
-  reg [31:0] in_carr_reg;
-  reg [31:0] in_code_rate_reg;
-  reg [31:0] in_carr_rate_reg;
-  reg [63:0] in_slew_reg;
-  reg [MODE_W-1:0] in_mode_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid_reg <= 1'b0;
-    end else begin
-      in_valid_reg <= command_here;
-    end
-  end
-
-  always @(posedge clk) begin
-    in_channel_reg <= cmd_channel[2:0];
-    in_op_reg <= cmd_op;
-    in_index_reg <= cmd_index;
-    in_start_index_reg <= cmd_start_index;
-    in_phase_reg <= cmd_code_phase;
-    in_carr_reg <= cmd_carr_phase;
-    in_code_rate_reg <= cmd_code_rate;
-    in_carr_rate_reg <= cmd_carr_rate;
-    in_slew_reg <= cmd_slew;
-    in_mode_reg <= cmd_mode[MODE_W-1:0];
-  end
-
-  // leads, carry-select over the halves
-  wire [32:0] near_low = {1'b0, in_index_reg[31:0]} + `DM_CMD_LEAD;
-  wire [32:0] far_low = {1'b0, in_index_reg[31:0]} + `DM_SLEW_LEAD;
-  wire [31:0] index_high_next = in_index_reg[63:32] + 32'd1;
-  wire [63:0] near_thresh = {near_low[32] ? index_high_next : in_index_reg[63:32], near_low[31:0]};
-  wire [63:0] far_thresh = {far_low[32] ? index_high_next : in_index_reg[63:32], far_low[31:0]};
-  wire [15:0] early_clamped = (in_mode_reg[`DM_MODE_E_SPACING] > HALF_CHIP) ? HALF_CHIP :
-      in_mode_reg[`DM_MODE_E_SPACING];
-  wire [15:0] very_clamped = (in_mode_reg[`DM_MODE_VE_SPACING] > HALF_CHIP) ? HALF_CHIP :
-      in_mode_reg[`DM_MODE_VE_SPACING];
-
-  reg i2_valid_reg;
-  reg [2:0] i2_channel_reg;
-  reg [2:0] i2_op_reg;
-  reg [63:0] i2_index_reg;
-  reg [63:0] i2_start_index_reg;
-  reg [64:0] i2_phase_reg;
-  reg [31:0] i2_carr_reg;
-  reg [31:0] i2_code_rate_reg;
-  reg [31:0] i2_carr_rate_reg;
-  reg [63:0] i2_slew_reg;
-  reg [MODE_W-1:0] i2_mode_reg;
-  reg [63:0] i2_near_reg;
-  reg [63:0] i2_far_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      i2_valid_reg <= 1'b0;
-    end else begin
-      i2_valid_reg <= in_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    i2_channel_reg <= in_channel_reg;
-    i2_op_reg <= in_op_reg;
-    i2_index_reg <= in_index_reg;
-    i2_start_index_reg <= in_start_index_reg;
-    i2_phase_reg <= in_phase_reg;
-    i2_carr_reg <= in_carr_reg;
-    i2_code_rate_reg <= in_code_rate_reg;
-    i2_carr_rate_reg <= in_carr_rate_reg;
-    i2_slew_reg <= in_slew_reg;
-    i2_mode_reg <= {very_clamped, early_clamped, in_mode_reg[19:0]};
-    i2_near_reg <= near_thresh;
-    i2_far_reg <= far_thresh;
-  end
-
-  wire start_late = !reached(split_compare(i2_start_index_reg, i2_far_reg));
-  wire i2_start = i2_valid_reg && (i2_op_reg == `DM_CMD_START);
-  wire i2_start_ok = i2_start && !start_late;
-  wire i2_stop = i2_valid_reg && (i2_op_reg == `DM_CMD_STOP);
-  wire i2_slew = i2_valid_reg && (i2_op_reg == `DM_CMD_SLEW);
-  wire i2_mode = i2_valid_reg && (i2_op_reg == `DM_CMD_MODE);
-  wire i2_starting = start_pend_reg[i2_channel_reg] || wait_reg[i2_channel_reg];
-  wire [15:0] i2_reference = i2_starting ? start_slots[i2_channel_reg*16+:16] :
-      mode_slots[i2_channel_reg*16+:16];
-  wire i2_slot_change = i2_mode_reg[19:4] != i2_reference;
-
-  always @(posedge clk) begin
-    if (i2_start_ok) begin
-      start_index_reg[i2_channel_reg] <= i2_start_index_reg;
-      start_thresh_reg[i2_channel_reg] <= i2_near_reg;
-      start_phase_reg[i2_channel_reg] <= i2_phase_reg;
-      start_carr_reg[i2_channel_reg] <= i2_carr_reg;
-      start_code_rate_reg[i2_channel_reg] <= i2_code_rate_reg;
-      start_carr_rate_reg[i2_channel_reg] <= i2_carr_rate_reg;
-      start_mode_reg[i2_channel_reg] <= i2_mode_reg;
-    end
-    if (i2_stop) begin
-      stop_thresh_reg[i2_channel_reg] <= i2_near_reg;
-    end
-    if (i2_mode) begin
-      mode_value_reg[i2_channel_reg]  <= i2_mode_reg;
-      mode_thresh_reg[i2_channel_reg] <= i2_slot_change ? i2_far_reg : i2_near_reg;
-    end
-    if (i2_slew) begin
-      slew_frac_reg[i2_channel_reg]   <= i2_slew_reg[31:0];
-      slew_whole_reg[i2_channel_reg]  <= i2_slew_reg[63:32];
-      slew_thresh_reg[i2_channel_reg] <= i2_far_reg;
-    end
-  end
-
-  // loop updates
-  reg u_valid_reg;
-  reg [2:0] u_channel_reg;
-  reg [31:0] u_code_rate_reg;
-  reg [31:0] u_carr_rate_reg;
-  reg [1:0] u_jump_reg;
-  reg [63:0] u_not_before_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      u_valid_reg <= 1'b0;
-    end else begin
-      u_valid_reg <= upd_valid && (upd_channel[4:3] == ENGINE_ID);
-    end
-  end
-
-  always @(posedge clk) begin
-    u_channel_reg <= upd_channel[2:0];
-    u_code_rate_reg <= upd_code_rate;
-    u_carr_rate_reg <= upd_carr_rate;
-    u_jump_reg <= upd_jump;
-    u_not_before_reg <= upd_not_before;
-  end
-
-  always @(posedge clk) begin
-    if (u_valid_reg) begin
-      upd_code_rate_reg[u_channel_reg] <= u_code_rate_reg;
-      upd_carr_rate_reg[u_channel_reg] <= u_carr_rate_reg;
-      upd_jump_reg[u_channel_reg] <= u_jump_reg;
-      upd_not_before_reg[u_channel_reg] <= u_not_before_reg;
-    end
-  end
-
-  // slew normalization
-  wire slew_done;
-  wire [2:0] slew_done_channel;
-  wire [1:0] slew_done_tag;
-  wire [11:0] slew_done_chip;
-  wire [4:0] slew_done_epoch;
-  wire [15:0] slew_done_second;
-  wire [255:0] slew_whole_flat;
-  wire [15:0] slew_tag_flat;
-  wire [CHANNELS-1:0] slew_long;
-  wire [CHANNELS-1:0] slew_request = slew_pend_reg & ~slew_norm_reg;
-
-  generate
-    for (g = 0; g < CHANNELS; g = g + 1) begin : g_slew_flat
-      assign slew_whole_flat[g*32+:32] = slew_whole_reg[g];
-      assign slew_tag_flat[g*2+:2] = slew_gen_reg[g];
-
-      // a slew that arrived after a START belongs to the run that START begins
-      assign slew_long[g] = ((start_pend_reg[g] || wait_reg[g]) && !slew_old_reg[g]) ? gps_slot(
-          start_slots[g*16+:8]
-      ) : long_state[g];
-    end
-  endgenerate
-
-  dm_nco_slew u_slew (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .request       (slew_request),
-      .whole_chips   (slew_whole_flat),
-      .long_code     (slew_long),
-      .tag_in        (slew_tag_flat),
-      .result_valid  (slew_done),
-      .result_channel(slew_done_channel),
-      .result_tag    (slew_done_tag),
-      .result_chip   (slew_done_chip),
-      .result_epoch  (slew_done_epoch),
-      .result_second (slew_done_second)
-  );
-
-  wire slew_done_hit = slew_done && slew_pend_reg[slew_done_channel] &&
-      (slew_done_tag == slew_gen_reg[slew_done_channel]);
-
-  always @(posedge clk) begin
-    if (slew_done_hit) begin
-      slew_chip_reg[slew_done_channel] <= slew_done_chip;
-      slew_epoch_reg[slew_done_channel] <= slew_done_epoch;
-      slew_second_reg[slew_done_channel] <= slew_done_second;
-      slew_period_reg[slew_done_channel] <= (slew_done_chip == 12'd0) &&
-          (slew_frac_reg[slew_done_channel] == 32'd0);
-    end
-  end
-
-  // N0: read and split compares
+  // N0: channel of the turn
   wire n0_valid = started_reg;
   wire [2:0] n0_channel = turn_reg;
 
   reg n1_valid_reg;
   reg [2:0] n1_channel_reg;
-  reg n1_run_reg;
-  reg n1_wait_reg;
-  reg n1_start_pend_reg;
-  reg n1_stop_pend_reg;
-  reg n1_stop_old_reg;
-  reg n1_mode_pend_reg;
-  reg n1_mode_old_reg;
-  reg n1_mode_slot_reg;
-  reg n1_slew_pend_reg;
-  reg n1_slew_old_reg;
-  reg n1_slew_norm_reg;
-  reg n1_upd_pend_reg;
   reg n1_cross_reg;
   reg [17:0] n1_length_reg;
   reg n1_partial_reg;
-  reg [1:0] n1_start_gen_reg;
-  reg [1:0] n1_stop_gen_reg;
-  reg [1:0] n1_mode_gen_reg;
-  reg [1:0] n1_slew_gen_reg;
-  reg [1:0] n1_upd_gen_reg;
-  reg [2:0] n1_cmp_effect_reg;
-  reg [2:0] n1_cmp_first_reg;
-  reg [2:0] n1_cmp_stop_reg;
-  reg [2:0] n1_cmp_mode_reg;
-  reg [2:0] n1_cmp_slew_reg;
-  reg [2:0] n1_cmp_upd_reg;
-  reg [2:0] n1_cmp_late_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -517,96 +211,217 @@ module dm_nco #(
 
   always @(posedge clk) begin
     n1_channel_reg <= n0_channel;
-    n1_run_reg <= run_reg[n0_channel];
-    n1_wait_reg <= wait_reg[n0_channel];
-    n1_start_pend_reg <= start_pend_reg[n0_channel];
-    n1_stop_pend_reg <= stop_pend_reg[n0_channel];
-    n1_stop_old_reg <= stop_old_reg[n0_channel];
-    n1_mode_pend_reg <= mode_pend_reg[n0_channel];
-    n1_mode_old_reg <= mode_old_reg[n0_channel];
-    n1_mode_slot_reg <= mode_slot_reg[n0_channel];
-    n1_slew_pend_reg <= slew_pend_reg[n0_channel];
-    n1_slew_old_reg <= slew_old_reg[n0_channel];
-    n1_slew_norm_reg <= slew_norm_reg[n0_channel];
-    n1_upd_pend_reg <= upd_pend_reg[n0_channel];
-    n1_cross_reg <= cross_state[n0_channel];
-    n1_length_reg <= length_reg[n0_channel];
+    n1_cross_reg   <= cross_state[n0_channel];
+    n1_length_reg  <= length_reg[n0_channel];
     n1_partial_reg <= hdr_flags_reg[n0_channel][FLAG_PARTIAL];
-    n1_start_gen_reg <= start_gen_reg[n0_channel];
-    n1_stop_gen_reg <= stop_gen_reg[n0_channel];
-    n1_mode_gen_reg <= mode_gen_reg[n0_channel];
-    n1_slew_gen_reg <= slew_gen_reg[n0_channel];
-    n1_upd_gen_reg <= upd_gen_reg[n0_channel];
-    n1_cmp_effect_reg <= split_compare(hold_index_reg, start_thresh_reg[n0_channel]);
-    n1_cmp_first_reg <= split_compare(hold_index_reg, start_index_reg[n0_channel]);
-    n1_cmp_stop_reg <= split_compare(hold_index_reg, stop_thresh_reg[n0_channel]);
-    n1_cmp_mode_reg <= split_compare(hold_index_reg, mode_thresh_reg[n0_channel]);
-    n1_cmp_slew_reg <= split_compare(hold_index_reg, slew_thresh_reg[n0_channel]);
-    n1_cmp_upd_reg <= split_compare(hold_index_reg, upd_not_before_reg[n0_channel]);
-    n1_cmp_late_reg <= split_compare(hdr_first_reg[n0_channel], upd_not_before_reg[n0_channel]);
   end
 
-  // N1: decisions
-  wire [2:0] c1 = n1_channel_reg;
-  wire start_same = start_gen_reg[c1] == n1_start_gen_reg;
-  wire stop_same = stop_gen_reg[c1] == n1_stop_gen_reg;
-  wire mode_same = mode_gen_reg[c1] == n1_mode_gen_reg;
-  wire slew_same = slew_gen_reg[c1] == n1_slew_gen_reg;
-  wire upd_same = upd_gen_reg[c1] == n1_upd_gen_reg;
+  // command intake and pending registers
+  wire n1_run;
+  wire n1_wait;
+  wire n1_start_pend;
+  wire n1_stop_pend;
+  wire n1_stop_old;
+  wire n1_mode_pend;
+  wire n1_mode_old;
+  wire n1_mode_slot;
+  wire n1_slew_pend;
+  wire n1_slew_old;
+  wire n1_slew_norm;
+  wire n1_upd_pend;
+  wire [2:0] n1_cmp_effect;
+  wire [2:0] n1_cmp_first;
+  wire [2:0] n1_cmp_stop;
+  wire [2:0] n1_cmp_mode;
+  wire [2:0] n1_cmp_slew;
+  wire [2:0] n1_cmp_upd;
+  wire [2:0] n1_cmp_late;
+  wire start_same;
+  wire stop_same;
+  wire mode_same;
+  wire slew_same;
+  wire upd_same;
+  wire [1:0] jump_pending;
+  wire [1:0] upd_jump_now;
+  wire [MODE_W-1:0] mode_pending;
+  wire [MODE_W-1:0] start_mode_now;
+  wire [64:0] start_phase;
+  wire [31:0] start_carr;
+  wire [31:0] start_code_rate;
+  wire [31:0] start_carr_rate;
+  wire [31:0] upd_code_rate_pending;
+  wire [31:0] upd_carr_rate_pending;
+  wire [31:0] slew_frac;
+  wire [11:0] slew_chip;
+  wire [4:0] slew_epoch;
+  wire [15:0] slew_second;
+  wire slew_period;
+  wire target_valid6;
+  wire [11:0] target_base6;
+  wire [15:0] target_slots6;
+  wire target_long6;
 
-  wire start_effect = n1_start_pend_reg && start_same && reached(n1_cmp_effect_reg);
-  wire running = n1_run_reg && !start_effect;
-  wire waiting = n1_wait_reg || start_effect;
-  wire stop_live = n1_stop_pend_reg && stop_same && reached(
-      n1_cmp_stop_reg
-  ) && !(start_effect && n1_stop_old_reg);
+  wire [2:0] c1 = n1_channel_reg;
+  wire integrate;
+  wire waiting;
+  wire start_go;
+  wire stop_cancel;
+  wire late;
+  wire [1:0] jump_next;
+  wire clear_start;
+  wire clear_stop;
+  wire clear_mode;
+  wire clear_slew;
+  wire clear_upd;
+  reg n2_late_reg;
+  reg [2:0] n2_channel_reg;
+  reg [63:0] n2_index_reg;
+
+  dm_nco_intake #(
+      .ENGINE(ENGINE)
+  ) u_intake (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_valid            (cmd_valid),
+      .cmd_channel          (cmd_channel),
+      .cmd_op               (cmd_op),
+      .cmd_index            (cmd_index),
+      .cmd_start_index      (cmd_start_index),
+      .cmd_code_phase       (cmd_code_phase),
+      .cmd_carr_phase       (cmd_carr_phase),
+      .cmd_code_rate        (cmd_code_rate),
+      .cmd_carr_rate        (cmd_carr_rate),
+      .cmd_slew             (cmd_slew),
+      .cmd_mode             (cmd_mode),
+      .upd_valid            (upd_valid),
+      .upd_channel          (upd_channel),
+      .upd_code_rate        (upd_code_rate),
+      .upd_carr_rate        (upd_carr_rate),
+      .upd_jump             (upd_jump),
+      .upd_not_before       (upd_not_before),
+      .mode_slots           (mode_slots),
+      .long_state           (long_state),
+      .turn_channel         (n0_channel),
+      .turn_index           (hold_index_reg),
+      .turn_first           (hdr_first_reg[n0_channel]),
+      .pend_run             (n1_run),
+      .pend_wait            (n1_wait),
+      .pend_start           (n1_start_pend),
+      .pend_stop            (n1_stop_pend),
+      .pend_stop_old        (n1_stop_old),
+      .pend_mode            (n1_mode_pend),
+      .pend_mode_old        (n1_mode_old),
+      .pend_mode_slot       (n1_mode_slot),
+      .pend_slew            (n1_slew_pend),
+      .pend_slew_old        (n1_slew_old),
+      .pend_slew_norm       (n1_slew_norm),
+      .pend_upd             (n1_upd_pend),
+      .cmp_effect           (n1_cmp_effect),
+      .cmp_first            (n1_cmp_first),
+      .cmp_stop             (n1_cmp_stop),
+      .cmp_mode             (n1_cmp_mode),
+      .cmp_slew             (n1_cmp_slew),
+      .cmp_upd              (n1_cmp_upd),
+      .cmp_late             (n1_cmp_late),
+      .decide_channel       (c1),
+      .start_same           (start_same),
+      .stop_same            (stop_same),
+      .mode_same            (mode_same),
+      .slew_same            (slew_same),
+      .upd_same             (upd_same),
+      .jump_pending         (jump_pending),
+      .jump_update          (upd_jump_now),
+      .mode_pending         (mode_pending),
+      .start_mode           (start_mode_now),
+      .start_phase          (start_phase),
+      .start_carr           (start_carr),
+      .start_code_rate      (start_code_rate),
+      .start_carr_rate      (start_carr_rate),
+      .upd_code_rate_pending(upd_code_rate_pending),
+      .upd_carr_rate_pending(upd_carr_rate_pending),
+      .slew_frac            (slew_frac),
+      .slew_chip            (slew_chip),
+      .slew_epoch           (slew_epoch),
+      .slew_second          (slew_second),
+      .slew_period          (slew_period),
+      .decide_valid         (n1_valid_reg),
+      .decide_run           (integrate),
+      .decide_wait          (waiting && !start_go && !stop_cancel),
+      .decide_jump          (jump_next),
+      .decide_start_go      (start_go),
+      .decide_late          (late),
+      .clear_start          (clear_start),
+      .clear_stop           (clear_stop),
+      .clear_mode           (clear_mode),
+      .clear_slew           (clear_slew),
+      .clear_upd            (clear_upd),
+      .target_channel       (c6),
+      .target_valid         (target_valid6),
+      .target_base          (target_base6),
+      .target_slots         (target_slots6),
+      .target_long          (target_long6),
+      .late_valid           (n2_late_reg),
+      .late_channel         (n2_channel_reg),
+      .late_index           (n2_index_reg),
+      .ch_state             (ch_state),
+      .ch_late_count        (ch_late_count),
+      .start_late_valid     (start_late_valid),
+      .start_late_channel   (start_late_channel),
+      .ev_valid             (ev_valid),
+      .ev_channel           (ev_channel),
+      .ev_code              (ev_code),
+      .ev_index             (ev_index)
+  );
+
+  // N1: decisions
+  wire start_effect = n1_start_pend && start_same && reached(n1_cmp_effect);
+  wire running = n1_run && !start_effect;
+  assign waiting = n1_wait || start_effect;
+  wire stop_live = n1_stop_pend && stop_same && reached(
+      n1_cmp_stop
+  ) && !(start_effect && n1_stop_old);
   wire cap = n1_length_reg == LENGTH_MAX;
   wire cap_only = cap && !n1_cross_reg;
   wire boundary = running && (n1_cross_reg || cap);
   wire stop_run = stop_live && boundary;
   wire stop_idle = stop_live && !running;
-  wire stop_cancel = stop_idle && !n1_stop_old_reg;
+  assign stop_cancel = stop_idle && !n1_stop_old;
   wire clear_all = stop_run || stop_cancel;
-  wire start_go = waiting && !stop_cancel && reached(n1_cmp_first_reg);
+  assign start_go = waiting && !stop_cancel && reached(n1_cmp_first);
   wire live = boundary && !stop_run;
 
-  wire held = n1_start_pend_reg;
-  wire mode_usable = n1_mode_pend_reg && mode_same &&
-      (held ? (n1_mode_old_reg && !start_effect) : 1'b1);
-  wire slew_usable = n1_slew_pend_reg && slew_same &&
-      (held ? (n1_slew_old_reg && !start_effect) : 1'b1);
-  wire mode_due = reached(n1_cmp_mode_reg);
-  wire mode_ordinary = mode_usable && !n1_mode_slot_reg && mode_due && (live || start_go);
-  wire upd_go = live && n1_upd_pend_reg && upd_same && reached(n1_cmp_upd_reg);
-  wire late = upd_go && reached(n1_cmp_late_reg);
+  wire held = n1_start_pend;
+  wire mode_usable = n1_mode_pend && mode_same && (held ? (n1_mode_old && !start_effect) : 1'b1);
+  wire slew_usable = n1_slew_pend && slew_same && (held ? (n1_slew_old && !start_effect) : 1'b1);
+  wire mode_due = reached(n1_cmp_mode);
+  wire mode_ordinary = mode_usable && !n1_mode_slot && mode_due && (live || start_go);
+  wire upd_go = live && n1_upd_pend && upd_same && reached(n1_cmp_upd);
+  assign late = upd_go && reached(n1_cmp_late);
   wire full = !n1_partial_reg && !cap_only;
-  wire [1:0] upd_jump_now = upd_jump_reg[c1];
-  wire [1:0] jump_value = (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now :
-      jump_pend_reg[c1];
-  wire slot_waiting = mode_usable && n1_mode_slot_reg;
+  wire [1:0] jump_value = (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pending;
+  wire slot_waiting = mode_usable && n1_mode_slot;
   wire slot_ready = slot_waiting && mode_due;
-  wire slew_ready = slew_usable && reached(n1_cmp_slew_reg) && n1_slew_norm_reg;
+  wire slew_ready = slew_usable && reached(n1_cmp_slew) && n1_slew_norm;
   wire slot_go = live && full && slot_ready && (!slew_usable || slew_ready);
   wire slew_go = live && full && slew_ready && (!slot_waiting || slot_ready);
   wire jump_go = live && full && (jump_value != `DM_JUMP_NONE);
   wire mode_go = mode_ordinary || slot_go;
   wire restart = start_go || live;
-  wire integrate = start_go || (running && !stop_run);
+  assign integrate = start_go || (running && !stop_run);
   wire dump = boundary;
-  wire move_partial = jump_go || (slew_go && !slew_period_reg[c1]);
+  wire move_partial = jump_go || (slew_go && !slew_period);
 
   // pending clears, skipped when a newer command arrived after N0
-  wire clear_start = (start_effect || stop_cancel) && start_same;
-  wire clear_stop = (stop_run || stop_idle || (start_effect && n1_stop_old_reg)) && stop_same;
-  wire clear_mode = (mode_go || clear_all || (start_effect && n1_mode_old_reg)) && mode_same;
-  wire clear_slew = (slew_go || clear_all || (start_effect && n1_slew_old_reg)) && slew_same;
-  wire clear_upd = (upd_go || clear_all || start_effect) && upd_same;
-  wire [1:0] jump_next = (jump_go || clear_all || start_effect) ? `DM_JUMP_NONE :
-      (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pend_reg[c1];
+  assign clear_start = (start_effect || stop_cancel) && start_same;
+  assign clear_stop = (stop_run || stop_idle || (start_effect && n1_stop_old)) && stop_same;
+  assign clear_mode = (mode_go || clear_all || (start_effect && n1_mode_old)) && mode_same;
+  assign clear_slew = (slew_go || clear_all || (start_effect && n1_slew_old)) && slew_same;
+  assign clear_upd = (upd_go || clear_all || start_effect) && upd_same;
+  assign jump_next = (jump_go || clear_all || start_effect) ? `DM_JUMP_NONE :
+      (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pending;
 
   wire [MODE_W-1:0] mode_now = mode_state[c1*MODE_W+:MODE_W];
-  wire [MODE_W-1:0] start_mode_now = start_mode_reg[c1];
-  wire [MODE_W-1:0] mode_next = mode_go ? mode_value_reg[c1] : start_go ? start_mode_now : mode_now;
+  wire [MODE_W-1:0] mode_next = mode_go ? mode_pending : start_go ? start_mode_now : mode_now;
   wire long_next = start_go ? gps_slot(start_mode_now[`DM_MODE_PILOT_SLOT]) : long_state[c1];
 
   wire [6:0] flags_next;
@@ -620,98 +435,14 @@ module dm_nco #(
 
   wire [63:0] n1_index = (c1 == 3'd7) ? prev_index_reg : hold_index_reg;
 
-  // per-channel control
-  generate
-    for (g = 0; g < CHANNELS; g = g + 1) begin : g_control
-      wire pipe = n1_valid_reg && (c1 == g[2:0]);
-      wire intake = i2_valid_reg && (i2_channel_reg == g[2:0]);
-      wire update = u_valid_reg && (u_channel_reg == g[2:0]);
-      wire normalized = slew_done_hit && (slew_done_channel == g[2:0]);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          run_reg[g] <= 1'b0;
-          wait_reg[g] <= 1'b0;
-          start_pend_reg[g] <= 1'b0;
-          stop_pend_reg[g] <= 1'b0;
-          stop_old_reg[g] <= 1'b0;
-          mode_pend_reg[g] <= 1'b0;
-          mode_old_reg[g] <= 1'b0;
-          mode_slot_reg[g] <= 1'b0;
-          slew_pend_reg[g] <= 1'b0;
-          slew_old_reg[g] <= 1'b0;
-          slew_norm_reg[g] <= 1'b0;
-          upd_pend_reg[g] <= 1'b0;
-          jump_pend_reg[g] <= `DM_JUMP_NONE;
-          start_gen_reg[g] <= 2'd0;
-          stop_gen_reg[g] <= 2'd0;
-          mode_gen_reg[g] <= 2'd0;
-          slew_gen_reg[g] <= 2'd0;
-          upd_gen_reg[g] <= 2'd0;
-          late_count_reg[g] <= 8'd0;
-        end else begin
-          if (pipe) begin
-            run_reg[g] <= integrate;
-            wait_reg[g] <= waiting && !start_go && !stop_cancel;
-            jump_pend_reg[g] <= jump_next;
-            if (clear_start) start_pend_reg[g] <= 1'b0;
-            if (clear_stop) stop_pend_reg[g] <= 1'b0;
-            if (clear_mode) mode_pend_reg[g] <= 1'b0;
-            if (clear_slew) slew_pend_reg[g] <= 1'b0;
-            if (clear_upd) upd_pend_reg[g] <= 1'b0;
-            if (start_go) late_count_reg[g] <= 8'd0;
-            else if (late) late_count_reg[g] <= late_count_reg[g] + 8'd1;
-          end
-
-          if (normalized) begin
-            slew_norm_reg[g] <= 1'b1;
-          end
-
-          if (update) begin
-            upd_pend_reg[g] <= 1'b1;
-            upd_gen_reg[g]  <= upd_gen_reg[g] + 2'd1;
-          end
-
-          if (intake && i2_start_ok) begin
-            start_pend_reg[g] <= 1'b1;
-            wait_reg[g] <= 1'b0;
-            start_gen_reg[g] <= start_gen_reg[g] + 2'd1;
-            stop_old_reg[g] <= 1'b1;
-            mode_old_reg[g] <= 1'b1;
-            slew_old_reg[g] <= 1'b1;
-          end
-          if (intake && i2_stop) begin
-            stop_pend_reg[g] <= 1'b1;
-            stop_old_reg[g]  <= 1'b0;
-            stop_gen_reg[g]  <= stop_gen_reg[g] + 2'd1;
-          end
-          if (intake && i2_mode) begin
-            mode_pend_reg[g] <= 1'b1;
-            mode_old_reg[g]  <= 1'b0;
-            mode_slot_reg[g] <= i2_slot_change;
-            mode_gen_reg[g]  <= mode_gen_reg[g] + 2'd1;
-          end
-          if (intake && i2_slew) begin
-            slew_pend_reg[g] <= 1'b1;
-            slew_old_reg[g]  <= 1'b0;
-            slew_norm_reg[g] <= 1'b0;
-            slew_gen_reg[g]  <= slew_gen_reg[g] + 2'd1;
-          end
-        end
-      end
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (n1_valid_reg) begin
       if (restart) length_reg[c1] <= 18'd1;
       else if (integrate) length_reg[c1] <= n1_length_reg + 18'd1;
     end
   end
-
   // N1 operand reads
   reg n2_valid_reg;
-  reg [2:0] n2_channel_reg;
   reg n2_integrate_reg;
   reg n2_restart_reg;
   reg n2_dump_reg;
@@ -739,8 +470,6 @@ module dm_nco #(
   reg [4:0] n2_slew_epoch_reg;
   reg [15:0] n2_slew_second_reg;
   reg n2_mode_applied_reg;
-  reg n2_late_reg;
-  reg [63:0] n2_index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -774,74 +503,30 @@ module dm_nco #(
     n2_long_reg <= long_next;
     n2_jumps_reg <= start_go ? 8'd0 : jumps_state[c1*8+:8] + {7'd0, jump_go};
     n2_slews_reg <= start_go ? 8'd0 : slews_state[c1*8+:8] + {7'd0, slew_go};
-    n2_start_phase_reg <= start_phase_reg[c1];
-    n2_start_carr_reg <= start_carr_reg[c1];
-    n2_start_code_rate_reg <= start_code_rate_reg[c1];
-    n2_start_carr_rate_reg <= start_carr_rate_reg[c1];
-    n2_upd_code_rate_reg <= upd_code_rate_reg[c1];
-    n2_upd_carr_rate_reg <= upd_carr_rate_reg[c1];
-    n2_slew_frac_reg <= slew_frac_reg[c1];
-    n2_slew_chip_reg <= slew_chip_reg[c1];
-    n2_slew_epoch_reg <= slew_epoch_reg[c1];
-    n2_slew_second_reg <= slew_second_reg[c1];
+    n2_start_phase_reg <= start_phase;
+    n2_start_carr_reg <= start_carr;
+    n2_start_code_rate_reg <= start_code_rate;
+    n2_start_carr_rate_reg <= start_carr_rate;
+    n2_upd_code_rate_reg <= upd_code_rate_pending;
+    n2_upd_carr_rate_reg <= upd_carr_rate_pending;
+    n2_slew_frac_reg <= slew_frac;
+    n2_slew_chip_reg <= slew_chip;
+    n2_slew_epoch_reg <= slew_epoch;
+    n2_slew_second_reg <= slew_second;
     n2_index_reg <= n1_index;
   end
 
-  // status pulses and events
+  // mode pulses
   always @(posedge clk) begin
     if (!rst_n) begin
       mode_applied_valid <= 1'b0;
-      start_late_valid   <= 1'b0;
     end else begin
       mode_applied_valid <= n2_mode_applied_reg;
-      start_late_valid   <= i2_start && start_late;
     end
   end
 
   always @(posedge clk) begin
     mode_applied_channel <= {ENGINE_ID, n2_channel_reg};
-    start_late_channel   <= {ENGINE_ID, i2_channel_reg};
-  end
-
-  reg [74:0] event_reg[0:EVENT_DEPTH-1];
-  reg [2:0] event_write_reg;
-  reg [2:0] event_read_reg;
-  reg [3:0] event_count_reg;
-
-  wire event_start = i2_start && start_late;
-  wire event_update = n2_late_reg;
-  wire [3:0] event_room = EVENT_DEPTH[3:0] - event_count_reg;
-  wire push_start = event_start && (event_room != 4'd0);
-  wire push_update = event_update && (event_room > {3'd0, push_start});
-  wire pop_event = event_count_reg != 4'd0;
-  wire [74:0] start_event = {i2_channel_reg, `DM_EVT_START_LATE, i2_index_reg};
-  wire [74:0] update_event = {n2_channel_reg, `DM_EVT_UPDATE_LATE, n2_index_reg};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      event_write_reg <= 3'd0;
-      event_read_reg <= 3'd0;
-      event_count_reg <= 4'd0;
-      ev_valid <= 1'b0;
-    end else begin
-      event_write_reg <= event_write_reg + {2'd0, push_start} + {2'd0, push_update};
-      event_read_reg <= event_read_reg + {2'd0, pop_event};
-      event_count_reg <= event_count_reg + {3'd0, push_start} + {3'd0, push_update} -
-          {3'd0, pop_event};
-      ev_valid <= pop_event;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_start) begin
-      event_reg[event_write_reg] <= start_event;
-    end
-    if (push_update) begin
-      event_reg[event_write_reg+{2'd0, push_start}] <= update_event;
-    end
-    ev_channel <= {ENGINE_ID, event_reg[event_read_reg][74:72]};
-    ev_code <= event_reg[event_read_reg][71:64];
-    ev_index <= event_reg[event_read_reg][63:0];
   end
 
   dm_nco_phase u_phase (
@@ -989,27 +674,6 @@ module dm_nco #(
     end
   end
 
-  // swap-set target of the channel in N6
-  wire slew_usable6 = slew_pend_reg[c6] && (!start_pend_reg[c6] || slew_old_reg[c6]);
-  wire slot_usable6 = mode_pend_reg[c6] && mode_slot_reg[c6] &&
-      (!start_pend_reg[c6] || mode_old_reg[c6]);
-  wire [15:0] start_slots6 = start_slots[c6*16+:16];
-  wire start_long6 = gps_slot(start_slots6[7:0]);
-  wire [11:0] start_chip6 = start_phase_reg[c6][43:32];
-  wire [11:0] move_chip6 = slew_usable6 ? slew_chip_reg[c6] : 12'd0;
-  wire [11:0] start_base6 = (start_chip6 == 12'd0) ? code_length(
-      start_long6
-  ) - 12'd1 : start_chip6 - 12'd1;
-  wire [11:0] move_base6 = (move_chip6 == 12'd0) ? code_length(
-      long_state[c6]
-  ) - 12'd1 : move_chip6 - 12'd1;
-  wire [15:0] move_slots6 = slot_usable6 ? mode_value_reg[c6][19:4] : mode_slots[c6*16+:16];
-  wire move_target6 = run_reg[c6] && (slew_usable6 ? slew_norm_reg[c6] : slot_usable6);
-  wire target_valid6 = wait_reg[c6] || move_target6;
-  wire [11:0] target_base6 = wait_reg[c6] ? start_base6 : move_base6;
-  wire [15:0] target_slots6 = wait_reg[c6] ? start_slots6 : move_slots6;
-  wire target_long6 = wait_reg[c6] ? start_long6 : long_state[c6];
-
   // windows and replicas
   wire [63:0] pilot_slots;
   wire [63:0] data_slots;
@@ -1059,15 +723,5 @@ module dm_nco #(
       .window_value (window_value),
       .levels       (nco_levels)
   );
-
-  // status
-  generate
-    for (g = 0; g < CHANNELS; g = g + 1) begin : g_status
-      assign ch_state[g*4+:4] = {
-        mode_pend_reg[g], slew_pend_reg[g], start_pend_reg[g] || wait_reg[g], run_reg[g]
-      };
-      assign ch_late_count[g*8+:8] = late_count_reg[g];
-    end
-  endgenerate
 
 endmodule

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/dm_nco_slew.v
+rtl/dm_nco_intake.v
 rtl/dm_nco_window.v
 rtl/dm_nco_replica.v
 rtl/dm_nco_phase.v

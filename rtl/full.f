@@ -10,6 +10,7 @@ rtl/dm_fe.v
 rtl/dm_codemem.v
 rtl/dm_time.v
 rtl/dm_nco_slew.v
+rtl/dm_nco_intake.v
 rtl/dm_nco_window.v
 rtl/dm_nco_replica.v
 rtl/dm_nco_phase.v

@@ -28,8 +28,8 @@ bind dm_nco dm_engine_checker u_engine_checker (
     .swap_target_long(u_window.target_long_reg[c5]),
     .swap_slots(mode_slots[c5*16+:16]),
     .decide_valid(n1_valid_reg),
-    .decide_slew_waiting(live && full && slew_usable && !n1_slew_norm_reg &&
-                         (n1_cmp_slew_reg[2] || (n1_cmp_slew_reg[1] && n1_cmp_slew_reg[0]))),
+    .decide_slew_waiting(live && full && slew_usable && !n1_slew_norm &&
+                         (n1_cmp_slew[2] || (n1_cmp_slew[1] && n1_cmp_slew[0]))),
     .m_code_valid(m_code_valid),
     .m_code_ready(m_code_ready),
     .m_code_addr(m_code_addr),

@@ -497,6 +497,39 @@ int model_event(int *channel, int *code, int64_t *index) {
 
 int model_late_count(int channel) { return ch[channel & 7].late_count; }
 
+/* Stimulus aid, read after model_sample(n): the next boundary of a running channel
+ * (a crossing at the rate in force, or the length cap) or the start sample of a
+ * pending or waiting START, and whether the integration now running is full. */
+int model_next_boundary(int channel, int64_t n, int64_t *boundary, int *full) {
+  struct channel *c = &ch[channel & 7];
+  if (c->running) {
+    uint32_t f;
+    int chip, k, m;
+    int64_t at;
+    u128 span, position;
+    digits(c, c->phi, &f, &chip, &k, &m);
+    span = (u128)code_length(c->long_code) << 32;
+    position = ((u128)chip << 32) + f;
+    if (c->crossed) {
+      at = n + 1;
+    } else if (c->code_rate == 0) {
+      at = INT64_MAX;
+    } else {
+      at = n + 1 + (int64_t)((span - position + c->code_rate - 1) / c->code_rate);
+    }
+    if (c->first + LENGTH_MAX < at) at = c->first + LENGTH_MAX;
+    *boundary = at;
+    *full = !(c->flags & F_PARTIAL);
+    return 1;
+  }
+  if (c->start_pend || c->waiting) {
+    *boundary = c->start_index;
+    *full = 0;
+    return 2;
+  }
+  return 0;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -59,43 +59,52 @@ module tb_engine;
     output longint index
   );
   import "DPI-C" function int model_late_count(input int channel);
+  import "DPI-C" function int model_next_boundary(
+    input int channel,
+    input longint index,
+    output longint boundary,
+    output int full
+  );
 
   localparam ENGINE = 1;
   localparam CODE_WORDS = 13824;
   localparam FIRST_INDEX = 64'd5000;
   localparam [31:0] RATE_MAX = 32'h0800_0000;
   localparam TAIL_SAMPLES = 4;
+  localparam GPS_EPOCH = 32736;
+  localparam E1_EPOCH = 130944;
+  localparam FETCH_BOUND = 70;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic sample_valid = 1'b0;
-  logic [5:0] sample_i = 6'd0;
-  logic [5:0] sample_q = 6'd0;
-  logic [63:0] sample_index = 64'd0;
-  logic [2:0] slot = 3'd0;
-  logic latch_now = 1'b0;
-  logic cmd_valid = 1'b0;
-  logic [4:0] cmd_channel = 5'd0;
-  logic [2:0] cmd_op = 3'd0;
-  logic [63:0] cmd_index = 64'd0;
-  logic [63:0] cmd_start_index = 64'd0;
-  logic [64:0] cmd_code_phase = 65'd0;
-  logic [31:0] cmd_carr_phase = 32'd0;
-  logic [31:0] cmd_code_rate = 32'd0;
-  logic [31:0] cmd_carr_rate = 32'd0;
-  logic [63:0] cmd_slew = 64'd0;
-  logic [63:0] cmd_mode = 64'd0;
-  logic upd_valid = 1'b0;
-  logic [4:0] upd_channel = 5'd0;
-  logic [31:0] upd_code_rate = 32'd0;
-  logic [31:0] upd_carr_rate = 32'd0;
-  logic [1:0] upd_jump = 2'd0;
-  logic [63:0] upd_not_before = 64'd0;
+  logic clk;
+  logic rst_n;
+  logic sample_valid;
+  logic [5:0] sample_i;
+  logic [5:0] sample_q;
+  logic [63:0] sample_index;
+  logic [2:0] slot;
+  logic latch_now;
+  logic cmd_valid;
+  logic [4:0] cmd_channel;
+  logic [2:0] cmd_op;
+  logic [63:0] cmd_index;
+  logic [63:0] cmd_start_index;
+  logic [64:0] cmd_code_phase;
+  logic [31:0] cmd_carr_phase;
+  logic [31:0] cmd_code_rate;
+  logic [31:0] cmd_carr_rate;
+  logic [63:0] cmd_slew;
+  logic [63:0] cmd_mode;
+  logic upd_valid;
+  logic [4:0] upd_channel;
+  logic [31:0] upd_code_rate;
+  logic [31:0] upd_carr_rate;
+  logic [1:0] upd_jump;
+  logic [63:0] upd_not_before;
   logic m_code_valid;
-  logic m_code_ready = 1'b0;
+  logic m_code_ready;
   logic [13:0] m_code_addr;
-  logic m_code_rvalid = 1'b0;
-  logic [31:0] m_code_rdata = 32'd0;
+  logic m_code_rvalid;
+  logic [31:0] m_code_rdata;
   logic [31:0] ch_state;
   logic [63:0] ch_late_count;
   logic mode_applied_valid;
@@ -188,25 +197,103 @@ module tb_engine;
       .dump_flags          (dump_flags)
   );
 
-  // code memory with backpressure and in-order responses of varying latency
+  // test selection
+  string test_mode;
+  logic trace;
+  string test_mode_fetch;
+  int slow_fetch;
+  int r2_jump;
+
+  // scoreboard
+  int errors;
+  int dumps_seen;
+  int latches_seen;
+  int events_seen;
+  int full_dumps;
+  int jump_dumps;
+  int slew_dumps;
+  int late_dumps;
+  int mode_dumps;
+  int cap_dumps;
+  longint jump_first[$];
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR: %s", what);
+  endtask
+
+
+  // code memory, in-order responses
   logic [31:0] code_memory[CODE_WORDS];
   longint response_due[$];
   logic [31:0] response_data[$];
-  longint cycle = 0;
+  longint cycle;
+  longint last_due;
+  longint present_cycle;
+  longint burst_start;
+  longint busy_until;
+  logic presenting;
+  int stall_left;
+  int fetch_late;
+  longint fetches;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The slow responder keeps the code memory's bound at its limit: a fetch is answered by
+  // 70 cycles after the first presentation of its burst, or 3 cycles after its own
+  // presentation when the burst is older than that. Not-ready runs of up to 54 cycles fill
+  // the rest.
   always @(posedge clk) begin
+    longint deadline;
+    longint due;
+    logic   accept;
+    accept   = rst_n && m_code_valid && m_code_ready;
+    deadline = 0;
+    if (rst_n && m_code_valid && !presenting) begin
+      present_cycle = cycle;
+      if (response_due.size() == 0 && cycle > busy_until) burst_start = cycle;
+    end
+    if (m_code_valid) begin
+      deadline = present_cycle + FETCH_BOUND;
+      if (burst_start + FETCH_BOUND < deadline) deadline = burst_start + FETCH_BOUND;
+      if (deadline < present_cycle + 3) deadline = present_cycle + 3;
+    end
     if (!rst_n) begin
       response_due.delete();
       response_data.delete();
-    end
-    if (rst_n && m_code_valid && m_code_ready) begin
-      if (m_code_addr >= CODE_WORDS) $error("code fetch outside memory: %0d", m_code_addr);
-      response_due.push_back(cycle + $urandom_range(2, 40));
+      presenting = 1'b0;
+      stall_left = 0;
+    end else if (accept) begin
+      if (m_code_addr >= CODE_WORDS) fail($sformatf("code fetch outside memory: %0d", m_code_addr));
+      fetches++;
+      if (slow_fetch != 0) begin
+        due = deadline - $urandom_range(0, 16);
+        if (due < cycle + 2) due = cycle + 2;
+      end else begin
+        due = cycle + $urandom_range(2, 40);
+      end
+      if (due <= last_due) due = last_due + 1;
+      if (slow_fetch != 0 && due > deadline) fetch_late++;
+      last_due   = due;
+      busy_until = due;
+      response_due.push_back(due);
       response_data.push_back(code_memory[m_code_addr%CODE_WORDS]);
+      presenting = 1'b0;
+    end else begin
+      presenting = m_code_valid;
     end
-    m_code_ready  <= ($urandom_range(0, 3) != 0);
+
+    if (slow_fetch == 0) begin
+      m_code_ready <= ($urandom_range(0, 3) != 0);
+    end else begin
+      if (stall_left == 0 && $urandom_range(0, 15) == 0) stall_left = $urandom_range(16, 54);
+      if (stall_left > 0) stall_left--;
+      // the request in hand is taken in time for the burst to finish by its deadline
+      if (m_code_valid && !accept && cycle + 18 >= deadline) stall_left = 0;
+      m_code_ready <= (stall_left == 0) && ($urandom_range(
+          0, 3
+      ) != 0 || m_code_valid && !accept && cycle + 18 >= deadline);
+    end
     m_code_rvalid <= 1'b0;
     if (rst_n && response_due.size() != 0 && response_due[0] <= cycle) begin
       void'(response_due.pop_front());
@@ -215,22 +302,6 @@ module tb_engine;
     end
   end
 
-  // scoreboard
-  int errors = 0;
-  int dumps_seen = 0;
-  int latches_seen = 0;
-  int events_seen = 0;
-  int full_dumps = 0;
-  int jump_dumps = 0;
-  int slew_dumps = 0;
-  int late_dumps = 0;
-  int mode_dumps = 0;
-  int cap_dumps = 0;
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 20) $display("ERROR: %s", what);
-  endtask
 
   always @(posedge clk) begin
     int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags;
@@ -240,6 +311,16 @@ module tb_engine;
     longint first, phase, index;
     if (rst_n && dump_valid) begin
       dumps_seen++;
+      if (trace)
+        $display(
+            "trace: dump ch %0d first %0d len %0d flags %h jumps %0d slews %0d",
+            dump_channel,
+            dump_first_index,
+            dump_length,
+            dump_flags,
+            dump_jumps,
+            dump_slews
+        );
       if (!model_dump(
               channel,
               first,
@@ -348,16 +429,21 @@ module tb_engine;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && dump_valid && dump_flags[4]) jump_first.push_back(dump_first_index);
+  end
+
   // loop processor stand-in: one update after every full dump, some with jumps, some late
   longint pending_due[8];
   int pending_jump[8];
   longint pending_not_before[8];
   logic [31:0] channel_rate[8];
+  logic loop_enable;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < 8; k++) pending_due[k] <= 0;
-    end else if (dump_valid && !dump_flags[0]) begin
+    end else if (loop_enable && dump_valid && !dump_flags[0]) begin
       int s;
       int draw;
       s = dump_channel[2:0];
@@ -370,13 +456,33 @@ module tb_engine;
 
   // stimulus
   int seed;
-  int zero_rate_channel = -1;
-  longint reset_rel = -1;
-  int reset_cycles = 0;
-  logic stepping = 1'b1;
-  longint next_index = FIRST_INDEX;
-  longint current_index = 0;
+  int zero_rate_channel;
+  longint reset_rel;
+  int reset_cycles;
+  logic stepping;
+  logic reset_next;
+  longint next_index;
+  longint current_index;
   longint end_index;
+  longint start_at;
+  longint r2_boundary;
+
+  typedef struct {
+    longint index;
+    int op;
+    int channel;
+    longint start_index;
+    int second;
+    int epoch;
+    int chip;
+    int frac;
+    int code_rate;
+    longint slew;
+    longint mode;
+  } planned_t;
+  planned_t planned[$];
+  longint cluster_until[8];
+  int clusters;
 
   function automatic longint mode_word(int pilot_replica, int data_replica, int pilot_slot,
                                        int data_slot, int early, int very);
@@ -399,53 +505,83 @@ module tb_engine;
     cmd_carr_rate <= carr_rate;
     cmd_slew <= slew;
     cmd_mode <= mode;
+    if (trace)
+      $display(
+          "trace: cycle %0d slot %0d command %0d ch %0d index %0d start %0d slew %h mode %h",
+          cycle,
+          slot,
+          op,
+          channel,
+          current_index,
+          start_index,
+          slew,
+          mode
+      );
     model_command(op, channel, current_index, start_index, second, epoch, chip, frac, carr,
                   code_rate, carr_rate, slew, mode);
   endtask
+
+  task automatic update(input int s, input longint n, input int rate, input int jump,
+                        input longint not_before);
+    int carrier_rate = $urandom;
+    if (trace)
+      $display(
+          "trace: cycle %0d update ch %0d index %0d jump %0d not before %0d",
+          cycle,
+          s,
+          n,
+          jump,
+          not_before
+      );
+    upd_valid <= 1'b1;
+    upd_channel <= 5'(ENGINE * 8 + s);
+    upd_code_rate <= rate;
+    upd_carr_rate <= carrier_rate;
+    upd_jump <= 2'(jump);
+    upd_not_before <= not_before;
+    model_update(s, rate, carrier_rate, jump, not_before, s == 0 ? n + 1 : n);
+  endtask
+
+  function automatic longint random_mode(int s);
+    int long_code = s < 5;
+    int slot_number = long_code ? 100 + s : 2 * s;
+    return mode_word(
+        $urandom_range(
+            0, 3
+        ),
+        $urandom_range(
+            0, 3
+        ),
+        slot_number,
+        long_code ? slot_number : slot_number + 1,
+        $urandom_range(
+            0, 16'h9000
+        ),
+        $urandom_range(
+            0, 16'hffff)
+    );
+  endfunction
 
   task automatic start_channel(input int s, input longint at);
     int long_code = s < 5;
     int length = long_code ? 1023 : 4092;
     int period = long_code ? 20 : 25;
-    int slot_number = long_code ? 100 + s : 2 * s;
     int rate = (s == zero_rate_channel) ? 0 : int'(RATE_MAX) - $urandom_range(0, 4095);
     command(1, s, at, $urandom_range(0, 65535), period - 1, length - 1 - $urandom_range(0, 3),
             $urandom, $urandom, rate, $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0,
-            mode_word(
-            $urandom_range(
-                0, 3
-            ),
-            $urandom_range(
-                0, 3
-            ),
-            slot_number,
-            long_code ? slot_number : slot_number + 1,
-            $urandom_range(
-                0, 16'h9000
-            ),
-            $urandom_range(
-                0, 16'hffff)
-            ));
+            random_mode(s));
     channel_rate[s] = rate;
   endtask
 
   // one action per strobe at most, chosen from the sample index
-  task automatic stimulus(input longint n);
+  task automatic random_stimulus(input longint n);
     int s;
     longint rel = n - FIRST_INDEX;
     for (s = 0; s < 8; s++) begin
       if (pending_due[s] != 0 && n >= pending_due[s]) begin
         int rate = channel_rate[s] + $urandom_range(0, 2000) - 1000;
-        int carrier_rate = $urandom;
         if (32'(rate) > RATE_MAX) rate = RATE_MAX;
-        upd_valid <= 1'b1;
-        upd_channel <= 5'(ENGINE * 8 + s);
-        upd_code_rate <= rate;
-        upd_carr_rate <= carrier_rate;
-        upd_jump <= 2'(pending_jump[s]);
-        upd_not_before <= pending_not_before[s];
-        model_update(s, rate, carrier_rate, pending_jump[s], pending_not_before[s],
-                     s == 0 ? n + 1 : n);
+        update(s, n, rate, pending_jump[s], pending_not_before[s]);
         pending_due[s] = 0;
         return;
       end
@@ -517,22 +653,327 @@ module tb_engine;
     end
   endtask
 
+  // R2: every channel crosses into chip 0 of both codes in the same sample, where a loop
+  // update's jump applies on all eight
+  task automatic r2_stimulus(input longint n);
+    longint rel = n - FIRST_INDEX;
+    int frac = -int'(RATE_MAX) - int'(RATE_MAX / 2);
+    if (rel >= 10 && rel < 18) begin
+      int s = int'(rel - 10);
+      command(1, s, start_at, $urandom_range(0, 65535), $urandom_range(0, 19), 1022, frac, $urandom,
+              int'(RATE_MAX), $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0, mode_word(
+              $urandom_range(
+                  0, 3
+              ),
+              $urandom_range(
+                  0, 3
+              ),
+              100 + s,
+              116 + s,
+              $urandom_range(
+                  0, 16'h8000
+              ),
+              16'h8000
+              ));
+    end else if (n >= r2_boundary - 48 && n < r2_boundary - 40) begin
+      update(int'(n - (r2_boundary - 48)), n, int'(RATE_MAX), r2_jump, r2_boundary - 60);
+    end
+  endtask
+
+  // R1: backward slews of whole code periods across the secondary wrap, and fractional ones
+  // at the code wrap, each applied at the end of a full integration
+  longint wrap_slew [8][3];
+  longint wrap_issue[8][3];
+
+  task automatic wrap_plan();
+    longint e1_first = start_at + 2 + E1_EPOCH;
+    longint gps_first = start_at + 2 + GPS_EPOCH;
+    for (int s = 0; s < 8; s++) begin
+      for (int k = 0; k < 3; k++) wrap_issue[s][k] = -1;
+    end
+    wrap_slew[0][0] = -64'sd3 * 4092 <<< 32;
+    wrap_slew[1][0] = -64'sd27 * 4092 <<< 32;
+    wrap_slew[2][0] = {-32'sd1, 32'hb333_3333};
+    wrap_slew[3][0] = {-32'sd8185, 32'hb333_3333};
+    for (int s = 0; s < 4; s++) wrap_issue[s][0] = e1_first - 5000 - 7 * s;
+    wrap_slew[4][0] = -64'sd3 * 1023 <<< 32;
+    wrap_slew[4][1] = {-32'sd1, 32'hb333_3333};
+    wrap_slew[4][2] = {-32'sd1024, 32'h8000_0000};
+    wrap_slew[5][0] = -64'sd20 * 1023 <<< 32;
+    wrap_slew[5][1] = {-32'sd21484, 32'h1999_999a};
+    wrap_slew[6][0] = {-32'sd1, 32'h8000_0000};
+    wrap_slew[7][0] = {-32'sd1023, 32'h8000_0000};
+    for (int s = 4; s < 8; s++) wrap_issue[s][0] = gps_first - 5000 - 7 * s;
+    wrap_issue[4][1] = gps_first + 1000;
+    wrap_issue[4][2] = gps_first + GPS_EPOCH + 1000;
+    wrap_issue[5][1] = gps_first + 1007;
+  endtask
+
+  task automatic wrap_stimulus(input longint n);
+    longint rel = n - FIRST_INDEX;
+    int frac = -int'(RATE_MAX) - int'(RATE_MAX / 2);
+    if (rel >= 10 && rel < 18) begin
+      int s = int'(rel - 10);
+      int long_code = s >= 4;
+      command(1, s, start_at, 0, long_code ? 19 : 24, long_code ? 1022 : 4091, frac, $urandom,
+              int'(RATE_MAX), $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0, mode_word(
+              $urandom_range(
+                  0, 3
+              ),
+              $urandom_range(
+                  0, 3
+              ),
+              long_code ? 100 + s : 2 * s,
+              long_code ? 116 + s : 2 * s + 1,
+              $urandom_range(
+                  0, 16'h8000
+              ),
+              $urandom_range(
+                  0, 16'h8000)
+              ));
+      return;
+    end
+    for (int s = 0; s < 8; s++) begin
+      for (int k = 0; k < 3; k++) begin
+        if (wrap_issue[s][k] == n) begin
+          command(3, s, 0, 0, 0, 0, 0, 0, 0, 0, wrap_slew[s][k], 0);
+          return;
+        end
+      end
+    end
+  endtask
+
+  // commands on one channel close to its boundary: either issued within four samples of each
+  // other with one on the boundary sample, or due within four samples with one due there
+  task automatic plan(input longint index, input int op, input int s, input longint start_index,
+                      input longint slew, input longint mode);
+    planned_t p;
+    int long_code = s < 5;
+    p.index = index;
+    p.op = op;
+    p.channel = s;
+    p.start_index = start_index;
+    p.second = $urandom_range(0, 65535);
+    p.epoch = long_code ? 19 : 24;
+    p.chip = (long_code ? 1022 : 4091) - $urandom_range(0, 2);
+    p.frac = $urandom;
+    p.code_rate = int'(RATE_MAX) - $urandom_range(0, 4095);
+    p.slew = slew;
+    p.mode = mode;
+    planned.push_back(p);
+    if (index + 8 > cluster_until[s]) cluster_until[s] = index + 8;
+  endtask
+
+  function automatic longint random_slew(int s);
+    int length = s < 5 ? 1023 : 4092;
+    case ($urandom_range(
+        0, 2
+    ))
+      0: return longint'($signed($urandom_range(0, 6)) - 3) * length <<< 32;
+      1: return {32'($signed($urandom_range(0, 6)) - 3), $urandom};
+      default: return {32'($signed($urandom_range(0, 1)) - 1), 32'h8000_0000};
+    endcase
+  endfunction
+
+  function automatic longint cluster_mode(int s);
+    int long_code = s < 5;
+    int slot_number = long_code ? 100 + s : 2 * s;
+    if ($urandom_range(0, 1) == 0) slot_number = long_code ? 110 + s : 2 * s + 40;
+    return mode_word(
+        $urandom_range(
+            0, 3
+        ),
+        $urandom_range(
+            0, 3
+        ),
+        slot_number,
+        long_code ? slot_number : slot_number + 1,
+        $urandom_range(
+            0, 16'h9000
+        ),
+        $urandom_range(
+            0, 16'hffff)
+    );
+  endfunction
+
+  task automatic cluster_stimulus(input longint n);
+    for (int s = 0; s < 8; s++) begin
+      if (pending_due[s] != 0 && n >= pending_due[s]) begin
+        int rate = channel_rate[s] + $urandom_range(0, 2000) - 1000;
+        if (32'(rate) > RATE_MAX) rate = RATE_MAX;
+        update(s, n, rate, pending_jump[s], pending_not_before[s]);
+        pending_due[s] = 0;
+        break;
+      end
+    end
+    for (int s = 0; s < 8; s++) begin
+      longint boundary;
+      int full;
+      int state;
+      if (cluster_until[s] >= n) continue;
+      state = model_next_boundary(s, n - 1, boundary, full);
+      if (state == 0) begin
+        plan(n + 1 + $urandom_range(0, 40), 1, s, n + 120 + $urandom_range(0, 200), 0, cluster_mode(
+             s));
+        channel_rate[s] = int'(RATE_MAX);
+      end else if ($urandom_range(0, 1) == 0 && boundary >= n + 6 && boundary < n + 64) begin
+        longint base = boundary - $urandom_range(0, 4);
+        int on_boundary = $urandom_range(0, 3);
+        int ops[4] = '{1, 2, 3, 4};
+        ops.shuffle();
+        for (int k = 0; k < 4; k++) begin
+          longint at = (k == on_boundary) ? boundary : base + $urandom_range(0, 4);
+          if (ops[k] == 1 && $urandom_range(0, 1) == 0) continue;
+          plan(at, ops[k], s, at + ($urandom_range(0, 7) == 0 ? 60 : 64 + $urandom_range(0, 150)),
+               random_slew(s), cluster_mode(s));
+        end
+        clusters++;
+      end else if (boundary >= n + 72 && boundary < n + 300) begin
+        // due within four samples: STOP and MODE need 4 samples, SLEW and slot MODE 64
+        longint base = boundary - $urandom_range(0, 4);
+        int on_boundary = $urandom_range(0, 3);
+        for (int k = 0; k < 4; k++) begin
+          longint due = (k == on_boundary) ? boundary : base + $urandom_range(0, 4);
+          longint mode = cluster_mode(s);
+          case (k)
+            0:
+            if (full || $urandom_range(0, 3) == 0)
+              plan(due - 4, 1, s, due + 64 + $urandom_range(0, 100), 0, mode);
+            1: if ($urandom_range(0, 2) == 0) plan(due - 4, 2, s, 0, 0, 0);
+            2: plan(due - 64, 3, s, 0, random_slew(s), 0);
+            default: plan(due - 64, 4, s, 0, 0, mode);
+          endcase
+        end
+        clusters++;
+      end
+    end
+  endtask
+
+  // planned commands leave one per cycle, in index order, within the cycles of their sample
+  task automatic issue_planned();
+    int pick = -1;
+    for (int k = 0; k < planned.size(); k++) begin
+      if (planned[k].index <= current_index && (pick < 0 || planned[k].index < planned[pick].index))
+        pick = k;
+    end
+    if (pick >= 0) begin
+      planned_t p = planned[pick];
+      planned.delete(pick);
+      command(p.op, p.channel, p.start_index, p.second, p.epoch, p.chip, p.frac, $urandom,
+              p.code_rate, $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, p.slew, p.mode);
+    end
+  endtask
+
+  task automatic drive_reset(input logic value);
+    rst_n <= value;
+    reset_next = value;
+  endtask
+
+  task automatic stimulus(input longint n);
+    case (test_mode)
+      "r2": r2_stimulus(n);
+      "wrap": wrap_stimulus(n);
+      "cluster": cluster_stimulus(n);
+      default: random_stimulus(n);
+    endcase
+  endtask
+
   initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    reset_next = 1'b0;
+    sample_valid = 1'b0;
+    sample_i = 6'd0;
+    sample_q = 6'd0;
+    sample_index = 64'd0;
+    slot = 3'd0;
+    latch_now = 1'b0;
+    cmd_valid = 1'b0;
+    cmd_channel = 5'd0;
+    cmd_op = 3'd0;
+    cmd_index = 64'd0;
+    cmd_start_index = 64'd0;
+    cmd_code_phase = 65'd0;
+    cmd_carr_phase = 32'd0;
+    cmd_code_rate = 32'd0;
+    cmd_carr_rate = 32'd0;
+    cmd_slew = 64'd0;
+    cmd_mode = 64'd0;
+    upd_valid = 1'b0;
+    upd_channel = 5'd0;
+    upd_code_rate = 32'd0;
+    upd_carr_rate = 32'd0;
+    upd_jump = 2'd0;
+    upd_not_before = 64'd0;
+    m_code_ready = 1'b0;
+    m_code_rvalid = 1'b0;
+    m_code_rdata = 32'd0;
+    cycle = 0;
+    last_due = 0;
+    present_cycle = 0;
+    burst_start = 0;
+    busy_until = 0;
+    presenting = 1'b0;
+    stall_left = 0;
+    fetch_late = 0;
+    fetches = 0;
+    errors = 0;
+    dumps_seen = 0;
+    latches_seen = 0;
+    events_seen = 0;
+    full_dumps = 0;
+    jump_dumps = 0;
+    slew_dumps = 0;
+    late_dumps = 0;
+    mode_dumps = 0;
+    cap_dumps = 0;
+    reset_cycles = 0;
+    stepping = 1'b1;
+    next_index = FIRST_INDEX;
+    current_index = 0;
+    clusters = 0;
+    loop_enable = 1'b1;
+    for (int s = 0; s < 8; s++) begin
+      pending_due[s] = 0;
+      pending_jump[s] = 0;
+      pending_not_before[s] = 0;
+      channel_rate[s] = RATE_MAX;
+      cluster_until[s] = 0;
+    end
+
+    trace = $test$plusargs("trace");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    if (!$value$plusargs("samples=%d", end_index)) end_index = 120000;
+    if (!$value$plusargs("mode=%s", test_mode)) test_mode = "random";
+    if (!$value$plusargs("fetch=%s", test_mode_fetch)) test_mode_fetch = "normal";
+    slow_fetch = test_mode_fetch == "slow";
+    if (!$value$plusargs("jump=%d", r2_jump)) r2_jump = 1;
     if (!$value$plusargs("zero_rate=%d", zero_rate_channel)) zero_rate_channel = -1;
     if (!$value$plusargs("reset_at=%d", reset_rel)) reset_rel = -1;
+    start_at = FIRST_INDEX + 150;
+    r2_boundary = start_at + 2 + GPS_EPOCH;
+    case (test_mode)
+      "r2": begin
+        end_index   = r2_boundary + (r2_jump == 1 ? GPS_EPOCH : 200) - FIRST_INDEX;
+        loop_enable = 1'b0;
+      end
+      "wrap": begin
+        end_index   = start_at + 2 + E1_EPOCH + 300 - FIRST_INDEX;
+        loop_enable = 1'b0;
+        wrap_plan();
+      end
+      default: end_index = 120000;
+    endcase
+    void'($value$plusargs("samples=%d", end_index));
     end_index += FIRST_INDEX;
     model_reset();
     for (int k = 0; k < CODE_WORDS; k++) begin
       code_memory[k] = $urandom;
       model_code(k, code_memory[k]);
     end
-    for (int s = 0; s < 8; s++) pending_due[s] = 0;
 
     repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    drive_reset(1'b1);
     repeat (3) @(posedge clk);
 
     // the strobe runs on past the end, so the last samples of every channel leave the engine
@@ -544,17 +985,17 @@ module tb_engine;
       upd_valid <= 1'b0;
 
       // reset in mid-traffic, then a START in the first cycle out of reset; the model
-      // starts again at the first strobe after the release
+      // starts again at the first strobe that the engine sees out of reset
       if (reset_cycles > 0) begin
         reset_cycles--;
         if (reset_cycles == 0) begin
-          rst_n <= 1'b1;
+          drive_reset(1'b1);
           command(1, 0, current_index + 64, 3, 19, 1020, 32'h8000_0000, 0, int'(RATE_MAX), 0, 0,
                   mode_word(2, 3, 100, 100, 16'h2000, 16'h8000));
           channel_rate[0] = RATE_MAX;
         end
       end else if (reset_rel >= 0 && slot == 3'd3 && next_index == FIRST_INDEX + reset_rel) begin
-        rst_n <= 1'b0;
+        drive_reset(1'b0);
         reset_cycles = 13;
         stepping = 1'b0;
         model_reset();
@@ -566,7 +1007,9 @@ module tb_engine;
         int latch;
         i_value = 6'($urandom);
         q_value = 6'($urandom);
-        latch   = (next_index % 1777) == 0;
+        latch = (next_index % 1777) == 0 ||
+            (test_mode == "r2" && next_index >= r2_boundary - 1 && next_index <= r2_boundary + 2) ||
+            (test_mode == "wrap" && next_index % 257 == 0);
         sample_valid <= 1'b1;
         sample_i <= i_value;
         sample_q <= q_value;
@@ -574,10 +1017,11 @@ module tb_engine;
         latch_now <= latch[0];
         current_index = next_index;
         if (next_index < end_index && reset_cycles == 0) stimulus(next_index);
-        if (rst_n && reset_cycles == 0) stepping = 1'b1;
+        if (reset_next && reset_cycles == 0) stepping = 1'b1;
         if (stepping) model_sample(next_index, $signed(i_value), $signed(q_value), latch);
         next_index++;
       end
+      if (!cmd_valid && reset_cycles == 0 && next_index <= end_index) issue_planned();
     end
     begin
       int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code;
@@ -609,15 +1053,45 @@ module tb_engine;
     end
 
     $display(
-        "dumps %0d (full %0d, jumped %0d, slewed %0d, late %0d, mode %0d, cap %0d), latches %0d, events %0d",
+        "dumps %0d (full %0d, jumped %0d, slewed %0d, late %0d, mode %0d, cap %0d), latches %0d, events %0d, fetches %0d (%0d past the bound), clusters %0d",
         dumps_seen, full_dumps, jump_dumps, slew_dumps, late_dumps, mode_dumps, cap_dumps,
-        latches_seen, events_seen);
-    if (dumps_seen < 20 || full_dumps < 5 || latches_seen < 8) fail("too little traffic");
-    if (zero_rate_channel >= 0 && cap_dumps == 0) fail("no integration reached the length cap");
+        latches_seen, events_seen, fetches, fetch_late, clusters);
+    check_traffic();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
+
+  // Floors on what each test must have exercised. The random test's floors grow with the run,
+  // because a 1,023-chip epoch takes 32,736 samples at the highest code rate.
+
+  task automatic check_traffic();
+    longint samples = end_index - FIRST_INDEX;
+    longint epochs = samples / GPS_EPOCH;
+    case (test_mode)
+      "r2": begin
+        if (jump_dumps != 8) fail($sformatf("%0d jumped dumps, expected 8", jump_dumps));
+        foreach (jump_first[k]) begin
+          if (jump_first[k] != r2_boundary)
+            fail($sformatf("jump applied at %0d, expected %0d", jump_first[k], r2_boundary));
+        end
+      end
+      "wrap": begin
+        if (slew_dumps < 9) fail($sformatf("%0d slewed dumps, expected 9", slew_dumps));
+      end
+      "cluster": begin
+        if (clusters < 8 * epochs || dumps_seen < 8 * epochs) fail("too little traffic");
+      end
+      default: begin
+        if (dumps_seen < 8 + 4 * epochs || full_dumps < 2 * epochs - 1 ||
+            latches_seen < 8 * (samples / 1777))
+          fail("too little traffic");
+      end
+    endcase
+    if (slow_fetch != 0 && fetches < samples / 16) fail("too few code fetches");
+    if (zero_rate_channel >= 0 && cap_dumps == 0) fail("no integration reached the length cap");
+  endtask
+
 
 endmodule
 
