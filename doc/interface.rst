@@ -155,10 +155,12 @@ cycles, takes the position with the most transitions as the change position,
 and captures the input a programmed number of cycles after it. ``fe.rst``
 gives the exact cycle at which sample 0 is captured.
 
-Time is the 64-bit sample count. The capture cycle of sample *n* is its slot
-0, and the following seven cycles are its slots 1 to 7. A point in time is a
-64.32 fixed-point sample time, so slot *s* of sample *n* is the time
-*n* + *s*/8. The sample index of a register write is the value of the sample
+Time is the 64-bit sample count. The time *n* is the clock edge at which
+sample *n* is captured from the pins, and a point in time is a 64.32
+fixed-point sample time, so *n* + *s*/8 is the edge *s* cycles after that
+capture. Inside the block the sample bus presents sample *n* two cycles after
+its capture edge. That cycle is the sample's slot 0, and the following seven
+cycles are its slots 1 to 7 (``fe.rst``). The sample index of a register write is the value of the sample
 bus index in the cycle in which the write's address and data handshakes have
 both completed. Every command lead below is counted from that index.
 
