@@ -100,15 +100,31 @@ done
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash "$0" --one {} --build "$build" \
   --timeout "$timeout" --table "$table"
 
+# a survivor may be waived, at most two in all, each with its reason
+waivers=dv/mutants/waivers.tsv
+waived_ids=$(awk -F'\t' '!/^#/ && NF >= 2 && $2 != "" { print $1 }' "$waivers" 2>/dev/null || true)
+if [ "$(echo "$waived_ids" | grep -c .)" -gt 2 ]; then
+  echo "$waivers: more than two waivers"
+  exit 1
+fi
+
 killed=0
 missed=0
 for id in "${ids[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "no kill (no result) $id")
-  echo "$result"
   case $result in
     killed*) killed=$((killed + 1)) ;;
+    survived*)
+      if echo "$waived_ids" | grep -qx "$id"; then
+        result="waived $result: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"
+        killed=$((killed + 1))
+      else
+        missed=$((missed + 1))
+      fi
+      ;;
     *) missed=$((missed + 1)) ;;
   esac
+  echo "$result"
 done
 echo "$killed passed, $missed failed"
 [ "$missed" -eq 0 ]
