@@ -56,6 +56,10 @@ void model_fe_edge(long long edge, int value, int latch_now);
 long long model_fe_index_at(long long cycle);
 long long model_fe_input_cycle(long long n);
 int model_fe_aligned(void);
+void model_fe_config(int dc_enable, int dc_freeze, int dc_shift, int agc_window, int agc_threshold, int agc_target,
+                     int agc_hysteresis, int gain_min, int gain_max);
+int model_fe_gain(long long cycle);
+int model_fe_dc(int component, long long cycle);
 int model_check(long long seed);
 void model_regs_reset(int build_engines);
 int model_reg_count(void);
@@ -64,6 +68,14 @@ int model_reg_write(int address, int data, int strb);
 int model_reg_read(int address, int *data);
 int model_reg_write_at(int address, int data, int strb, long long index);
 void model_code_window_preset(int word, int value);
+int model_word_ok(int ring, int record, int word, long long value);
+long long model_next_boundary(int channel);
+long long model_boundary_after(int channel, int count);
+int model_channel_running(int channel);
+int model_meas_running(void);
+int model_meas_epoch(void);
+int model_meas_dropped(void);
+int model_meas_period(void);
 
 #ifdef __cplusplus
 }

@@ -29,6 +29,8 @@ static void push_record(record_list_t *list, const record_t *record) {
 
 void model_emit_dump_record(const record_t *record) { push_record(&expected[RING_DUMP], record); }
 
+void model_emit_meas_record(const record_t *record) { push_record(&expected[RING_MEAS], record); }
+
 void model_emit_event(int channel, int code, uint64_t index, const uint64_t *words) {
   record_t record;
   int k;
@@ -52,6 +54,7 @@ void model_emit_latch(const latch_t *latch) {
     latches = (latch_t *)realloc(latches, (size_t)latch_capacity * sizeof(latch_t));
   }
   latches[latch_count++] = *latch;
+  time_latch(latch);
 }
 
 void model_emit_mode_applied(int channel) { regs_mode_applied(channel); }
@@ -61,6 +64,7 @@ void model_reset(void) {
   for (ring = 0; ring < MODEL_RINGS; ring++) expected[ring].count = 0;
   latch_count = 0;
   model_fe_reset();
+  time_reset(MODEL_CHANNELS);
   engine_reset();
   trk_reset();
 }
@@ -140,6 +144,20 @@ int model_unmatched(int ring) {
 }
 
 int model_latch_count(void) { return latch_count; }
+
+int model_word_ok(int ring, int record, int word, long long value) {
+  const record_t *r;
+  int k;
+  if (ring < 0 || ring >= MODEL_RINGS || record < 0 || record >= expected[ring].count) return 0;
+  if (word < 0 || word >= MODEL_RECORD_WORDS) return 0;
+  r = &expected[ring].items[record];
+  if (r->word[word] == (uint64_t)value) return 1;
+  if (word != r->alternate_word) return 0;
+  for (k = 0; k < r->alternates; k++) {
+    if (r->alternate[k] == (uint64_t)value) return 1;
+  }
+  return 0;
+}
 
 /* records that the block must have published by the time the bus shows index */
 int model_unmatched_before(int ring, long long index) {

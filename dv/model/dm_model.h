@@ -43,10 +43,17 @@ extern "C" {
 #define DUMP_SLEWED 0x20
 #define DUMP_GPS 0x40
 
+#define MODEL_ALTERNATES 4
+
+/* a record word whose value depends on cycle timing that the model does not keep
+   may take one of the alternates instead */
 typedef struct {
   int ring;
   int words;
   uint64_t word[MODEL_RECORD_WORDS];
+  int alternate_word;
+  int alternates;
+  uint64_t alternate[MODEL_ALTERNATES];
 } record_t;
 
 typedef struct {
@@ -120,8 +127,20 @@ void model_emit_update(const update_t *update);
 void model_emit_latch(const latch_t *latch);
 void model_emit_mode_applied(int channel);
 
+/* measurement epochs */
+void time_reset(int channels);
+int time_sample(uint64_t index);
+void time_latch(const latch_t *latch);
+void time_start(uint64_t origin, uint64_t index);
+void time_stop(uint64_t index);
+void time_apply(uint32_t period, uint64_t index);
+void model_status_changed(int channel, uint64_t index, uint32_t status);
+void model_emit_meas_record(const record_t *record);
+
 /* registers */
 void regs_mode_applied(int channel);
+void regs_meas_event(int late, int epoch, int dropped);
+void regs_start_late(int channel);
 
 #ifdef __cplusplus
 }

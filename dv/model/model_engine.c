@@ -1,6 +1,7 @@
 #include <math.h>
 #include <string.h>
 
+#include "dm_dpi.h"
 #include "dm_model.h"
 
 #define CMD_LEAD 4
@@ -79,6 +80,7 @@ typedef struct {
 } channel_t;
 
 static channel_t channels[MODEL_CHANNELS];
+static uint64_t next_index;
 static uint32_t code_memory[MODEL_CODE_WORDS];
 static int cos_table[64];
 static int sin_table[64];
@@ -412,6 +414,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
 
 void engine_reset(void) {
   memset(channels, 0, sizeof(channels));
+  next_index = 0;
   if (!tables_ready) build_tables();
 }
 
@@ -424,8 +427,8 @@ void engine_command(int op, int channel, uint64_t index, uint64_t start_index, c
   switch (op) {
     case OP_START:
       if (start_index < index + START_LEAD) {
-        uint64_t words[6] = {start_index, 0, 0, 0, 0, 0};
-        model_emit_event(channel, EVT_START_LATE, index, words);
+        model_emit_event(channel, EVT_START_LATE, index, NULL);
+        regs_start_late(channel);
         return;
       }
       ch->start.valid = 1;
@@ -483,6 +486,37 @@ void engine_update(const update_t *update) {
 void engine_sample(uint64_t index, int sample_i, int sample_q, int latch_now) {
   int channel;
   for (channel = 0; channel < MODEL_CHANNELS; channel++) channel_sample(channel, index, sample_i, sample_q, latch_now);
+  next_index = index + 1;
+}
+
+/* the count-th code-epoch boundary from now, with the rate in force held throughout */
+long long model_boundary_after(int channel, int count) {
+  const channel_t *ch;
+  wide_t epoch_length;
+  wide_t position;
+  uint64_t index = next_index;
+  int k;
+  if (channel < 0 || channel >= MODEL_CHANNELS || count < 1) return -1;
+  ch = &channels[channel];
+  if (!ch->running || ch->code_rate == 0) return -1;
+  epoch_length = (wide_t)ch->length << 32;
+  position = ch->phase % epoch_length;
+  for (k = 0; k < count; k++) {
+    wide_t samples = (epoch_length - position + ch->code_rate - 1) / ch->code_rate;
+    if (k == 0 && ch->crossing) samples = 0;
+    index += (uint64_t)samples;
+    position = (position + samples * ch->code_rate) % epoch_length;
+    if (k == 0 && ch->crossing) position = ch->phase % epoch_length;
+  }
+  return (long long)index;
+}
+
+/* the boundary that ends the running integration */
+long long model_next_boundary(int channel) { return model_boundary_after(channel, 1); }
+
+int model_channel_running(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return channels[channel].running;
 }
 
 int engine_running(int channel) { return channels[channel].running; }

@@ -7,6 +7,8 @@
 #define ALIGN_EDGES 2048
 #define DECISION_EDGE 2058
 #define DC_HALF (1 << 23)
+#define HISTORY 8
+#define GAIN_RESET 32
 
 typedef struct {
   int released;
@@ -20,6 +22,21 @@ typedef struct {
   int64_t estimate[2];
   int dc_shift;
   int dc_enable;
+  int dc_freeze;
+  int agc_window;
+  int agc_threshold;
+  int agc_target;
+  int agc_hysteresis;
+  int gain_min;
+  int gain_max;
+  int agc_count;
+  int64_t agc_samples;
+  int64_t gain_cycle[HISTORY];
+  int gain_value[HISTORY];
+  int gain_changes;
+  int64_t dc_cycle[HISTORY];
+  int dc_value[2][HISTORY];
+  int dc_changes;
 } fe_model_t;
 
 static fe_model_t state;
@@ -33,6 +50,90 @@ void model_fe_reset(void) {
   state.phase = 4;
   state.dc_shift = 16;
   state.dc_enable = 1;
+  state.agc_window = 12;
+  state.agc_threshold = 6;
+  state.agc_target = 256;
+  state.agc_hysteresis = 32;
+  state.gain_min = 0;
+  state.gain_max = 63;
+  state.gain_value[0] = GAIN_RESET;
+  state.gain_changes = 1;
+}
+
+void model_fe_config(int dc_enable, int dc_freeze, int dc_shift, int agc_window, int agc_threshold, int agc_target,
+                     int agc_hysteresis, int gain_min, int gain_max) {
+  state.dc_enable = dc_enable;
+  state.dc_freeze = dc_freeze;
+  state.dc_shift = dc_shift;
+  state.agc_window = agc_window;
+  state.agc_threshold = agc_threshold;
+  state.agc_target = agc_target;
+  state.agc_hysteresis = agc_hysteresis;
+  state.gain_min = gain_min;
+  state.gain_max = gain_max;
+}
+
+static void remember(int64_t *cycles, int *values, int *count, int64_t cycle, int value) {
+  int k;
+  if (*count == HISTORY) {
+    for (k = 1; k < HISTORY; k++) {
+      cycles[k - 1] = cycles[k];
+      values[k - 1] = values[k];
+    }
+    (*count)--;
+  }
+  cycles[*count] = cycle;
+  values[*count] = value;
+  (*count)++;
+}
+
+static int value_at(const int64_t *cycles, const int *values, int count, int64_t cycle, int initial) {
+  int value = initial;
+  int k;
+  for (k = 0; k < count; k++) {
+    if (cycles[k] <= cycle) value = values[k];
+  }
+  return value;
+}
+
+/* gain word in an absolute cycle */
+int model_fe_gain(long long cycle) {
+  return value_at(state.gain_cycle, state.gain_value, state.gain_changes, cycle, GAIN_RESET);
+}
+
+/* rounded DC estimate shown in an absolute cycle, component 0 for I and 1 for Q */
+int model_fe_dc(int component, long long cycle) {
+  int value = 0;
+  int k;
+  for (k = 0; k < state.dc_changes; k++) {
+    if (state.dc_cycle[k] <= cycle) value = state.dc_value[component & 1][k];
+  }
+  return value;
+}
+
+static int magnitude4(int x) { return x < 0 ? -x : x; }
+
+static void agc_sample(int64_t edge, int x_i, int x_q) {
+  int window = state.agc_window < 4 ? 4 : (state.agc_window > 20 ? 20 : state.agc_window);
+  int large = (magnitude4(x_i) >= state.agc_threshold) + (magnitude4(x_q) >= state.agc_threshold);
+  int gain = model_fe_gain(edge + 3);
+  int step = 0;
+  int total;
+
+  if (state.agc_samples < ((int64_t)1 << window) - 1) {
+    state.agc_count += large;
+    state.agc_samples++;
+    return;
+  }
+  total = state.agc_count + large;
+  state.agc_count = 0;
+  state.agc_samples = 0;
+  if (total < state.agc_target - state.agc_hysteresis) step = 1;
+  if (total > state.agc_target + state.agc_hysteresis) step = -1;
+  gain += step;
+  if (gain < state.gain_min) gain = state.gain_min;
+  if (gain > state.gain_max) gain = state.gain_max;
+  remember(state.gain_cycle, state.gain_value, &state.gain_changes, edge + 4, gain);
 }
 
 /* edge 0 of the alignment: the first edge at which the core sees rst_n high */
@@ -45,7 +146,8 @@ static int component(int64_t *estimate, int x) {
   int k = state.dc_shift < 24 ? state.dc_shift : 24;
   int rounded = (int)floor_shift(*estimate + DC_HALF, 24);
   int y = state.dc_enable ? 2 * x - rounded : 2 * x;
-  if (state.dc_enable) *estimate += floor_shift(((int64_t)x << 25) - *estimate, k);
+  if (state.dc_enable && !state.dc_freeze) *estimate += floor_shift(((int64_t)x << 25) - *estimate, k);
+  if (!state.dc_enable) *estimate = 0;
   return y;
 }
 
@@ -78,7 +180,23 @@ void model_fe_edge(long long edge, int value, int latch_now) {
   if (state.aligned && k >= state.first_capture && (k - state.first_capture) % 8 == 0) {
     int sample_i = component(&state.estimate[0], sign_extend4(value >> 4));
     int sample_q = component(&state.estimate[1], sign_extend4(value));
-    engine_sample((uint64_t)state.samples, sample_i, sample_q, latch_now);
+    int64_t absolute = edge;
+    int slot;
+    agc_sample(absolute, sign_extend4(value >> 4), sign_extend4(value));
+    if (state.dc_changes == HISTORY) {
+      for (slot = 1; slot < HISTORY; slot++) {
+        state.dc_cycle[slot - 1] = state.dc_cycle[slot];
+        state.dc_value[0][slot - 1] = state.dc_value[0][slot];
+        state.dc_value[1][slot - 1] = state.dc_value[1][slot];
+      }
+      state.dc_changes--;
+    }
+    state.dc_cycle[state.dc_changes] = absolute + 5;
+    state.dc_value[0][state.dc_changes] = (int)floor_shift(state.estimate[0] + DC_HALF, 24);
+    state.dc_value[1][state.dc_changes] = (int)floor_shift(state.estimate[1] + DC_HALF, 24);
+    state.dc_changes++;
+    int latch = time_sample((uint64_t)state.samples) || latch_now;
+    engine_sample((uint64_t)state.samples, sample_i, sample_q, latch);
     state.samples++;
   }
 }

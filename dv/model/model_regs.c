@@ -72,6 +72,18 @@ static void build(void) {
   add(0x10028, 0, 0x1ffffff, 0, 0);
   add(0x1002C, 0, 0x1ffffff, 0, 0);
 
+  /* front end; the status, estimate, count and gain follow the signal */
+  add(0x10040, 0x4, 0x7, 0, REG_SIDE_EFFECT);
+  add(0x10044, 0, 0, 0x300, REG_VOLATILE);
+  add(0x10048, 0x1001, 0x1f03, 0, 0);
+  add(0x1004C, 0, 0, 0, REG_RO | REG_VOLATILE);
+  add(0x10050, 0x2000060Cu, 0x3f030f1fu, 0, 0);
+  add(0x10054, 0x100, 0x3fffff, 0, 0);
+  add(0x10058, 0x20, 0x3fffff, 0, 0);
+  add(0x1005C, 0x3F00, 0x3f3f, 0, 0);
+  add(0x10060, 0, 0, 0, REG_RO | REG_VOLATILE);
+  add(0x10064, 32, 0, 0, REG_RO | REG_VOLATILE);
+
   /* measurement, PPS and time mark */
   add(0x10200, 0, 0, 0, REG_WO | REG_COMMAND);
   add(0x10204, 0, 0xffffffffu, 0, 0);
@@ -167,6 +179,24 @@ static reg_t *find(uint32_t address) {
 
 static int in_code_window(uint32_t address) { return address < 0x10000; }
 
+static uint32_t value_at(uint32_t address);
+
+/* the front end reads its configuration from the registers in every sample */
+static void fe_refresh(void) {
+  uint32_t dc = value_at(0x10048);
+  uint32_t agc = value_at(0x10050);
+  uint32_t limits = value_at(0x1005C);
+  model_fe_config((int)(dc & 1), (int)((dc >> 1) & 1), (int)((dc >> 8) & 0x1f), (int)(agc & 0x1f),
+                  (int)((agc >> 8) & 0xf), (int)value_at(0x10054), (int)value_at(0x10058), (int)(limits & 0x3f),
+                  (int)((limits >> 8) & 0x3f));
+}
+
+static uint32_t command_bits(uint32_t address) {
+  if (address == 0x10200) return 0x7;
+  if (address == 0x10400) return 0x3;
+  return 0xf;
+}
+
 void model_regs_reset(int build_engines) {
   engines = build_engines;
   memset(pending_valid, 0, sizeof(pending_valid));
@@ -195,9 +225,10 @@ int model_reg_write(int address, int data, int strb) {
   }
   r = find(a);
   if (!r || strb != 0xf) return RESP_SLVERR;
-  if ((r->flags & REG_COMMAND) && __builtin_popcount((unsigned)data & 0xf) > 1) return RESP_SLVERR;
+  if ((r->flags & REG_COMMAND) && __builtin_popcount((unsigned)data & command_bits(a)) > 1) return RESP_SLVERR;
   r->value = (r->value & ~r->rw_mask) | ((uint32_t)data & r->rw_mask);
   r->value &= ~((uint32_t)data & r->w1c_mask);
+  if (a >= 0x10048 && a <= 0x1005C) fe_refresh();
   return RESP_OKAY;
 }
 
@@ -213,6 +244,12 @@ int model_reg_read(int address, int *data) {
   r = find(a);
   if (!r) return RESP_SLVERR;
   *data = (r->flags & REG_WO) ? 0 : (int)r->value;
+
+  /* a ring with nothing in flight reports STOPPED exactly while it is disabled */
+  if (a >= 0x10600 && a < 0x10700 && (a & 0x3f) == 0x20) {
+    uint32_t enable = find((a & ~0x3fu) + 0x0C)->value & 1;
+    *data = (int)(((uint32_t)*data & ~2u) | (enable ? 0 : 2u));
+  }
   return RESP_OKAY;
 }
 
@@ -223,6 +260,28 @@ static uint32_t value_at(uint32_t address) {
 
 
 static uint32_t pending_select[CHANNELS];
+
+static void set_bits(uint32_t address, uint32_t bits) {
+  reg_t *r = find(address);
+  if (r) r->value |= bits;
+}
+
+void regs_meas_event(int late, int epoch, int dropped) {
+  if (late) {
+    set_bits(0x10210, 1u << 8);
+    set_bits(0x10010, 1u << 11);
+  }
+  if (epoch) set_bits(0x10210, 1u << 10);
+  if (dropped) {
+    set_bits(0x10210, 1u << 9);
+    set_bits(0x10010, 1u << 16);
+  }
+}
+
+void regs_start_late(int channel) {
+  set_bits(0x11004 + 0x80 * (uint32_t)channel, 1u << 8);
+  set_bits(0x10010, 1u << 12);
+}
 
 static void load_loop_words(int channel, uint32_t base) {
   int word;
@@ -286,6 +345,12 @@ int model_reg_write_at(int address, int data, int strb, long long index) {
   if (a >= 0x11000 && a < 0x12000 && (a & 0x7f) == 0 && strb == 0xf &&
       __builtin_popcount((unsigned)data & 0xf) == 1) {
     channel_command((int)((a - 0x11000) >> 7), (uint32_t)data & 0xf, (uint64_t)index);
+  }
+  if (a == 0x10200 && strb == 0xf && __builtin_popcount((unsigned)data & 0x7) == 1) {
+    uint64_t origin = ((uint64_t)value_at(0x10208) << 32) | value_at(0x10204);
+    if (data & 1) time_start(origin, (uint64_t)index);
+    if (data & 2) time_stop((uint64_t)index);
+    if (data & 4) time_apply(value_at(0x1020C), (uint64_t)index);
   }
   resp = model_reg_write(address, data, strb);
   if (resp == RESP_OKAY && a >= 0x10020 && a <= 0x1002C) trk_set_secondary_code((int)((a - 0x10020) >> 2), (uint32_t)data);

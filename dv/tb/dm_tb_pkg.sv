@@ -72,6 +72,20 @@ package dm_tb_pkg;
   import "DPI-C" function longint model_fe_index_at(input longint cycle);
   import "DPI-C" function longint model_fe_input_cycle(input longint n);
   import "DPI-C" function int model_fe_aligned();
+  import "DPI-C" function int model_word_ok(input int ring, input int record, input int word, input longint value);
+  import "DPI-C" function longint model_next_boundary(input int channel);
+  import "DPI-C" function longint model_boundary_after(input int channel, input int count);
+  import "DPI-C" function int model_channel_running(input int channel);
+  import "DPI-C" function int model_meas_running();
+  import "DPI-C" function int model_meas_epoch();
+  import "DPI-C" function int model_meas_dropped();
+  import "DPI-C" function int model_meas_period();
+  import "DPI-C" function int model_expected_words(input int ring, input int record);
+  import "DPI-C" function void model_fe_config(input int dc_enable, input int dc_freeze, input int dc_shift,
+                                               input int agc_window, input int agc_threshold, input int agc_target,
+                                               input int agc_hysteresis, input int gain_min, input int gain_max);
+  import "DPI-C" function int model_fe_gain(input longint cycle);
+  import "DPI-C" function int model_fe_dc(input int component, input longint cycle);
 
   typedef struct {
     bit write;
@@ -93,8 +107,8 @@ package dm_tb_pkg;
     failures++;
     if (!finished) begin
       finished = 1;
-      $display("TEST FAILED: %s", reason);
-      $fatal(1, "%s", reason);
+      $error("TEST FAILED: %s", reason);
+      $finish;
     end
   endfunction
 

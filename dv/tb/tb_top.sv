@@ -224,6 +224,8 @@ module tb_top;
 
   // the core sees the release through two flops, so edge 0 of the alignment
   // is the third edge after the pin rises
+  longint release_edge;
+
   task automatic reset_for(input int cycles);
     @(negedge clk);
     /* verilator lint_off ZERODLY */
@@ -233,13 +235,28 @@ module tb_top;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    model_fe_release(longint'(cycle + 3));
+    release_edge = longint'(cycle + 3);
+    model_fe_release(release_edge);
   endtask
 
   // core reset ends two or three cycles after the pin
   task automatic wait_core_out_of_reset();
     repeat (3) @(posedge clk);
   endtask
+
+  // the gain word against the model's AGC in every cycle while a test asks for it
+  bit gain_check;
+  longint gain_checked;
+  int gain_lowest;
+  always @(negedge clk) begin
+    if (gain_check && rst_n) begin
+      if (int'(fe_agc_gain) != model_fe_gain(longint'(cycle))) begin
+        fail($sformatf("fe_agc_gain %0d in cycle %0d, model %0d", fe_agc_gain, cycle, model_fe_gain(longint'(cycle))));
+      end
+      if (int'(fe_agc_gain) < gain_lowest) gain_lowest <= int'(fe_agc_gain);
+      gain_checked <= gain_checked + 1;
+    end
+  end
 
   string test_name;
   int seed;
@@ -250,6 +267,7 @@ module tb_top;
 
   initial begin
     test_name = plusarg_string("test", "reset_values");
+    gain_lowest = 63;
     seed = plusarg_int("seed", 1);
     void'($urandom(seed));
     max_cycles = longint'(plusarg_int("max_cycles", 3000000));

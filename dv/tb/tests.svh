@@ -9,12 +9,13 @@
   localparam int ADDR_TIME_NOW_LO = 'h10018;
   localparam int CODE_WORDS = 13824;
 
-  // the front-end block (0x10040 to 0x1007F) has no register table yet, so it is not probed
   int unmapped[] = '{
       'h0D800,
       'h0FFFC,
       'h10030,
       'h1003C,
+      'h10068,
+      'h1007C,
       'h10080,
       'h101FC,
       'h1021C,
@@ -65,18 +66,36 @@
     expect_read(address, resp, 32'(data), mask);
   endtask
 
-  // TIME_NOW_LO counts, and TWIDDLE_READY rises once the tables are filled after reset
+  // TIME_NOW_LO counts, TWIDDLE_READY rises once the tables are filled after reset, and the
+  // front-end status follows the alignment and the signal
   function automatic logic [31:0] read_mask(input int address);
     if (address == ADDR_TIME_NOW_LO) return 32'h0;
+    if (address == 'h10044 || address == 'h1004C || address == 'h10060 || address == 'h10064) return 32'h0;
     if (address == ADDR_ACQ_STATUS) return 32'hffff_fffe;
     return 32'hffff_ffff;
   endfunction
 
-  // nothing in the register tests sets an interrupt status bit
+  // every test draws its own AW, W and B backpressure from the seed
+  int aw_ready_percent;
+  int w_ready_percent;
+  int b_delay_min;
+  int b_delay_max;
+
+  task automatic random_backpressure();
+    aw_ready_percent = urandom_range_int(25, 100);
+    w_ready_percent = urandom_range_int(25, 100);
+    b_delay_min = urandom_range_int(1, 40);
+    b_delay_max = b_delay_min + urandom_range_int(0, 120);
+    memory.configure(aw_ready_percent, w_ready_percent, b_delay_min, b_delay_max);
+    $display("backpressure: AW ready %0d%%, W ready %0d%%, B after %0d to %0d cycles", aw_ready_percent,
+             w_ready_percent, b_delay_min, b_delay_max);
+  endtask
+
+  // no test enables an interrupt
   task automatic bring_up(input int reset_cycles);
     model_reset();
     model_regs_reset(ENGINES);
-    memory.configure(100, 100, 1, 4);
+    random_backpressure();
     start_front_end();
     reset_for(reset_cycles);
     fork
@@ -211,6 +230,7 @@
 
   localparam int CHANNEL_PAGES = 'h11000;
   localparam int CH_CMD = 'h00;
+  localparam int CH_STATUS = 'h04;
   localparam int CH_MODE = 'h08;
   localparam int CH_SPACING = 'h0C;
   localparam int CH_LOOP_CTRL = 'h14;
@@ -222,22 +242,88 @@
   localparam int CH_START_CARR = 'h50;
   localparam int CH_CODE_RATE = 'h54;
   localparam int CH_CARR_RATE = 'h58;
+  localparam int CH_SLEW_FRAC = 'h5C;
+  localparam int CH_SLEW_CHIPS = 'h60;
+  localparam int CMD_START = 1;
+  localparam int CMD_SLEW = 4;
+  localparam int CMD_APPLY = 8;
+  localparam int ADDR_IRQ_STATUS = 'h10010;
+  localparam int ADDR_FE_DC = 'h10048;
+  localparam int ADDR_FE_DC_EST = 'h1004C;
+  localparam int ADDR_FE_AGC_CTRL = 'h10050;
+  localparam int ADDR_FE_AGC_TARGET = 'h10054;
+  localparam int ADDR_FE_AGC_HYST = 'h10058;
+  localparam int ADDR_FE_AGC_LIMITS = 'h1005C;
+  localparam int ADDR_MEAS_CTRL = 'h10200;
+  localparam int ADDR_MEAS_ORIGIN_LO = 'h10204;
+  localparam int ADDR_MEAS_ORIGIN_HI = 'h10208;
+  localparam int ADDR_MEAS_PERIOD = 'h1020C;
+  localparam int ADDR_MEAS_STATUS = 'h10210;
+  localparam int ADDR_MEAS_EPOCH = 'h10214;
+  localparam int ADDR_MEAS_DROPPED = 'h10218;
+  localparam int MEAS_START = 1;
+  localparam int MEAS_APPLY = 4;
+  localparam int PERIOD_10MS = 562500;
+  localparam int EPOCH_RECORDS = 32;
   localparam real SAMPLE_RATE = 56.25e6;
   localparam real CHIP_RATE = 1.023e6;
   localparam real TWO_POW_32 = 4294967296.0;
+  localparam longint unsigned MEAS_RING = 64'h80_0020_0000;
+  localparam longint unsigned DUMP_RING = 64'h80_0000_0000;
+  localparam longint unsigned EVENT_RING = 64'h80_0010_0000;
+
+  function automatic longint sample_now();
+    return model_fe_index_at(longint'(cycle));
+  endfunction
+
+  task automatic wait_sample(input longint index);
+    while (sample_now() < index) @(posedge clk);
+  endtask
+
+  task automatic wait_aligned();
+    model_running = 1;
+    while (model_fe_aligned() == 0 || sample_now() < 4) @(posedge clk);
+  endtask
 
   // a register write whose side effects the model takes at the write's sample index
-  task automatic command_write(input int address, input logic [31:0] data);
+  task automatic command_write(input int address, input logic [31:0] data, output longint index);
     axil_access_t access;
     host.write(17'(address), data, 4'hf, access);
     if (access.aborted || access.resp != 2'b00) fail($sformatf("write of %h to %h failed", data, address));
-    void'(model_reg_write_at(address, int'(data), 'hf,
-                             model_fe_index_at(longint'(access.address_cycle > access.data_cycle ?
-                                                        access.address_cycle : access.data_cycle) - 1)));
+    index = model_fe_index_at(longint'(access.address_cycle > access.data_cycle ? access.address_cycle :
+                                                                                    access.data_cycle) - 1);
+    void'(model_reg_write_at(address, int'(data), 'hf, index));
   endtask
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic reg_write(input int address, input logic [31:0] data);
+    longint index;
+    command_write(address, data, index);
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
   task automatic channel_write(input int channel, input int offset, input logic [31:0] data);
-    command_write(CHANNEL_PAGES + 'h80 * channel + offset, data);
+    reg_write(CHANNEL_PAGES + 'h80 * channel + offset, data);
+  endtask
+
+  task automatic expect_register(input int address, input logic [31:0] expected, input logic [31:0] mask,
+                                 input string what);
+    logic [31:0] seen;
+    host.read32(17'(address), seen);
+    if ((seen & mask) !== (expected & mask)) begin
+      fail($sformatf("%s at %h reads %h, expected %h", what, address, seen & mask, expected & mask));
+    end
+  endtask
+
+  task automatic meas_start(input longint origin);
+    reg_write(ADDR_MEAS_ORIGIN_LO, 32'(origin));
+    reg_write(ADDR_MEAS_ORIGIN_HI, 32'(origin >> 32));
+    reg_write(ADDR_MEAS_CTRL, MEAS_START);
+  endtask
+
+  task automatic meas_apply(input int period);
+    reg_write(ADDR_MEAS_PERIOD, 32'(period));
+    reg_write(ADDR_MEAS_CTRL, MEAS_APPLY);
   endtask
 
   // firmware's loop coefficient, the smallest exponent that keeps the mantissa in 16 bits
@@ -249,12 +335,25 @@
     return 32'h001f_ffff;
   endfunction
 
+  function automatic longint fe_sample_of(input longint index);
+    return (model_fe_input_cycle(index) - front_end.first_cycle) / 8;
+  endfunction
+
+  // an E1 satellite whose code epoch falls a given number of chips after the sample index
+  function automatic int add_e1_before_epoch(input int data_slot, input int pilot_slot, input real cn0,
+                                             input real doppler, input longint index, input real chips);
+    real t = real'(fe_sample_of(index)) / SAMPLE_RATE;
+    real advance = CHIP_RATE * t + doppler * t / 1540.0;
+    int sat = fe_add_e1(data_slot, pilot_slot, 0, cn0, 4092.0 * 100.0 - chips - advance, doppler, 0.0,
+                        real'($urandom) / TWO_POW_32);
+    if (sat < 0) fail("front-end satellite not added");
+    return sat;
+  endfunction
+
   // start a channel on the true phase of a front-end satellite
   task automatic start_on_truth(input int channel, input int sat, input int pilot_slot, input int data_slot,
-                                input real doppler, input longint lead_samples);
-    longint now = model_fe_index_at(longint'(cycle));
-    longint start = now + lead_samples;
-    longint fe_sample = (model_fe_input_cycle(start) - front_end.first_cycle) / 8;
+                                input real doppler, input longint start, input bit override);
+    longint fe_sample = fe_sample_of(start);
     real phase = fe_code_phase(sat, fe_sample);
     real carrier = fe_carrier_phase(sat, fe_sample);
     longint whole = longint'($floor(phase));
@@ -270,8 +369,9 @@
     loop_words[5] = 32'd0;
     loop_words[6] = coefficient(4.0 * 4.0 * c);
     loop_words[7] = 32'd120 | (32'd4 << 8) | (32'd8 << 12) | (32'd154 << 16) | (32'd4 << 24) | (32'd8 << 28);
-    loop_words[8] = 32'd0;
-    loop_words[9] = 32'd0;
+    loop_words[8] = 32'(longint'((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE * TWO_POW_32 + 0.5));
+    loop_words[9] = 32'(longint'(doppler / SAMPLE_RATE * TWO_POW_32));
+    if (override) loop_words[0] |= 32'h10;
 
     channel_write(channel, CH_MODE, 32'd3 | (32'd2 << 2) | (32'(pilot_slot) << 4) | (32'(data_slot) << 12));
     channel_write(channel, CH_SPACING, 32'h8000_0ccd);
@@ -284,43 +384,464 @@
     channel_write(channel, CH_START_CARR, 32'(longint'((carrier - $floor(carrier)) * TWO_POW_32)));
     channel_write(channel, CH_CODE_RATE, 32'(longint'((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE * TWO_POW_32 + 0.5)));
     channel_write(channel, CH_CARR_RATE, 32'(longint'(doppler / SAMPLE_RATE * TWO_POW_32)));
-    if (model_fe_index_at(longint'(cycle)) + 70 > start) fail("channel set-up took longer than its start lead");
-    channel_write(channel, CH_CMD, 32'd1);
+    if (sample_now() + 70 > start) fail("channel set-up took longer than its start lead");
+    channel_write(channel, CH_CMD, CMD_START);
+  endtask
+
+  task automatic drain_all();
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if (ring_log2[ring] != 0) ring_drain(ring);
+    end
+  endtask
+
+  // run to a sample index, checking the rings on the way
+  task automatic run_until(input longint index);
+    while (sample_now() < index) begin
+      repeat (100000) begin
+        if (sample_now() >= index) break;
+        @(posedge clk);
+      end
+      drain_all();
+    end
+    repeat (2000) @(posedge clk);
+    drain_all();
+  endtask
+
+  function automatic void expect_all_published(input int ring, input longint limit);
+    int missing = model_unmatched_before(ring, limit);
+    if (missing != 0) fail($sformatf("%0d model records of ring %0d ending before %0d never published", missing, ring, limit));
+  endfunction
+
+  task automatic tracking_bring_up();
+    fe_set_front(2.5, 32, 0.5, 0.3, -0.2, 0);
+    bring_up(urandom_range_int(4, 20));
+    wait_aligned();
+    load_codes();
+    host.set_delays(2, 2);
   endtask
 
   // one E1 satellite from capture to correlator-dump records, against the model
   task automatic test_track_e1();
     int sat;
-    longint limit;
-    fe_set_front(2.5, 32, 0.5, 0.3, -0.2, 0);
-    sat = fe_add_e1(10, 60, 0, 45.0, 4092.0 * 25.0 - 2500.0, -1234.0, 0.0, 0.25);
-    if (sat < 0) fail("front-end satellite not added");
-    bring_up(urandom_range_int(4, 20));
-    model_running = 1;
-    memory.configure(70, 80, 2, 40);
-    repeat (2200) @(posedge clk);
-    if (model_fe_aligned() == 0) fail("model front end did not align");
-    load_codes();
-    host.set_delays(2, 2);
-    ring_setup(1, 64'h80_0000_0000, 4);
-    ring_setup(3, 64'h80_0010_0000, 4);
-    start_on_truth(3, sat, 60, 10, -1234.0, 3000);
+    int channel = urandom_range_int(0, 31);
+    real doppler = real'(urandom_range_int(-3000, 3000));
+    longint start;
+    longint boundary;
+    tracking_bring_up();
+    ring_setup(1, DUMP_RING, 4);
+    ring_setup(3, EVENT_RING, 4);
+    start = sample_now() + 3000;
+    sat = add_e1_before_epoch(10, 60, 45.0, doppler, start, 30.0);
+    start_on_truth(channel, sat, 60, 10, doppler, start, 0);
 
     // the partial dump up to the epoch, one full dump and the loop run's record
-    limit = longint'(cycle) + 8 * 260000;
-    while (longint'(cycle) < limit) begin
-      repeat (50000) @(posedge clk);
-      ring_drain(1);
-      ring_drain(3);
-    end
-    repeat (30000) @(posedge clk);
-    ring_drain(1);
-    ring_drain(3);
+    wait_sample(start + 2000);
+    boundary = model_next_boundary(channel);
+    if (boundary < 0) fail("the model channel is not running");
+    run_until(boundary + 3000);
     if (ring_compared[1] < 2) fail($sformatf("only %0d correlator-dump records compared", ring_compared[1]));
-    if (model_unmatched_before(1, model_fe_index_at(longint'(cycle)) - 4000) != 0) begin
-      fail($sformatf("%0d model dump records never published", model_unmatched_before(1, model_fe_index_at(longint'(cycle)) - 4000)));
-    end
+    expect_all_published(1, sample_now() - 4000);
     $display("test_track_e1: %0d dump and %0d event records compared", ring_compared[1], ring_compared[3]);
+  endtask
+
+  // four satellites on the four engines and measurement epochs 10 ms apart; at epoch 1 a code epoch, the
+  // latch, a mode apply with a slew, a loop update and a global apply meet in one sample
+  task automatic test_meas_epochs();
+    int channels[4];
+    int sats[4];
+    real dopplers[4];
+    longint start;
+    longint epoch0;
+    longint epoch1;
+    longint last_boundary;
+    longint third_boundary;
+    int slot_offset;
+    logic [63:0] words[8];
+    int changed = PERIOD_10MS + 8 * urandom_range_int(1, 7000);
+
+    tracking_bring_up();
+    ring_setup(0, MEAS_RING, 7);
+    ring_setup(1, DUMP_RING, 6);
+    ring_setup(3, EVENT_RING, 4);
+    start = sample_now() + 3000;
+    for (int k = 0; k < 4; k++) begin
+      channels[k] = 8 * k + urandom_range_int(0, 7);
+      dopplers[k] = real'(urandom_range_int(-4500, 4500));
+      sats[k] = add_e1_before_epoch(10 + k, 60 + k, real'(urandom_range_int(40, 48)), dopplers[k], start + 16 * k,
+                                    10.0 + 9.0 * k + real'(urandom_range_int(0, 8)));
+    end
+    // channel 0 runs on its override rates, so its boundaries are known an epoch ahead
+    for (int k = 0; k < 4; k++) begin
+      start_on_truth(channels[k], sats[k], 60 + k, 10 + k, dopplers[k], start + 16 * k, k == 0);
+    end
+
+    // the period applies at once while the epochs are stopped
+    meas_apply(PERIOD_10MS);
+    if (model_meas_period() != PERIOD_10MS) fail("the model did not take the period at once");
+
+    // epoch 1 falls on the fourth boundary of channel 0, the earliest, so every dump that holds it is
+    // published soon after it
+    wait_sample(start + 3000);
+    epoch1 = model_boundary_after(channels[0], 3);
+    third_boundary = model_boundary_after(channels[0], 2);
+    epoch0 = epoch1 - longint'(PERIOD_10MS);
+    meas_start(epoch0);
+    run_until(epoch0 + 20000);
+
+    // a period, a slot change with new spacings and a slew of -2.5 chips, all taken at epoch 1
+    meas_apply(changed);
+    run_until(third_boundary + 200);
+    channel_write(channels[0], CH_MODE, 32'd3 | (32'd2 << 2) | (32'd60 << 4) | (32'd14 << 12));
+    channel_write(channels[0], CH_SPACING, 32'h6000_0a00);
+    channel_write(channels[0], CH_CMD, CMD_APPLY);
+    channel_write(channels[0], CH_SLEW_FRAC, 32'h8000_0000);
+    channel_write(channels[0], CH_SLEW_CHIPS, 32'hffff_fffd);
+    channel_write(channels[0], CH_CMD, CMD_SLEW);
+    wait_sample(epoch1 + 1);
+
+    // run until the dump that holds epoch 1 is published on every channel
+    last_boundary = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (model_next_boundary(channels[k]) > last_boundary) last_boundary = model_next_boundary(channels[k]);
+    end
+    if (last_boundary > epoch1 + 10000) fail($sformatf("a channel's boundary %0d is far past epoch 1", last_boundary));
+    run_until(last_boundary + 2500);
+
+    // channel 0's record at epoch 1 carries the slew and the period taken there
+    slot_offset = 64 * (EPOCH_RECORDS + channels[0]);
+    for (int w = 0; w < 8; w++) words[w] = memory.read64(MEAS_RING + 64'(slot_offset) + 64'(8 * w));
+    if (words[1] != 64'(epoch1) || int'(words[0][23:16]) != channels[0]) fail("channel 0's record at epoch 1 is not in its slot");
+    if (words[3][55:48] != 8'd1) fail($sformatf("latched slew count %0d, expected 1", words[3][55:48]));
+    if (words[6][31:0] != 32'(changed)) fail($sformatf("latched period %0d, expected %0d", words[6][31:0], changed));
+
+    expect_register(ADDR_MEAS_EPOCH, 32'(model_meas_epoch()), 32'hffff_ffff, "MEAS_EPOCH");
+    expect_register(ADDR_MEAS_DROPPED, 32'd0, 32'hffff_ffff, "MEAS_DROPPED");
+    expect_register(ADDR_MEAS_STATUS, 32'h405, 32'h707, "MEAS_STATUS");
+    if (model_meas_epoch() != 1) fail($sformatf("the model took %0d epochs", model_meas_epoch() + 1));
+    if (ring_compared[0] != 2 * EPOCH_RECORDS) fail($sformatf("%0d measurement records compared", ring_compared[0]));
+    expect_all_published(0, sample_now() - 2000);
+    expect_all_published(1, sample_now() - 4000);
+    replay_check(8);
+    $display("test_meas_epochs: epochs at %0d and %0d, period %0d then %0d; %0d measurement, %0d dump, %0d event records",
+             epoch0, epoch1, PERIOD_10MS, changed, ring_compared[0], ring_compared[1], ring_compared[3]);
+  endtask
+
+  task automatic records_bring_up(input int meas_log2);
+    bring_up(urandom_range_int(4, 20));
+    wait_aligned();
+    host.set_delays(1, 1);
+    ring_setup(0, MEAS_RING, meas_log2);
+  endtask
+
+  // wait until an epoch's 32 records are all allocated or dropped and every allocated one is answered
+  task automatic wait_epoch_settled(input int ring, input int allocated_before, input int drops_before,
+                                    input bit halted);
+    logic [31:0] alloc;
+    logic [31:0] prod;
+    logic [31:0] drops;
+    int waited = 0;
+    do begin
+      repeat (200) @(posedge clk);
+      ring_read(ring, RING_ALLOC, alloc);
+      ring_read(ring, RING_PROD, prod);
+      ring_read(ring, RING_DROPS, drops);
+      if (++waited > 400) fail("the epoch's records never settled");
+    end while (!(halted ? int'(drops) - drops_before == EPOCH_RECORDS :
+                 (int'(alloc) - allocated_before) + (int'(drops) - drops_before) == EPOCH_RECORDS && prod == alloc));
+  endtask
+
+  task automatic epoch_now(output longint epoch);
+    epoch = sample_now() + 100;
+    meas_start(epoch);
+    wait_sample(epoch + 2);
+  endtask
+
+  // the record of a channel at an epoch, read from a slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit slot_holds(input int slot, input int channel, input longint epoch);
+    logic [63:0] word0 = memory.read64(MEAS_RING + 64 * slot);
+    logic [63:0] word1 = memory.read64(MEAS_RING + 64 * slot + 8);
+    return word0[3:0] == 4'd1 && int'(word0[23:16]) == channel && word1 == 64'(epoch);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a 16-slot measurement ring meets a 32-channel epoch, then frees a random number of slots
+  task automatic test_ring_full();
+    longint first;
+    longint second;
+    int freed = urandom_range_int(1, 16);
+
+    records_bring_up(4);
+    epoch_now(first);
+    wait_epoch_settled(0, 0, 0, 0);
+    ring_drops_expected[0] = 16;
+    for (int k = 0; k < 16; k++) check_record(0, k);
+    ring_checked[0] = 16;
+    ring_expect(0, RING_DROPS, 32'd16, "RING_DROPS");
+    for (int slot = 0; slot < 16; slot++) begin
+      if (!slot_holds(slot, slot, first)) fail($sformatf("slot %0d does not hold channel %0d", slot, slot));
+    end
+
+    // firmware hands back only some of the slots
+    ring_write(0, RING_CONS, 32'(freed));
+    epoch_now(second);
+    wait_epoch_settled(0, 16, 16, 0);
+    ring_drops_expected[0] = 16 + EPOCH_RECORDS - freed;
+    ring_drop_flag[0] = 1;
+    for (int k = 0; k < freed; k++) check_record(0, 16 + k);
+    ring_expect(0, RING_PROD, 32'(16 + freed), "RING_PROD");
+    ring_expect(0, RING_ALLOC, 32'(16 + freed), "RING_ALLOC");
+    ring_expect(0, RING_DROPS, 32'(ring_drops_expected[0]), "RING_DROPS");
+    for (int slot = 0; slot < 16; slot++) begin
+      if (slot < freed && !slot_holds(slot, slot, second)) fail($sformatf("slot %0d does not hold the new record", slot));
+      if (slot >= freed && !slot_holds(slot, slot, first)) fail($sformatf("unconsumed slot %0d was overwritten", slot));
+    end
+    $display("test_ring_full: 16 then %0d records written, %0d dropped", freed, ring_drops_expected[0]);
+  endtask
+
+  // a two-slot ring fills with two records in flight, then an error on the first of eight outstanding bursts
+  task automatic test_ring_error();
+    logic [31:0] status;
+    longint first;
+    longint second;
+    longint third;
+    int failing;
+    logic [63:0] word0;
+
+    records_bring_up(1);
+    memory.configure(aw_ready_percent, w_ready_percent, 300, 400);
+    epoch_now(first);
+    wait_epoch_settled(0, 0, 0, 0);
+    ring_drops_expected[0] = EPOCH_RECORDS - 2;
+    ring_drain(0);
+    if (!slot_holds(0, 0, first) || !slot_holds(1, 1, first)) fail("the two slots do not hold channels 0 and 1");
+
+    // a 32-slot ring, the first burst answered SLVERR while seven more are outstanding
+    ring_write(0, RING_CTRL, 32'd0);
+    do ring_read(0, RING_STATUS, status); while (status !== 32'h2);
+    ring_log2[0] = 5;
+    ring_write(0, RING_SIZE, 32'd5);
+    ring_write(0, RING_CTRL, 32'd1);
+    failing = memory.bursts;
+    memory.inject_error(failing, 2'b10);
+    memory.max_outstanding = 0;
+    epoch_now(second);
+    wait_epoch_settled(0, 2, ring_drops_expected[0], 1);
+    ring_drops_expected[0] += EPOCH_RECORDS;
+    if (memory.max_outstanding != 8) fail($sformatf("%0d bursts outstanding, expected 8", memory.max_outstanding));
+    ring_expect(0, RING_STATUS, 32'h9, "RING_STATUS");
+    ring_expect(0, RING_FAIL, 32'd2, "RING_FAIL");
+    ring_expect(0, RING_ALLOC, 32'd2, "RING_ALLOC");
+    ring_expect(0, RING_PROD, 32'd2, "RING_PROD");
+    ring_expect(0, RING_DROPS, 32'(ring_drops_expected[0]), "RING_DROPS");
+    expect_register(ADDR_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS.RING_HALT");
+
+    // restart: the first record carries DROP and a sequence number past every allocation before the halt
+    ring_write(0, RING_CTRL, 32'd3);
+    ring_exact_sequence[0] = 0;
+    ring_last_sequence[0] = 2 + 8 - 1;
+    ring_drop_flag[0] = 1;
+    epoch_now(third);
+    wait_epoch_settled(0, 2, ring_drops_expected[0], 0);
+    word0 = memory.read64(MEAS_RING + 64 * 2);
+    if (word0[63:32] > 32'(2 + EPOCH_RECORDS)) fail($sformatf("first sequence number after restart %0d", word0[63:32]));
+    ring_drain(0);
+    if (ring_compared[0] != 2 + EPOCH_RECORDS) fail($sformatf("%0d records compared", ring_compared[0]));
+    $display("test_ring_error: epochs at %0d, %0d and %0d, failing index 2, first record after restart %h", first,
+             second, third, word0);
+  endtask
+
+  // reset in mid-burst and mid-traffic, an access in the first cycle after it, then a disable in mid-burst
+  task automatic test_reset_burst();
+    longint epoch;
+    int accepted;
+    int beats;
+    axil_access_t access;
+    longint unsigned stopped_cycle;
+    longint unsigned last_response;
+    bit saw_running = 0;
+    logic [31:0] drops;
+    logic [31:0] alloc;
+
+    records_bring_up(6);
+    memory.configure(100, 30, 20, 60);
+    epoch_now(epoch);
+
+    // a burst whose address is taken and whose data has started
+    accepted = memory.bursts;
+    beats = 0;
+    while (!(memory.bursts > accepted && beats > 0 && beats % 8 != 0)) begin
+      @(negedge clk);
+      if (m_axi_wvalid && m_axi_wready) beats++;
+    end
+    fork
+      begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        axil_access_t ignored;
+        /* verilator lint_on UNUSEDSIGNAL */
+        host.set_delays(2, 2);
+        host.write(17'(ADDR_SEC_CODE1), $urandom, 4'hf, ignored);
+      end
+      begin
+        repeat (urandom_range_int(0, 2)) @(posedge clk);
+        reset_for(urandom_range_int(2, 10));
+      end
+    join
+    if (memory.dropped_by_reset == 0) fail("the reset did not meet a burst in flight");
+    model_reset();
+    model_regs_reset(ENGINES);
+    model_fe_release(release_edge);
+    memory.clear();
+
+    // the first access after reset, then the reset state of the ring
+    host.set_delays(0, 0);
+    model_read(ADDR_ID, 32'hffff_ffff);
+    model_read(ADDR_SEC_CODE1, 32'hffff_ffff);
+    ring_expect(0, RING_STATUS, 32'h2, "RING_STATUS after reset");
+    ring_expect(0, RING_ALLOC, 32'd0, "RING_ALLOC after reset");
+    ring_expect(0, RING_PROD, 32'd0, "RING_PROD after reset");
+    ring_expect(0, RING_DROPS, 32'd0, "RING_DROPS after reset");
+
+    // records after reset start again at index 0
+    wait_aligned();
+    host.set_delays(1, 1);
+    ring_setup(0, MEAS_RING, 6);
+    epoch_now(epoch);
+    wait_epoch_settled(0, 0, 0, 0);
+    ring_drain(0);
+    if (ring_compared[0] != EPOCH_RECORDS) fail($sformatf("%0d records after reset", ring_compared[0]));
+
+    // disable in mid-burst: STOPPED only after the last response
+    memory.configure(aw_ready_percent, w_ready_percent, 200, 300);
+    accepted = memory.bursts;
+    epoch_now(epoch);
+    while (memory.bursts < accepted + 4) @(posedge clk);
+    ring_write(0, RING_CTRL, 32'd0);
+    do begin
+      host.read(17'(RING_REGS + RING_STATUS), access);
+      stopped_cycle = access.address_cycle;
+      if (access.data[1] == 1'b0) saw_running = 1;
+    end while (access.data[1] !== 1'b1);
+    repeat (2000) @(posedge clk);
+    last_response = memory.completions[$].responded;
+    if (!saw_running) fail("the ring reported STOPPED at once with bursts outstanding");
+    if (stopped_cycle <= last_response) fail($sformatf("STOPPED read at cycle %0d, last response at %0d", stopped_cycle, last_response));
+    ring_read(0, RING_ALLOC, alloc);
+    ring_read(0, RING_DROPS, drops);
+    if (int'(alloc) - EPOCH_RECORDS + int'(drops) != EPOCH_RECORDS) fail($sformatf("%0d allocated and %0d dropped", alloc, drops));
+    ring_drops_expected[0] = int'(drops);
+    ring_drain(0);
+    $display("test_reset_burst: epoch at %0d, %0d records before the disable, %0d dropped after it", epoch,
+             int'(alloc) - EPOCH_RECORDS, drops);
+  endtask
+
+  // a channel start with a lead of 63 samples is refused, one of 64 runs
+  task automatic start_with_lead(input int channel, input int lead, input int sat, input real doppler,
+                                 output longint start);
+    longint planned = sample_now() + 20;
+    longint index;
+    longint fe_sample = fe_sample_of(planned + longint'(lead));
+    real phase = fe_code_phase(sat, fe_sample);
+    longint whole = longint'($floor(phase));
+
+    host.set_delays(0, 0);
+    channel_write(channel, CH_START_LO, 32'(planned + longint'(lead)));
+    channel_write(channel, CH_START_HI, 32'((planned + longint'(lead)) >> 32));
+    channel_write(channel, CH_START_FRAC, 32'(longint'((phase - real'(whole)) * TWO_POW_32)));
+    channel_write(channel, CH_START_POS, 32'(whole % 4092) | (32'((whole / 4092) % 25) << 12));
+    channel_write(channel, CH_CODE_RATE, 32'(longint'((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE * TWO_POW_32 + 0.5)));
+    channel_write(channel, CH_CARR_RATE, 32'(longint'(doppler / SAMPLE_RATE * TWO_POW_32)));
+
+    // the write starts so that its handshake falls in the middle of the planned sample
+    if (sample_now() >= planned) fail("testbench: the start set-up overran its planned sample");
+    do @(negedge clk);
+    while (model_fe_index_at(longint'(cycle) - 2) != planned || model_fe_index_at(longint'(cycle) + 3) != planned);
+    command_write(CHANNEL_PAGES + 'h80 * channel + CH_CMD, CMD_START, index);
+    if (index != planned) fail($sformatf("testbench: the start write landed in sample %0d, planned %0d", index, planned));
+    start = planned + longint'(lead);
+  endtask
+
+  task automatic test_start_lead();
+    int sat;
+    int late_channel = urandom_range_int(0, 15);
+    int early_channel = urandom_range_int(16, 31);
+    real doppler = real'(urandom_range_int(-3000, 3000));
+    longint start;
+    longint refused_start;
+    longint boundary;
+
+    tracking_bring_up();
+    ring_setup(1, DUMP_RING, 4);
+    ring_setup(3, EVENT_RING, 4);
+    start = sample_now() + 2000;
+    sat = add_e1_before_epoch(30, 80, 45.0, doppler, start, 8.0);
+    channel_write(late_channel, CH_MODE, 32'd3 | (32'd2 << 2) | (32'd80 << 4) | (32'd30 << 12));
+    channel_write(early_channel, CH_MODE, 32'd3 | (32'd2 << 2) | (32'd80 << 4) | (32'd30 << 12));
+    channel_write(early_channel, CH_SPACING, 32'h8000_0ccd);
+    wait_sample(start - 400);
+    start_with_lead(late_channel, 63, sat, doppler, refused_start);
+    start_with_lead(early_channel, 64, sat, doppler, start);
+    host.set_delays(2, 2);
+
+    // the refused start leaves its event and flags, the other channel runs to its first epoch
+    wait_sample(start + 2);
+    boundary = model_next_boundary(early_channel);
+    if (boundary < 0 || boundary > start + 5000) fail($sformatf("first boundary %0d after a start at %0d", boundary, start));
+    run_until(boundary + 1500);
+    expect_register(CHANNEL_PAGES + 'h80 * late_channel + CH_STATUS, 32'h100, 32'h101, "CH_STATUS of the late channel");
+    expect_register(CHANNEL_PAGES + 'h80 * early_channel + CH_STATUS, 32'h001, 32'h101, "CH_STATUS of the started channel");
+    expect_register(ADDR_IRQ_STATUS, 32'h1000, 32'h1000, "IRQ_STATUS.START_LATE");
+    if (ring_compared[3] != 1) fail($sformatf("%0d event records, expected the one start-late event", ring_compared[3]));
+    if (model_channel_running(late_channel) != 0 || model_channel_running(early_channel) != 1) fail("model channel states");
+    if (ring_compared[1] < 1) fail("no correlator dump from the started channel");
+    expect_all_published(1, sample_now() - 1000);
+    expect_all_published(3, sample_now() - 1000);
+    $display("test_start_lead: channel %0d refused for sample %0d, channel %0d started at sample %0d", late_channel,
+             refused_start, early_channel, start);
+  endtask
+
+  // the gain word and the DC estimates follow a level step and a DC offset
+  task automatic test_agc_dc();
+    int window = urandom_range_int(6, 8);
+    int target = (2 << window) * 3 / 100;
+    int steps_down;
+    int reads = 0;
+
+    fe_set_front(2.5, 32, 0.5, 0.6, -0.4, 0);
+    bring_up(urandom_range_int(4, 20));
+    model_running = 1;
+    host.set_delays(0, 0);
+    reg_write(ADDR_FE_DC, 32'h0000_0601);
+    reg_write(ADDR_FE_AGC_CTRL, 32'(window) | (32'd6 << 8));
+    reg_write(ADDR_FE_AGC_TARGET, 32'(target));
+    reg_write(ADDR_FE_AGC_HYST, 32'(target / 4 + 1));
+    reg_write(ADDR_FE_AGC_LIMITS, 32'h0000_3a08);
+    if (model_fe_aligned() != 0) fail("the configuration was not written before the alignment ended");
+    gain_check = 1;
+    wait_aligned();
+
+    for (int phase = 0; phase < 3; phase++) begin
+      if (phase == 1) fe_set_front(5.0, 32, 0.5, -1.3, 0.9, 0);
+      if (phase == 2) fe_set_front(1.5, 32, 0.5, 0.2, 1.6, 0);
+      repeat (40) begin
+        axil_access_t access;
+        int expected;
+        repeat (urandom_range_int(500, 2000)) @(posedge clk);
+        host.read(17'(ADDR_FE_DC_EST), access);
+        expected = (model_fe_dc(0, longint'(access.address_cycle)) & 'h3f) |
+                   ((model_fe_dc(1, longint'(access.address_cycle)) & 'h3f) << 8);
+        if (access.data !== 32'(expected)) begin
+          fail($sformatf("FE_DC_EST reads %h, model %h", access.data, expected));
+        end
+        reads++;
+      end
+    end
+    steps_down = 32 - gain_lowest;
+    gain_check = 0;
+    if (gain_checked < 100000) fail($sformatf("the gain word was compared in only %0d cycles", gain_checked));
+    if (steps_down < 4) fail($sformatf("the gain word stepped down by only %0d", steps_down));
+    $display("test_agc_dc: window 2^%0d, %0d DC reads, gain compared in %0d cycles, lowest gain %0d", window, reads,
+             gain_checked, gain_lowest);
   endtask
 
   task automatic run_test(input string name);
@@ -329,6 +850,13 @@
       "reg_access": test_reg_access();
       "reg_reset_traffic": test_reg_reset_traffic();
       "track_e1": test_track_e1();
+      "meas_epochs": test_meas_epochs();
+      "ring_full": test_ring_full();
+      "ring_error": test_ring_error();
+      "reset_burst": test_reset_burst();
+      "start_lead": test_start_lead();
+      "agc_dc": test_agc_dc();
       default: fail($sformatf("unknown test %s", name));
     endcase
+    scoreboard_verdict();
   endtask
