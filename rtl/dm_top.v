@@ -536,6 +536,7 @@ module dm_top #(
       .search_two_codes(search_two_codes),
       .search_bpsk     (search_bpsk),
       .search_centre   (search_centre),
+      .acq_cmd_index   (acq_cmd_index),
       .acq_half_span   (acq_half_span),
       .acq_dwells      (acq_dwells),
       .twiddle_ready   (twiddle_ready),

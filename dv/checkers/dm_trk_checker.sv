@@ -1,0 +1,110 @@
+module dm_trk_checker #(
+    parameter ENGINES = 4
+) (
+    input                   clk,
+    input                   rst_n,
+    input [    ENGINES-1:0] upd_valid,
+    input [  5*ENGINES-1:0] upd_channel,
+    input [  2*ENGINES-1:0] upd_jump,
+    input                   m_rec_valid,
+    input                   m_rec_ready,
+    input [           63:0] m_rec_data,
+    input                   m_rec_last,
+    input                   m_evt_valid,
+    input                   m_evt_ready,
+    input [           63:0] m_evt_data,
+    input                   m_evt_last,
+    input                   core_ready,
+    input                   disp_valid,
+    input                   rec_load,
+    input                   rec_busy,
+    input                   lock_push,
+    input [            7:0] lock_code,
+    input                   lock_room
+);
+
+  int rec_beat;
+  int evt_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_beat <= 0;
+      evt_beat <= 0;
+    end else begin
+      if (m_rec_valid && m_rec_ready) rec_beat <= m_rec_last ? 0 : rec_beat + 1;
+      if (m_evt_valid && m_evt_ready) evt_beat <= m_evt_last ? 0 : evt_beat + 1;
+    end
+  end
+
+  // record streams hold their beat until accepted
+  a_rec_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(m_rec_data) && $stable(m_rec_last));
+  a_evt_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(m_evt_data) && $stable(m_evt_last));
+
+  // record lengths and headers
+  a_rec_last: assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid |-> m_rec_last == (rec_beat == 15));
+  a_evt_last: assert property (@(posedge clk) disable iff (!rst_n)
+      m_evt_valid |-> m_evt_last == (evt_beat == 7));
+  a_rec_header: assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && rec_beat == 0 |-> m_rec_data[3:0] == 4'd2 && m_rec_data[8] == 1'b0 &&
+      m_rec_data[63:32] == 32'd0);
+  a_evt_header: assert property (@(posedge clk) disable iff (!rst_n)
+      m_evt_valid && evt_beat == 0 |-> m_evt_data[3:0] == 4'd4 && m_evt_data[15:8] == 8'd0 &&
+      m_evt_data[63:32] == 32'd0);
+
+  // one update per cycle and a legal jump
+  a_upd_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(upd_valid));
+  generate
+    for (genvar e = 0; e < ENGINES; e++) begin : g_jump
+      a_jump_code: assert property (@(posedge clk) disable iff (!rst_n)
+          upd_valid[e] |-> upd_jump[2*e+:2] != 2'd3);
+      a_upd_engine: assert property (@(posedge clk) disable iff (!rst_n)
+          upd_valid[e] |-> ENGINES == 1 || upd_channel[5*e+3+:2] == e);
+    end
+  endgenerate
+
+  // internal handshakes
+  a_dispatch_idle: assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid |-> core_ready);
+  a_record_free: assert property (@(posedge clk) disable iff (!rst_n)
+      rec_load |-> !rec_busy);
+  a_lock_room: assert property (@(posedge clk) disable iff (!rst_n)
+      lock_push |-> $past(lock_room) || $past(lock_push));
+  a_lock_code: assert property (@(posedge clk) disable iff (!rst_n)
+      lock_push |-> lock_code >= 8'h10 && lock_code <= 8'h13);
+
+  // no unknowns on control outputs
+  a_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({upd_valid, m_rec_valid, m_evt_valid}));
+
+  c_rec_stall: cover property (@(posedge clk) disable iff (!rst_n) m_rec_valid && !m_rec_ready);
+  c_lock_event: cover property (@(posedge clk) disable iff (!rst_n) lock_push);
+
+endmodule
+
+bind dm_trk dm_trk_checker #(
+    .ENGINES(ENGINES)
+) u_dm_trk_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .upd_valid  (upd_valid),
+    .upd_channel(upd_channel),
+    .upd_jump   (upd_jump),
+    .m_rec_valid(m_rec_valid),
+    .m_rec_ready(m_rec_ready),
+    .m_rec_data (m_rec_data),
+    .m_rec_last (m_rec_last),
+    .m_evt_valid(m_evt_valid),
+    .m_evt_ready(m_evt_ready),
+    .m_evt_data (m_evt_data),
+    .m_evt_last (m_evt_last),
+    .core_ready (core_ready),
+    .disp_valid (disp_valid),
+    .rec_load   (rec_load),
+    .rec_busy   (rec_busy),
+    .lock_push  (lock_push),
+    .lock_code  (lock_code),
+    .lock_room  (lock_room)
+);
