@@ -245,7 +245,7 @@ Global registers
      - IRQ_ENABLE
      - RW
      - 0
-     - [16:0] interrupt enables, one per status bit
+     - [17:0] interrupt enables, one per status bit
    * - 0x10018
      - TIME_NOW_LO
      - RO
@@ -261,6 +261,11 @@ Global registers
      - RW
      - 0
      - [24:0] secondary code *k*, chip 0 in bit 0, a 1 is the chip value -1
+   * - 0x10030
+     - TRK_OVERRUN
+     - RO
+     - 0
+     - [15:0] DUMP, dump records lost, [31:16] EVENT, event records lost
 
 .. list-table:: CAPS
    :header-rows: 1
@@ -291,6 +296,18 @@ consistent 64-bit count.
 
 SEC_CODE0 to SEC_CODE3 hold the four secondary codes that the loop processor
 and the sync unit use. CH_MODE selects one of them for each channel.
+
+TRK_OVERRUN counts the records that the loop processor drops in overload
+before they reach a ring. DUMP counts the correlator dumps that found both
+entries of their channel occupied (``trk_dump_overrun``), and EVENT counts
+the events that found their engine's event FIFO full (``trk_evt_overrun``).
+Each pulse is one lost record, and when several engines pulse in one cycle,
+every pulse is counted. A pulse in cycle *t* is in the field from cycle
+*t* + 1, so a read whose address handshake is in cycle *t* returns it. Each
+field stops at 0xFFFF and is cleared only by reset. A loss
+that raises either field sets IRQ_STATUS.TRK_OVERRUN. A loss that finds its
+field at 0xFFFF leaves the field as it is and does not set the bit. Records
+that a ring drops are counted in that ring's RING_DROPS, not here.
 
 Front-end registers
 ~~~~~~~~~~~~~~~~~~~
@@ -415,6 +432,10 @@ timer of ring *r* in ``dm_dma``.
    * - 16
      - EPOCH_DROPPED
      - a measurement epoch was dropped
+   * - 17
+     - TRK_OVERRUN
+     - the loop processor lost a dump or event record and a TRK_OVERRUN field
+       rose
 
 Measurement, PPS and time-mark registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -981,11 +1002,17 @@ Channel *c* has its page at 0x11000 + 0x80 *c* + offset.
      - secondary code register SEC_CODE0 to SEC_CODE3 of the channel
    * - [23:22]
      - COH_LENGTH
-     - coherent length after secondary-code sync: 0 one code period,
-       1 20 ms, 2 100 ms
+     - coherent length of the sync unit after secondary-code sync: 0 one
+       code period, 1 20 ms, 2 100 ms, 3 reserved
    * - 24
      - BJ_ENABLE
      - bump-jumping enabled
+
+COH_LENGTH is read by the secondary-code sync unit, which is not built yet.
+Value 3 is reserved and behaves as 0. ``dm_regs`` stores the field as
+written and passes it unchanged on ``ch_coh_len``, so the sync unit maps 3
+to 0. The loop processor does not read COH_LENGTH. Its coherent length is
+the COH field of CH_LOOP_CTRL (``trk.rst``).
 
 .. list-table:: CH_STATUS
    :header-rows: 1
@@ -1136,6 +1163,10 @@ engine *e* at field *e*.
      - in
      - ``dm_trk``
      - 16-bit loop status word per channel
+   * - ``trk_dump_overrun[ENGINES]``, ``trk_evt_overrun[ENGINES]``
+     - in
+     - ``dm_trk``
+     - per-engine pulses, one for each dump or event record lost
    * - ``ch_loop_cfg[10239:0]``
      - out
      - ``dm_trk``
@@ -1144,10 +1175,14 @@ engine *e* at field *e*.
      - out
      - ``dm_bj``
      - active CH_BJ and BJ_ENABLE per channel
-   * - ``ch_coh_len[63:0]``, ``ch_sec_sel[63:0]``
+   * - ``ch_coh_len[63:0]``
+     - out
+     - ``dm_sync``
+     - active COH_LENGTH per channel
+   * - ``ch_sec_sel[63:0]``
      - out
      - ``dm_trk``, ``dm_sync``
-     - active COH_LENGTH and SEC_SELECT per channel
+     - active SEC_SELECT per channel
    * - ``sec_code[99:0]``
      - out
      - ``dm_trk``, ``dm_sync``

@@ -81,6 +81,8 @@ module dm_regs #(
     input  [ 5*ENGINES-1:0] ev_channel,
     input  [ 8*ENGINES-1:0] ev_code,
     input  [         511:0] trk_status,
+    input  [   ENGINES-1:0] trk_dump_overrun,
+    input  [   ENGINES-1:0] trk_evt_overrun,
     output [       10239:0] ch_loop_cfg,
     output [         511:0] ch_bj_cfg,
     output [          31:0] ch_bj_enable,
@@ -178,7 +180,11 @@ module dm_regs #(
   wire        chan_wr_error;
   wire [31:0] chan_rd_data;
   wire        chan_rd_hit;
+  wire        overrun_wr_hit;
+  wire [31:0] overrun_rd_data;
+  wire        overrun_rd_hit;
   wire        start_late_any;
+  wire        trk_overrun_any;
 
   dm_regs_axil u_axil (
       .clk           (clk),
@@ -214,12 +220,12 @@ module dm_regs #(
       .reg_wr_addr   (reg_wr_addr),
       .reg_wr_data   (reg_wr_data),
       .reg_wr_index  (reg_wr_index),
-      .reg_wr_hit    (glob_wr_hit | fe_wr_hit | ring_wr_hit | chan_wr_hit),
+      .reg_wr_hit    (glob_wr_hit | fe_wr_hit | ring_wr_hit | chan_wr_hit | overrun_wr_hit),
       .reg_wr_error  (glob_wr_error | chan_wr_error),
       .reg_rd_valid  (reg_rd_valid),
       .reg_rd_addr   (reg_rd_addr),
-      .reg_rd_data   (glob_rd_data | fe_rd_data | ring_rd_data | chan_rd_data),
-      .reg_rd_hit    (glob_rd_hit | fe_rd_hit | ring_rd_hit | chan_rd_hit)
+      .reg_rd_data   (glob_rd_data | fe_rd_data | ring_rd_data | chan_rd_data | overrun_rd_data),
+      .reg_rd_hit    (glob_rd_hit | fe_rd_hit | ring_rd_hit | chan_rd_hit | overrun_rd_hit)
   );
 
   dm_regs_glob #(
@@ -289,7 +295,24 @@ module dm_regs #(
       .irq_halt_set      (irq_halt_set),
       .coal_clear        (coal_clear),
       .start_late_any    (start_late_any),
+      .trk_overrun_any   (trk_overrun_any),
       .irq               (irq)
+  );
+
+  dm_regs_overrun #(
+      .ENGINES(ENGINES)
+  ) u_overrun (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_wr_addr     (reg_wr_addr),
+      .reg_wr_hit      (overrun_wr_hit),
+      .reg_rd_valid    (reg_rd_valid),
+      .reg_rd_addr     (reg_rd_addr),
+      .reg_rd_data     (overrun_rd_data),
+      .reg_rd_hit      (overrun_rd_hit),
+      .trk_dump_overrun(trk_dump_overrun),
+      .trk_evt_overrun (trk_evt_overrun),
+      .overrun_counted (trk_overrun_any)
   );
 
   dm_regs_fe u_fe (

@@ -72,6 +72,7 @@ module dm_regs_glob #(
     input  [3:0] irq_halt_set,
     output [3:0] coal_clear,
     input        start_late_any,
+    input        trk_overrun_any,
     output       irq
 );
 
@@ -145,7 +146,7 @@ module dm_regs_glob #(
   localparam [6:0] OFF_ACQ_DWELLS = 7'h08;
 
   // interrupt bits
-  localparam IRQ_BITS = 17;
+  localparam IRQ_BITS = 18;
   localparam IRQ_COAL = 0;
   localparam IRQ_HALT = 4;
   localparam IRQ_SEARCH_DONE = 8;
@@ -157,6 +158,7 @@ module dm_regs_glob #(
   localparam IRQ_PPS_SKIPPED = 14;
   localparam IRQ_TIME_MARK = 15;
   localparam IRQ_EPOCH_DROPPED = 16;
+  localparam IRQ_TRK_OVERRUN = 17;
 
   // command and status bits
   localparam MEAS_CMD_START = 0;
@@ -326,6 +328,7 @@ module dm_regs_glob #(
     irq_set[IRQ_PPS_SKIPPED] = pps_skipped;
     irq_set[IRQ_TIME_MARK] = tm_valid;
     irq_set[IRQ_EPOCH_DROPPED] = meas_dropped;
+    irq_set[IRQ_TRK_OVERRUN] = trk_overrun_any;
   end
 
   wire irq_clear_write = write_to(wr_global, wr_offset, OFF_IRQ_STATUS);

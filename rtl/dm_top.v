@@ -762,6 +762,8 @@ module dm_top #(
       .ring_resp           (ring_resp),
       .irq_coal_set        (irq_coal_set),
       .irq_halt_set        (irq_halt_set),
+      .trk_dump_overrun    (trk_dump_overrun),
+      .trk_evt_overrun     (trk_evt_overrun),
       .irq                 (irq)
   );
 

@@ -57,5 +57,6 @@ rtl/dm_regs_chan.v
 rtl/dm_regs_glob.v
 rtl/dm_regs_fe.v
 rtl/dm_regs_ring.v
+rtl/dm_regs_overrun.v
 rtl/dm_regs.v
 rtl/dm_top.v

@@ -31,6 +31,7 @@
 #define DM_TIME_NOW_LO 0x10018u
 #define DM_TIME_NOW_HI 0x1001Cu
 #define DM_SEC_CODE(k) (0x10020u + 4u * (k))
+#define DM_TRK_OVERRUN 0x10030u
 
 #define DM_ID_VALUE 0x444D4731u
 
@@ -47,6 +48,12 @@
 #define DM_CAPS_DWELLS_MASK 0x00070000u
 
 #define DM_SEC_CODE_MASK 0x01FFFFFFu
+
+#define DM_TRK_OVERRUN_DUMP_SHIFT 0
+#define DM_TRK_OVERRUN_DUMP_MASK 0x0000FFFFu
+#define DM_TRK_OVERRUN_EVENT_SHIFT 16
+#define DM_TRK_OVERRUN_EVENT_MASK 0xFFFF0000u
+#define DM_TRK_OVERRUN_MAX 0xFFFFu
 
 /* front-end registers */
 #define DM_FE_CTRL 0x10040u
@@ -110,7 +117,8 @@
 #define DM_IRQ_PPS_SKIPPED (1u << 14)
 #define DM_IRQ_TIME_MARK (1u << 15)
 #define DM_IRQ_EPOCH_DROPPED (1u << 16)
-#define DM_IRQ_ALL 0x0001FFFFu
+#define DM_IRQ_TRK_OVERRUN (1u << 17)
+#define DM_IRQ_ALL 0x0003FFFFu
 
 /* measurement, PPS and time-mark registers */
 #define DM_MEAS_CTRL 0x10200u
