@@ -12,7 +12,7 @@
   int unmapped[] = '{
       'h0D800,
       'h0FFFC,
-      'h10030,
+      'h10034,
       'h1003C,
       'h10068,
       'h1007C,
@@ -844,6 +844,515 @@
              gain_checked, gain_lowest);
   endtask
 
+  localparam int CMD_STOP = 2;
+  localparam int CH_RUNNING = 'h1;
+  localparam int CH_APPLY_PENDING = 'h40;
+  localparam int ADDR_ACQ_CMD = 'h10400;
+  localparam int ADDR_ACQ_CAPTURE_LO = 'h10408;
+  localparam int ADDR_ACQ_CAPTURE_HI = 'h1040C;
+  localparam int ADDR_ACQ_CAPTURE_DWELLS = 'h10410;
+  localparam int ADDR_ACQ_SEARCH = 'h10414;
+  localparam int ADDR_ACQ_CENTRE = 'h10418;
+  localparam int ADDR_ACQ_SPAN = 'h1041C;
+  localparam int ADDR_ACQ_DWELLS = 'h10420;
+  localparam int ACQ_CAPTURE = 1;
+  localparam int ACQ_SEARCH = 2;
+  localparam int ACQ_TWIDDLE_READY = 'h1;
+  localparam int ACQ_CAPTURE_BUSY = 'h2;
+  localparam int ACQ_SEARCH_BUSY = 'h4;
+  localparam int ACQ_CAPTURE_DONE = 'h100;
+  localparam int ACQ_SEARCH_DONE = 'h200;
+  localparam int ACQ_REFUSED = 'h400;
+  localparam int ACQ_CAPTURE_LATE = 'h800;
+  localparam int ACQ_STATUS_BITS = 'hf07;
+  localparam int IRQ_BITS = 'h1ffff;
+  localparam int IRQ_SEARCH_DONE = 'h100;
+  localparam int IRQ_CAPTURE_DONE = 'h200;
+  localparam int IRQ_ACQ_REFUSED = 'h400;
+  localparam longint ACQ_LEAD = 64;
+  localparam int ACQ_STAGGER_MS = 6;
+  localparam int RESAMPLE_RATE = 312749975;
+  localparam real ACQ_SAMPLE_RATE = 4.096e6;
+  localparam real ACQ_STEP_HZ = 125.0;
+  localparam longint TWIDDLE_FILL_CYCLES = 20 * FFT_POINTS / 8;
+  localparam longint DWELL_INPUTS = 225000;
+  localparam longint unsigned ACQ_RING = 64'h80_0030_0000;
+
+  // a command write whose handshake falls in a planned sample; the host must run without delays
+  task automatic write_in_sample(input int address, input logic [31:0] data, input longint planned);
+    longint index;
+    if (sample_now() >= planned) fail("testbench: the set-up overran its planned sample");
+    do @(negedge clk);
+    while (model_fe_index_at(longint'(cycle) - 2) != planned || model_fe_index_at(longint'(cycle) + 3) != planned);
+    command_write(address, data, index);
+    if (index != planned) fail($sformatf("testbench: the write landed in sample %0d, planned %0d", index, planned));
+  endtask
+
+  function automatic int channel_register(input int channel, input int offset);
+    return CHANNEL_PAGES + 'h80 * channel + offset;
+  endfunction
+
+  // dumps of a channel published so far, and the end of the latest
+  function automatic int published_dumps(input int channel, output longint unsigned last_end);
+    int count = 0;
+    last_end = 0;
+    foreach (dumps_seen[k]) begin
+      if (dumps_seen[k].channel == channel) begin
+        count++;
+        if (dumps_seen[k].first + dumps_seen[k].length > last_end) last_end = dumps_seen[k].first + dumps_seen[k].length;
+      end
+    end
+    return count;
+  endfunction
+
+  // RUNNING of a channel's measurement record in a slot of the measurement ring
+  task automatic expect_latched_running(input int slot, input int channel, input longint epoch, input bit running);
+    logic [63:0] word0 = memory.read64(MEAS_RING + 64 * slot);
+    if (!slot_holds(slot, channel, epoch)) begin
+      fail($sformatf("slot %0d does not hold channel %0d at epoch %0d", slot, channel, epoch));
+    end
+    if (word0[10] !== running) begin
+      fail($sformatf("channel %0d at epoch %0d has header %h, expected RUNNING %0d", channel, epoch, word0, running));
+    end
+  endtask
+
+  // the model's record of a channel that the block dropped or never wrote, so that it is not counted as missing
+  task automatic model_record_lost(input int ring, input int record_type, input int channel, input longint index);
+    int match = model_find_record(ring, longint'(record_type) | (longint'(channel) << 16), index);
+    if (match < 0) fail($sformatf("the model has no ring %0d record of channel %0d at %0d", ring, channel, index));
+    model_mark_matched(ring, match);
+  endtask
+
+  // two channels run, one is stopped: its dumps end at its first boundary CMD_LEAD after the STOP, while an
+  // APPLY on the other channel leaves it running
+  task automatic test_chan_stop();
+    int stopped = urandom_range_int(0, 31);
+    int other = (stopped + urandom_range_int(1, 31)) % 32;
+    real dopplers[2];
+    int sats[2];
+    longint start;
+    longint epochs[2];
+    longint start_boundary;
+    longint stop_index;
+    longint stop_boundary;
+    longint other_boundary;
+    longint unsigned last_end;
+    logic [31:0] drops;
+    int dumps;
+    int waited = 0;
+
+    tracking_bring_up();
+    ring_setup(0, MEAS_RING, 6);
+    ring_setup(3, EVENT_RING, 4);
+    start = sample_now() + 3000;
+    for (int k = 0; k < 2; k++) begin
+      dopplers[k] = real'(urandom_range_int(-3000, 3000));
+      sats[k] = add_e1_before_epoch(10 + k, 60 + k, 45.0, dopplers[k], start,
+                                    20.0 + 30.0 * k + real'(urandom_range_int(0, 9)));
+    end
+    start_on_truth(stopped, sats[0], 60, 10, dopplers[0], start, 0);
+    start_on_truth(other, sats[1], 61, 11, dopplers[1], start, 0);
+    wait_sample(start + 2);
+    if (model_channel_running(stopped) != 1 || model_channel_running(other) != 1) begin
+      fail("the model did not start both channels");
+    end
+    start_boundary = model_next_boundary(other);
+
+    // the partial START dumps reach the dump ring while it is disabled, so they are dropped and counted and
+    // the compared dumps are full ones
+    wait_sample(start_boundary + 200);
+    do begin
+      repeat (500) @(posedge clk);
+      ring_read(1, RING_DROPS, drops);
+      if (++waited > 200) fail($sformatf("the START dumps were not dropped on the disabled ring (%0d drops)", drops));
+    end while (drops != 32'd2);
+    ring_setup(1, DUMP_RING, 4);
+    ring_drops_expected[1] = 2;
+    ring_drop_flag[1] = 1;
+    model_record_lost(1, 2, stopped, start);
+    model_record_lost(1, 2, other, start);
+
+    // both running at the first epoch
+    epoch_now(epochs[0]);
+    wait_epoch_settled(0, 0, 0, 0);
+    ring_drain(0);
+    expect_latched_running(stopped, stopped, epochs[0], 1);
+    expect_latched_running(other, other, epochs[0], 1);
+
+    // STOP on one channel, APPLY of the same mode on the other
+    command_write(channel_register(stopped, CH_CMD), CMD_STOP, stop_index);
+    stop_boundary = model_next_boundary(stopped);
+    if (stop_boundary < stop_index + 4) fail("testbench: the STOP was written too close to a boundary");
+    channel_write(other, CH_CMD, CMD_APPLY);
+    other_boundary = model_next_boundary(other);
+    expect_register(channel_register(stopped, CH_STATUS), CH_RUNNING, CH_RUNNING, "CH_STATUS of the channel waiting to stop");
+    expect_register(channel_register(other, CH_STATUS), CH_RUNNING | CH_APPLY_PENDING, CH_RUNNING | CH_APPLY_PENDING,
+                    "CH_STATUS of the channel after its APPLY");
+
+    // the stop boundary passes
+    run_until(stop_boundary + 2000);
+    if (model_channel_running(stopped) != 0) fail("the model channel still runs after its stop boundary");
+    expect_register(channel_register(stopped, CH_STATUS), 32'h0, CH_RUNNING, "CH_STATUS of the stopped channel");
+    expect_register(channel_register(other, CH_STATUS), CH_RUNNING, CH_RUNNING, "CH_STATUS of the other channel");
+    dumps = published_dumps(stopped, last_end);
+    if (dumps != 1 || last_end != longint'(stop_boundary)) begin
+      fail($sformatf("the stopped channel published %0d full dumps ending at %0d, expected 1 ending at %0d", dumps,
+                     last_end, stop_boundary));
+    end
+
+    // the next epoch latches the stopped channel as not running
+    epoch_now(epochs[1]);
+    wait_epoch_settled(0, EPOCH_RECORDS, 0, 0);
+    ring_drain(0);
+    expect_latched_running(EPOCH_RECORDS + stopped, stopped, epochs[1], 0);
+    expect_latched_running(EPOCH_RECORDS + other, other, epochs[1], 1);
+
+    // the other channel dumps on and takes its mode
+    run_until(other_boundary + 2500);
+    expect_register(channel_register(other, CH_STATUS), CH_RUNNING, CH_RUNNING | CH_APPLY_PENDING,
+                    "CH_STATUS of the other channel after its mode applied");
+    void'(published_dumps(other, last_end));
+    if (last_end != longint'(other_boundary)) begin
+      fail($sformatf("the other channel's last dump ends at %0d, expected %0d", last_end, other_boundary));
+    end
+    if (published_dumps(stopped, last_end) != 1) fail("the stopped channel dumped again");
+    if (ring_compared[0] != 2 * EPOCH_RECORDS) fail($sformatf("%0d measurement records compared", ring_compared[0]));
+    expect_all_published(0, sample_now() - 2000);
+    expect_all_published(1, sample_now() - 4000);
+    expect_all_published(3, sample_now() - 4000);
+    $display("test_chan_stop: channel %0d stopped by a STOP at sample %0d at its boundary %0d, channel %0d dumped to %0d",
+             stopped, stop_index, stop_boundary, other, other_boundary);
+  endtask
+
+  // the words of an acquisition record as its fields are laid out, sequence number and DROP aside
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void acq_words(input bit refused, input bit late, input bit capture, input logic [31:0] search,
+                                    input longint index, input logic [31:0] centre, input int span, input int dwells,
+                                    output logic [63:0] words[8]);
+    foreach (words[w]) words[w] = 64'd0;
+    words[0] = 64'd3 | (64'(refused) << 9) | (64'(late) << 10) | (64'(search[16]) << 11) | (64'(search[17]) << 12) |
+               (64'(capture) << 13) | (64'(search[7:0]) << 16) | (64'(search[15:8]) << 24);
+    words[1] = 64'(index);
+    words[5] = 64'(centre) | (64'(span) << 32) | (64'(dwells) << 40) | (64'(ACQ_STAGGER_MS) << 48);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // wait for an acquisition record to be published and read it
+  task automatic acq_record(input int index, input int timeout_cycles, output logic [63:0] words[8]);
+    logic [31:0] producer;
+    int slot = index & ((1 << ring_log2[2]) - 1);
+    longint unsigned address = ACQ_RING + 64 * longint'(slot);
+    int waited = 0;
+    do begin
+      ring_read(2, RING_PROD, producer);
+      if (int'(producer) <= index) repeat (500) @(posedge clk);
+      waited += 500;
+      if (waited > timeout_cycles) begin
+        fail($sformatf("acquisition record %0d not published within %0d cycles", index, timeout_cycles));
+      end
+    end while (int'(producer) <= index);
+    foreach (words[w]) begin
+      if (!memory.written(address + 8 * w)) fail($sformatf("acquisition record %0d word %0d never written", index, w));
+      words[w] = memory.read64(address + 8 * w);
+    end
+    if (words[0][63:32] != 32'(index) || words[0][8] !== 1'b0) begin
+      fail($sformatf("acquisition record %0d header %h", index, words[0]));
+    end
+    ring_compared[2]++;
+  endtask
+
+  task automatic expect_acq_record(input int index, input logic [63:0] expected[8], input string what);
+    logic [63:0] words[8];
+    acq_record(index, 20000, words);
+    words[0][63:32] = 32'd0;
+    foreach (words[w]) begin
+      if (words[w] !== expected[w]) begin
+        fail($sformatf("%s: acquisition record word %0d is %h, expected %h", what, w, words[w], expected[w]));
+      end
+    end
+  endtask
+
+  task automatic expect_acq_status(input logic [31:0] status, input logic [31:0] interrupts, input string what);
+    repeat (20) @(posedge clk);
+    expect_register(ADDR_ACQ_STATUS, status, ACQ_STATUS_BITS, {"ACQ_STATUS ", what});
+    expect_register(ADDR_IRQ_STATUS, interrupts, IRQ_BITS, {"IRQ_STATUS ", what});
+  endtask
+
+  task automatic clear_acq_status();
+    reg_write(ADDR_IRQ_STATUS, IRQ_BITS);
+    reg_write(ADDR_ACQ_STATUS, 32'h0f00);
+  endtask
+
+  // refused acquisition commands: a search during the twiddle fill, a capture one sample short of ACQ_LEAD, and
+  // a search and a late capture of a bad dwell count while a capture runs
+  task automatic test_acq_irq();
+    logic [31:0] search = 32'(urandom_range_int(0, 99)) | (32'(urandom_range_int(0, 99)) << 8) | 32'h1_0000 |
+                          (32'(urandom_range_int(0, 1)) << 17);
+    logic [31:0] centre = $urandom;
+    logic [63:0] expected[8];
+    logic [31:0] status;
+    axil_access_t access;
+    int dwells = urandom_range_int(1, DWELLS);
+    longint planned;
+    longint late_start;
+    longint capture_start;
+    longint unsigned ready_cycle;
+
+    bring_up(urandom_range_int(4, 20));
+    model_running = 1;
+    host.set_delays(0, 0);
+    ring_setup(2, ACQ_RING, 3);
+
+    // a search right after reset
+    reg_write(ADDR_ACQ_SEARCH, search);
+    reg_write(ADDR_ACQ_CENTRE, centre);
+    reg_write(ADDR_ACQ_CMD, ACQ_SEARCH);
+    expect_acq_status(ACQ_REFUSED, IRQ_ACQ_REFUSED, "after a search during the twiddle fill");
+    acq_words(1, 0, 0, search, 0, centre, 0, 0, expected);
+    expect_acq_record(0, expected, "search during the twiddle fill");
+    clear_acq_status();
+    expect_acq_status(0, 0, "after the clear");
+
+    // the fill takes 20 cycles per entry of the larger twiddle RAM
+    do begin
+      repeat (250) @(posedge clk);
+      host.read(17'(ADDR_ACQ_STATUS), access);
+    end while (access.data[0] !== 1'b1 && access.address_cycle < release_edge + 4 * TWIDDLE_FILL_CYCLES);
+    ready_cycle = access.address_cycle;
+    if (ready_cycle < release_edge + TWIDDLE_FILL_CYCLES || ready_cycle > release_edge + TWIDDLE_FILL_CYCLES + 1000) begin
+      fail($sformatf("TWIDDLE_READY seen %0d cycles after reset, the fill takes %0d", ready_cycle - release_edge,
+                     TWIDDLE_FILL_CYCLES));
+    end
+    wait_aligned();
+
+    // a capture one sample short of its lead
+    planned = sample_now() + 40;
+    late_start = planned + ACQ_LEAD - 1;
+    reg_write(ADDR_ACQ_CAPTURE_LO, 32'(late_start));
+    reg_write(ADDR_ACQ_CAPTURE_HI, 32'(late_start >> 32));
+    reg_write(ADDR_ACQ_CAPTURE_DWELLS, 32'(dwells));
+    write_in_sample(ADDR_ACQ_CMD, ACQ_CAPTURE, planned);
+    expect_acq_status(ACQ_TWIDDLE_READY | ACQ_REFUSED | ACQ_CAPTURE_LATE, IRQ_ACQ_REFUSED, "after a late capture");
+    acq_words(1, 1, 1, 0, late_start, 0, 0, dwells, expected);
+    expect_acq_record(1, expected, "late capture");
+    clear_acq_status();
+
+    // a capture with exactly the lead runs
+    planned = sample_now() + 40;
+    capture_start = planned + ACQ_LEAD;
+    reg_write(ADDR_ACQ_CAPTURE_LO, 32'(capture_start));
+    reg_write(ADDR_ACQ_CAPTURE_HI, 32'(capture_start >> 32));
+    write_in_sample(ADDR_ACQ_CMD, ACQ_CAPTURE, planned);
+    expect_acq_status(ACQ_TWIDDLE_READY | ACQ_CAPTURE_BUSY, 0, "after a capture with its lead");
+
+    // while it runs, a search is refused, and so is a capture of five dwells, which is not late
+    search = 32'(urandom_range_int(100, 131)) | (32'(urandom_range_int(100, 131)) << 8) |
+             (32'(urandom_range_int(0, 3)) << 16);
+    reg_write(ADDR_ACQ_SEARCH, search);
+    reg_write(ADDR_ACQ_CMD, ACQ_SEARCH);
+    expect_acq_status(ACQ_TWIDDLE_READY | ACQ_CAPTURE_BUSY | ACQ_REFUSED, IRQ_ACQ_REFUSED,
+                      "after a search during a capture");
+    acq_words(1, 0, 0, search, capture_start, centre, 0, 0, expected);
+    expect_acq_record(2, expected, "search during a capture");
+    clear_acq_status();
+
+    planned = sample_now() + 40;
+    reg_write(ADDR_ACQ_CAPTURE_LO, 32'(planned + 10));
+    reg_write(ADDR_ACQ_CAPTURE_DWELLS, 32'd5);
+    write_in_sample(ADDR_ACQ_CMD, ACQ_CAPTURE, planned);
+    expect_acq_status(ACQ_TWIDDLE_READY | ACQ_CAPTURE_BUSY | ACQ_REFUSED, IRQ_ACQ_REFUSED,
+                      "after a capture during a capture");
+    acq_words(1, 0, 1, 0, planned + 10, 0, 0, 5, expected);
+    expect_acq_record(3, expected, "capture during a capture");
+
+    ring_expect(2, RING_PROD, 32'd4, "RING_PROD");
+    ring_expect(2, RING_DROPS, 32'd0, "RING_DROPS");
+    host.read32(17'(ADDR_ACQ_STATUS), status);
+    $display("test_acq_irq: four refused records, twiddle fill seen after %0d cycles, capture from %0d busy (status %h)",
+             ready_cycle - release_edge, capture_start, status);
+  endtask
+
+  // circular distance of a delay from the truth, in resampled samples
+  function automatic real delay_error(input real delay, input real truth, input int length);
+    real error = delay - truth;
+    error -= real'(length) * $floor(error / real'(length) + 0.5);
+    return error < 0.0 ? -error : error;
+  endfunction
+
+  // capture one dwell of an E1 satellite and search its pilot code over +/-500 Hz around a centre near its Doppler
+  task automatic test_acq_e1();
+    int pilot_slot = urandom_range_int(0, 99);
+    int data_slot = (pilot_slot + urandom_range_int(1, 99)) % 100;
+    real doppler = real'(urandom_range_int(-40000, 40000)) / 10.0;
+    real centre_hz = 500.0 * $floor(doppler / 500.0 + 0.5) + ACQ_STEP_HZ * real'(urandom_range_int(-2, 2));
+    logic [31:0] centre = 32'(longint'($floor(centre_hz / ACQ_SAMPLE_RATE * TWO_POW_32 + 0.5)));
+    int span = 4;
+    real target;
+    real phase;
+    real chips;
+    real truth;
+    real found_hz;
+    int sat;
+    int peak_delay;
+    int peak_m;
+    int second_delay;
+    int second_m;
+    int slots;
+    longint points = longint'(FFT_POINTS);
+    longint expected_cycles;
+    longint capture_start;
+    longint index;
+    logic [31:0] status;
+    logic [63:0] words[8];
+    logic [63:0] expected[8];
+
+    tracking_bring_up();
+    ring_setup(2, ACQ_RING, 3);
+    expect_register(ADDR_ACQ_STATUS, ACQ_TWIDDLE_READY, ACQ_STATUS_BITS, "ACQ_STATUS before the capture");
+    reg_write(ADDR_ACQ_SPAN, 32'(span));
+    reg_write(ADDR_ACQ_DWELLS, 32'd1);
+    reg_write(ADDR_MEAS_CTRL, MEAS_APPLY);
+    repeat (20) @(posedge clk);
+    expect_register(ADDR_MEAS_STATUS, 32'h0, 32'h2, "MEAS_STATUS.APPLY_PENDING after the global apply");
+
+    // the code epoch falls in the first or last tenth of the dwell, so that a sign change there costs little
+    target = real'(FFT_POINTS) * (real'(urandom_range_int(20, 100)) / 1000.0);
+    if (chance(50)) target = real'(FFT_POINTS) - target;
+    capture_start = sample_now() + 3000;
+    sat = add_e1_before_epoch(data_slot, pilot_slot, 48.0, doppler, capture_start,
+                              target * CHIP_RATE / ACQ_SAMPLE_RATE);
+    phase = fe_code_phase(sat, fe_sample_of(capture_start));
+    chips = 4092.0 - (phase - 4092.0 * $floor(phase / 4092.0));
+    truth = chips / ((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE) * real'(RESAMPLE_RATE) / TWO_POW_32;
+
+    // capture
+    reg_write(ADDR_ACQ_CAPTURE_LO, 32'(capture_start));
+    reg_write(ADDR_ACQ_CAPTURE_HI, 32'(capture_start >> 32));
+    reg_write(ADDR_ACQ_CAPTURE_DWELLS, 32'd1);
+    command_write(ADDR_ACQ_CMD, ACQ_CAPTURE, index);
+    if (capture_start < index + ACQ_LEAD) fail("testbench: the capture was written too late");
+    expect_register(ADDR_ACQ_STATUS, ACQ_TWIDDLE_READY | ACQ_CAPTURE_BUSY, ACQ_STATUS_BITS,
+                    "ACQ_STATUS during the capture");
+    do begin
+      repeat (4000) @(posedge clk);
+      host.read32(17'(ADDR_ACQ_STATUS), status);
+      if ((status & ACQ_CAPTURE_DONE) == 0 && sample_now() > capture_start + DWELL_INPUTS + 2000) begin
+        fail("the capture never finished");
+      end
+    end while ((status & ACQ_CAPTURE_DONE) == 0);
+    if (sample_now() < capture_start + DWELL_INPUTS) fail($sformatf("the capture finished at sample %0d", sample_now()));
+    expect_register(ADDR_ACQ_STATUS, ACQ_TWIDDLE_READY | ACQ_CAPTURE_DONE, ACQ_STATUS_BITS,
+                    "ACQ_STATUS after the capture");
+
+    // one code, one dwell, two empty slots per pass, then LAT, the two peak passes, the code words, the code
+    // memory latency and the record
+    slots = 1 + (1 + 2 + 2 * (span / 2) + 1) + (1 + 2 + 2 * ((span + 1) / 2));
+    expected_cycles = longint'(slots) * points + (points + 6 * longint'($clog2(FFT_POINTS)) - 8) + points + 128 + 3 + 54;
+    reg_write(ADDR_ACQ_SEARCH, 32'(pilot_slot));
+    reg_write(ADDR_ACQ_CENTRE, centre);
+    reg_write(ADDR_ACQ_CMD, ACQ_SEARCH);
+    repeat (20) @(posedge clk);
+    expect_register(ADDR_ACQ_STATUS, ACQ_TWIDDLE_READY | ACQ_CAPTURE_DONE | ACQ_SEARCH_BUSY, ACQ_STATUS_BITS,
+                    "ACQ_STATUS during the search");
+    acq_record(0, 2 * int'(expected_cycles), words);
+    expect_acq_status(ACQ_TWIDDLE_READY | ACQ_CAPTURE_DONE | ACQ_SEARCH_DONE, IRQ_CAPTURE_DONE | IRQ_SEARCH_DONE,
+                      "after the search");
+
+    // header, capture index and settings as commanded; the search results against the signal
+    acq_words(0, 0, 0, 32'(pilot_slot), capture_start, centre, span, 1, expected);
+    foreach (words[w]) begin
+      logic [63:0] mask = w == 0 ? 64'h0000_0000_ffff_ffff : (w == 2 || w == 3 || w == 4) ? 64'h0 : '1;
+      if ((words[w] & mask) !== (expected[w] & mask)) begin
+        fail($sformatf("search record word %0d is %h, expected %h", w, words[w], expected[w]));
+      end
+    end
+    peak_delay = int'(words[3][15:0]);
+    peak_m = int'(signed'(words[3][31:16]));
+    second_delay = int'(words[3][47:32]);
+    second_m = int'(signed'(words[3][63:48]));
+    found_hz = real'(signed'(centre)) * ACQ_SAMPLE_RATE / TWO_POW_32 + ACQ_STEP_HZ * real'(peak_m);
+    if (words[4][63:32] != 32'(expected_cycles)) begin
+      fail($sformatf("search took %0d cycles, expected %0d", words[4][63:32], expected_cycles));
+    end
+    if (peak_delay >= FFT_POINTS || second_delay >= FFT_POINTS) fail("a peak delay lies outside the profile");
+    if (peak_m < -span || peak_m > span || second_m < -span || second_m > span) fail("a peak Doppler lies outside the span");
+    if (delay_error(real'(second_delay), real'(peak_delay), FFT_POINTS) <= 4.0) begin
+      fail("the second peak lies within one chip of the peak");
+    end
+    if (words[2][31:0] < words[2][63:32] || words[4][31:0] == 32'd0) fail("the peak is below the second peak, or the mean is 0");
+    if (delay_error(real'(peak_delay), truth, FFT_POINTS) > 1.0 || found_hz - doppler > ACQ_STEP_HZ ||
+        doppler - found_hz > ACQ_STEP_HZ) begin
+      fail($sformatf("peak at delay %0d and %0.1f Hz, the signal at %0.2f and %0.1f Hz", peak_delay, found_hz, truth, doppler));
+    end
+    ring_expect(2, RING_PROD, 32'd1, "RING_PROD");
+    $display("test_acq_e1: slot %0d at delay %0.2f and %0.1f Hz found at %0d and %0.1f Hz (m %0d), peak %0d, %s",
+             pilot_slot, truth, doppler, peak_delay, found_hz, peak_m, words[2][31:0],
+             $sformatf("second %0d, mean %0d, %0d cycles", words[2][63:32], words[4][31:0], words[4][63:32]));
+  endtask
+
+  // all 32 channels run and the measurement ring has room for only part of an epoch
+  task automatic test_ring_full_32();
+    int sats[8];
+    real dopplers[8];
+    longint start;
+    longint epochs[3];
+    int freed = urandom_range_int(1, EPOCH_RECORDS - 1);
+
+    tracking_bring_up();
+    ring_setup(0, MEAS_RING, 5);
+    start = sample_now() + 5000;
+    foreach (sats[k]) begin
+      dopplers[k] = real'(urandom_range_int(-4000, 4000));
+      sats[k] = add_e1_before_epoch(10 + k, 60 + k, real'(urandom_range_int(40, 48)), dopplers[k], start,
+                                    5.0 + real'(urandom_range_int(0, 60)));
+    end
+    host.set_delays(0, 0);
+    for (int channel = 0; channel < EPOCH_RECORDS; channel++) begin
+      start_on_truth(channel, sats[channel % 8], 60 + channel % 8, 10 + channel % 8, dopplers[channel % 8], start, 0);
+    end
+    host.set_delays(1, 1);
+    wait_sample(start + 1);
+    for (int channel = 0; channel < EPOCH_RECORDS; channel++) begin
+      if (model_channel_running(channel) != 1) fail($sformatf("model channel %0d is not running", channel));
+    end
+
+    // the first epoch fills the 32-slot ring exactly
+    epoch_now(epochs[0]);
+    wait_epoch_settled(0, 0, 0, 0);
+    for (int k = 0; k < EPOCH_RECORDS; k++) begin
+      check_record(0, k);
+      expect_latched_running(k, k, epochs[0], 1);
+    end
+    ring_checked[0] = EPOCH_RECORDS;
+    ring_expect(0, RING_DROPS, 32'd0, "RING_DROPS after a full fit");
+
+    // firmware frees some slots, and the next epoch writes exactly that many
+    ring_write(0, RING_CONS, 32'(freed));
+    epoch_now(epochs[1]);
+    wait_epoch_settled(0, EPOCH_RECORDS, 0, 0);
+    for (int k = 0; k < freed; k++) check_record(0, EPOCH_RECORDS + k);
+    ring_checked[0] = EPOCH_RECORDS + freed;
+    for (int channel = freed; channel < EPOCH_RECORDS; channel++) model_record_lost(0, 1, channel, epochs[1]);
+    ring_drops_expected[0] = EPOCH_RECORDS - freed;
+    ring_expect(0, RING_ALLOC, 32'(EPOCH_RECORDS + freed), "RING_ALLOC");
+    ring_expect(0, RING_PROD, 32'(EPOCH_RECORDS + freed), "RING_PROD");
+    ring_expect(0, RING_DROPS, 32'(ring_drops_expected[0]), "RING_DROPS");
+    for (int slot = 0; slot < EPOCH_RECORDS; slot++) begin
+      expect_latched_running(slot, slot, slot < freed ? epochs[1] : epochs[0], 1);
+    end
+
+    // with the ring consumed, the next record carries DROP
+    ring_write(0, RING_CONS, 32'(EPOCH_RECORDS + freed));
+    ring_drop_flag[0] = 1;
+    epoch_now(epochs[2]);
+    wait_epoch_settled(0, EPOCH_RECORDS + freed, ring_drops_expected[0], 0);
+    ring_drain(0);
+    if (ring_compared[0] != 2 * EPOCH_RECORDS + freed) fail($sformatf("%0d measurement records compared", ring_compared[0]));
+    expect_all_published(0, sample_now() - 2000);
+    $display("test_ring_full_32: epochs at %0d, %0d and %0d; %0d records fit the second, %0d dropped", epochs[0],
+             epochs[1], epochs[2], freed, EPOCH_RECORDS - freed);
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -856,6 +1365,10 @@
       "reset_burst": test_reset_burst();
       "start_lead": test_start_lead();
       "agc_dc": test_agc_dc();
+      "chan_stop": test_chan_stop();
+      "acq_irq": test_acq_irq();
+      "acq_e1": test_acq_e1();
+      "ring_full_32": test_ring_full_32();
       default: fail($sformatf("unknown test %s", name));
     endcase
     scoreboard_verdict();
