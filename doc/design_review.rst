@@ -26,8 +26,9 @@ suite.
      - The end boundary is always the first code-epoch boundary after the
        phase once any move has applied; a dump never covers more than one
        epoch; shorter dumps are flagged partial (``engine.rst``).
-     - not written yet: slews of +/-0.5 chip and a backward slew at the
-       4,092-chip wrap and at the 25-period wrap, against the model
+     - ``engine_slew_wrap`` (backward whole-period slews across the
+       25-period wrap, a -0.3 chip slew at the 4,092-chip wrap);
+       ``meas_epochs`` (a -2.5 chip slew at a measurement epoch)
    * - R2
      - A +0.5 chip jump at a chip boundary needs a chip that has not been
        fetched.
@@ -35,8 +36,10 @@ suite.
      - Taps are limited to half a chip; chip n-1's entry is refilled with
        chip n+2 once the prompt passes the middle of chip n; an assertion
        checks that no tap reads an unfilled entry.
-     - engine checker assertion; not written yet: a +0.5 chip move on all 32
-       channels while every channel crosses a chip on both codes
+     - engine checker assertion ``a_tap_filled``; ``engine_r2_late``,
+       ``engine_r2_early`` and ``engine_r2_slow`` (a jump on all eight
+       channels of an engine while each crosses a chip on both codes); the
+       32-channel top-level case is not written yet
    * - R3
      - The bump-jump unit acts on the dump integrated before its own jump and
        jumps twice.
@@ -52,9 +55,9 @@ suite.
      - Dwells staggered by 6 ms, odd dwells realigned by N/2, replica summed
        over the resampler's intervals, five-bit snapshot, optional two-code
        search (``acq.rst``).
-     - not written yet: the 100-snapshot accuracy run at 38 dB-Hz and a
-       capture with the epoch at mid-dwell under an alternating secondary
-       code
+     - ``acq_map`` (the epoch at mid-dwell under an alternating secondary
+       code); ``acq_accuracy`` (the 100-snapshot run at 38 dB-Hz, outside
+       ``make test`` because of its run time)
    * - R5
      - Bursts in flight are outside the ring accounting, so an error
        response loses records uncounted, and a ring with records in flight
@@ -63,16 +66,14 @@ suite.
      - Allocation index per ring; fullness and sequence numbers at
        allocation; on an error every record from the failing slot on is
        counted and both indices return to it.
-     - not written yet: an error response on the first of eight outstanding
-       bursts; a ring that fills with two records in flight
+     - ``ring_error`` (top level), ``dma_random`` and ``dma_stall`` (unit)
    * - R6
      - A reset in mid-burst leaves the bus half written.
      - medium
      - ``rst_n`` is the ARESETn of both AXI interfaces, so the attached
        ports are reset with the block; a ring disable finishes its accepted
        bursts first.
-     - not written yet: reset in mid-burst with the bus models reset, then an
-       access in the first cycle after reset; a ring disable in mid-burst
+     - ``reset_burst`` (top level), ``dma_reset`` (unit)
    * - R7
      - A PPS command armed inside the compare latency fires late or never.
      - medium
@@ -85,7 +86,7 @@ suite.
      - medium
      - RAMs filled by a CORDIC after reset; searches refused until the fill
        is done.
-     - not written yet: a search command during the fill
+     - ``acq_refuse``
    * - S1
      - The strobe is placed at a fixed count from the reset release, so
        each reset moves the sampling point against the front end's data by
@@ -93,8 +94,8 @@ suite.
      - high
      - ``dm_fe`` finds the data's change position from its transitions
        after every reset and samples a programmed number of cycles after it.
-     - not written yet: the front-end model changes its data at a random
-       phase in every top-level test
+     - every top-level test (the front-end model changes its data at a
+       phase drawn from the seed); ``fe_unit``
    * - S2
      - The partial dump after a -0.5 chip jump meets the full dump still
        waiting in the channel's only dump slot.
@@ -102,8 +103,8 @@ suite.
      - Two dump entries per channel; partial dumps go to the record ring
        without a loop run; moves stay pending at a boundary that ends a
        partial dump.
-     - not written yet: a -0.5 chip jump followed by the loop run of the
-       full dump, against the model
+     - ``engine_r2_early`` (the engine side); the loop-processor side with a
+       -0.5 chip jump is not written yet
    * - S3
      - After a handoff 70 Hz off, the carrier loop settles 125 Hz off, where
        pilot signs alternate, and secondary-code sync never matches.
@@ -123,12 +124,11 @@ suite.
      - medium
      - Minimum leads for starts, captures and measurement starts; a late
        command is refused and flagged.
-     - not written yet: a start and a capture with leads of 63 and 64
-       samples
+     - ``start_lead`` (top level), ``acq_refuse`` (late capture)
    * - S6
      - A capture during a search changes the snapshot between the two
        Doppler passes.
      - medium
      - A capture is refused while a search reads the snapshot, and a search
        while a capture runs.
-     - not written yet: a capture command during a search
+     - ``acq_refuse``

@@ -46,11 +46,11 @@ results and no forwarding is needed.
    * - Stage
      - Work
    * - N0
-     - read control state, pending flags and thresholds; split 64-bit
-       compares of the sample index against every threshold
+     - split 64-bit compares of the sample index against every threshold
    * - N1
-     - combine the compares; boundary, start, stop and apply decisions;
-       clear consumed pending registers; integration length; status pulses
+     - read control state and pending flags; combine the compares;
+       boundary, start, stop and apply decisions; clear consumed pending
+       registers; integration length; status pulses
    * - N2
      - chip fraction plus slew fraction; new rates, mode and counts;
        carrier fraction advance
@@ -90,13 +90,14 @@ Channel state storage
 
 Every state array of the engine is held in flops, each below 4,096 bits. The
 NCO state of each channel is read and written in every sample, and the
-pending registers are also written by the command and update ports at any
-time. A single-port RAM gives eight accesses per sample, which is half of what
-the eight reads and eight writes need, and a two-entry-wide RAM with
-alternating cycles would still leave no cycle for the command writes. The
-arrays (about 210 bits of NCO state, 220 bits of dump header and 280 bits of
-pending start per channel) are small enough that flops cost less than the
-extra control.
+pending registers are also written by the update port at any time and by
+the command commit for all channels at once. A single-port RAM gives eight
+accesses per sample, which is half of what the eight reads and eight writes
+need, and a two-entry-wide RAM with alternating cycles would still leave no
+cycle for the command writes. The arrays (about 210 bits of NCO state, 220
+bits of dump header, 280 bits of pending start and 400 bits of staged
+commands per channel) are small enough that flops cost less than the extra
+control.
 
 Code NCO
 --------
@@ -200,9 +201,21 @@ Commands and pending registers
 
 The command port carries one command per ``cmd_valid`` pulse. An engine takes
 the commands whose ``cmd_channel[4:3]`` equals ``ENGINE`` and ignores the
-others. ``cmd_index`` (*c*) is the sample index of the register write. All
-rules below are stated in sample indices, and they hold exactly when the
-command reaches the engine (``cmd_valid``) no later than cycle *t0(c)* + 28.
+others. ``cmd_index`` (*c*) is the sample index of the register write. A
+command takes effect for every channel from sample *c* + 1 on, whatever its
+arrival cycle and the channel's slot, and in sample *c* every channel still
+sees its pending registers as they were before the command. This holds when
+``cmd_valid`` falls in cycles *t0(c)* + 2 to *t0(c)* + 9, which the checker
+asserts.
+
+The engine stages each command on arrival, per channel and in arrival order,
+and commits the staged commands of sample *c* to the pending registers in
+cycle *t0(c)* + 9. That cycle ends channel 7's N1 stage of sample *c*, so its
+decisions come before the commit, and it is channel 0's N0 stage of sample
+*c* + 1, so channel 0 treats a command kind committed there as not yet due,
+which it cannot be. The leads *c* + ``CMD_LEAD`` and *c* + ``SLEW_LEAD`` are
+formed from the sample bus index, which is *c* throughout that window. All
+rules below are stated in sample indices.
 
 START
    A START whose start index *S0* satisfies *S0* < *c* + ``START_LEAD`` (64)
@@ -238,12 +251,15 @@ MODE
    START's mode when it arrives after a START) is a slot change. An ordinary
    MODE is due at *n* >= *c* + ``CMD_LEAD``. A slot change needs the window
    of the new code and is due at *n* >= *c* + ``SLEW_LEAD`` (64). A slot
-   change must keep the code length of the run.
+   change must keep the code length of the run. A MODE that replaces a slot
+   change written in an earlier sample makes a pending SLEW due no earlier
+   than *c* + ``SLEW_LEAD``, because the swap set prefetched for the replaced
+   slots is discarded and fetched again for the slots the slew will find.
 
 SLEW
    A SLEW replaces a pending SLEW and is due at *n* >= *w* + ``SLEW_LEAD``,
    where *w* is its ``cmd_index``. ``cmd_slew`` is a signed 64-bit move in
-   2^-32 chip. The engine normalizes it after arrival (below).
+   2^-32 chip. The engine normalizes it after its commit (below).
 
 Loop updates from ``dm_trk`` replace a pending update that has not applied.
 An update is due at *n* >= ``upd_not_before``. An update presented in cycle
@@ -287,7 +303,7 @@ several moves apply at one sample their sum is added to Phi modulo *M*. The
 move is a whole number of code periods when it is 0 modulo *L* 2^32.
 
 The engine adds a move as mixed-radix digits. The slew's whole part
-*W* = ``cmd_slew[63:32]`` (signed) is normalized after arrival as
+*W* = ``cmd_slew[63:32]`` (signed) is normalized after its commit as
 *U* = *W* + 2^17 *S* *L* if *W* < 0, else *W*, *r* = *U* mod *L*,
 *q* = floor(*U* / *L*), *qK* = *q* mod *S*, *qN* = floor(*q* / *S*) mod 2^16.
 The slew fraction *f* = ``cmd_slew[31:0]`` adds to *F*, its carry and *r* add
@@ -352,8 +368,11 @@ request staging, the window update in N6 and one turn until the read, about
 11 samples in all, so the code rate must not exceed 2^27 (0.031 chip per
 sample, 1.76 Mchip/s, 1.7 times the nominal rate), which leaves 16 samples
 per half chip. The
-swap set has 64 samples from the command, less 30 cycles of normalization for
-each earlier pending slew.
+swap set has 64 samples from the command (for a slew, from the later of the
+SLEW and a MODE that replaced a slot change), less 30 cycles of normalization
+for each earlier pending slew. A swap-set target that becomes invalid keeps
+its last slots and base, because a fetch already selected for it still forms
+its address from them, and its response is discarded.
 
 Replicas and taps
 -----------------
@@ -679,6 +698,9 @@ The checkers in ``dv/checkers/dm_engine_checker.sv``, bound by
        of the set
    * - ``a_slew_normalized``
      - a slew that is due at a full boundary is normalized
+   * - ``a_command_window``
+     - a command for the engine arrives in cycles *t0(c)* + 2 to
+       *t0(c)* + 9 of its index *c*
    * - ``a_rate_limit``, ``a_chip_range``
      - a running channel's code rate is at most 2^27 and its chip is below
        *L*

@@ -12,6 +12,9 @@ correlator-dump record, and every lock change leaves as an event record.
 The sequencer is built around three pipelined units that it uses one
 operation at a time: a CORDIC with vectoring and linear modes, one 18 x 18
 multiplier, and a block normalizer that scales a group of values to 16 bits.
+The multiplier registers its operands, forms two 18 x 9 partial products in
+the next stage and adds them (27 bits) in the third, so its result is ready
+three cycles after the operands are issued.
 Wider sums (48-bit loop states, 64-bit sample indices) are split into 24-bit or
 32-bit halves over consecutive cycles, so no stage holds more than one 32-bit
 add or one multiply.
@@ -230,6 +233,8 @@ value becomes ``n = floor(x * 2^(14 - p))``, so ``-2^15 <= n < 2^15``.
 * C/N0 group: pilot prompt I, Q of this dump (not wiped) and the companion
   prompt X. X is the data prompt for E1 channels and the previous dump's
   pilot prompt for GPS channels (stored raw, valid unless a break occurred).
+  When the previous-prompt valid bit of a GPS channel is clear, X is 0, so
+  the group is scaled by the pilot prompt alone.
 
 Normalized difference
 ~~~~~~~~~~~~~~~~~~~~~
@@ -350,11 +355,11 @@ Code lock has three states: PULL_IN (after initialization), LOCKED and LOST.
 A run is above the code threshold when ``CN0 >= 4 * CN0_LOCK``.
 
 * PULL_IN or LOST: a run above the threshold increments the code counter,
-  one below clears it. When the counter reaches CODE_ON the state becomes
+  one below clears it. When the counter is then at least CODE_ON the state becomes
   LOCKED, the counter is cleared and a code-lock-gained event
   (``DM_EVT_CODE_LOCK``, 0x10) is sent.
 * LOCKED: a run below the threshold increments the counter, one above clears
-  it. When the counter reaches CODE_OFF the state becomes LOST, the counter
+  it. When the counter is then at least CODE_OFF the state becomes LOST, the counter
   is cleared and a code-lock-lost event (``DM_EVT_CODE_UNLOCK``, 0x11) is
   sent.
 
@@ -365,6 +370,11 @@ above and loss after PHASE_OFF runs below work like code lock, with events
 lock is lost, phase lock is also cleared (event 0x13 if it was set) and the
 phase counter is cleared. A count field of 0 means 16.
 
+Every count limit (CODE_ON, CODE_OFF, PHASE_ON, PHASE_OFF and FLL_COUNT) is
+compared with ``>=``. A counter can therefore already exceed its limit when
+firmware lowers the field, and the next run that increments it changes the
+state and sends the event.
+
 Events of one run are sent in this order: 0x13, 0x11, 0x10, 0x12.
 
 Carrier mode and FLL handover
@@ -372,13 +382,15 @@ Carrier mode and FLL handover
 
 The carrier loop has three modes: FLL (frequency pull-in), FLL_PLL (PLL with
 FLL assist) and PLL. The filters of a run use the mode and the code-lock
-state held at the start of the run. The transitions below take effect at the
-end of the run, in this order:
+state held at the start of the run. The transitions below are evaluated at the
+end of the run one after the other, each starting from the mode left by the
+one before. A single run can therefore go from FLL through FLL_PLL to PLL when
+the FLL counter reaches FLL_COUNT while phase lock is set and PLL_ONLY is 1.
 
 1. FLL: a run with a complete sum increments the FLL counter when f is valid
    and ``|f| <= FLL_THR << 4`` and clears it otherwise. ``|f|`` is taken
    as 16 bits unsigned, so f = -32768 never counts. Runs without a complete
-   sum leave it. When the counter reaches FLL_COUNT the mode becomes FLL_PLL
+   sum leave it. When the counter is then at least FLL_COUNT the mode becomes FLL_PLL
    and the counter is cleared.
 2. FLL_PLL: when phase lock is set at the end of the run and PLL_ONLY is 1,
    the mode becomes PLL.
@@ -563,9 +575,10 @@ Records
 
 Correlator-dump record (16 beats, type ``DM_REC_DUMP``). Words 0 to 10 are
 fixed by the interface. Header bits [14:9] are dump flags 0 to 5, bit 15
-(OVERRIDE) is set when the update carried override rates, and bit 30 is the GPS
-flag. Bit 8 and bits [63:32] are 0, and dm_dma fills in DROP and the sequence
-number. Words 11 to 15 of a full dump:
+(OVERRIDE) is set when the update carried override rates, and bit 30 is the
+GPS flag. Bit 8 and bits [63:32] are 0, and dm_dma fills in DROP and the
+sequence number. A partial dump runs no loops and sends no update, so its
+OVERRIDE bit and its words 11 to 15 are 0. Words 11 to 15 of a full dump:
 
 ====== ========= ==============================================================
 Word   Bits      Field
@@ -586,15 +599,19 @@ Word   Bits      Field
 14     45        the coherent sum was complete
 14     46        f was valid
 14     47        the channel was wiped
-14     48        the run initialized the channel
-14     49        the loops coasted
+14     48        the run performed the full initialization
+14     49        the run started in LOST with COAST set
 14     50        a carrier step was applied
 14     52:51     jump carried by the update
 14     53        override was active
 15     63:0      not_before of the update
 ====== ========= ==============================================================
 
-Unlisted bits are 0, and words 11 to 15 of a partial dump are 0.
+Unlisted bits are 0. Bit 48 is set only when the run initializes the loop and
+lock state (the channel was not initialized or the dump carries START), not
+when the filters alone are reinitialized after override. Bit 49 is set on
+every full run that starts in LOST with COAST set, whether or not the coherent
+sum is complete. Bits 52:51 hold the same jump code as ``upd_jump``.
 
 Event record (8 beats). Word 0 holds type ``DM_REC_EVENT``, the event code in
 [23:16] and the channel in [31:24]. For lock events (0x10 to 0x13), word 1 is
@@ -606,7 +623,12 @@ and ``DM_EVT_UPDATE_LATE``). The engine's event port carries no other field,
 so word 2 of a start-late event is 0.
 
 Each engine's events enter a FIFO of 8 entries. An event that finds it full is
-dropped, and the engine's bit of ``trk_evt_overrun`` pulses. Lock events enter
+dropped, and the engine's bit of ``trk_evt_overrun`` pulses. The writer holds
+the record it is sending in its own register and frees the FIFO entry when the
+record starts, so the record being sent takes no FIFO place. With the event
+port stalled and the writer sending one of its events, an engine has nine
+events accepted before the next is dropped, and eight when the writer is
+sending a record of another source. Lock events enter
 a FIFO of 4 entries, and a run does not finish until there is room for its
 events, so they are never dropped. The event writer serves the ENGINES + 1
 FIFOs round-robin, one whole record at a time. dm_dma holds

@@ -236,10 +236,10 @@ module dm_nco #(
   wire [2:0] n1_cmp_slew;
   wire [2:0] n1_cmp_upd;
   wire [2:0] n1_cmp_late;
-  wire start_same;
-  wire stop_same;
-  wire mode_same;
-  wire slew_same;
+  wire n1_fresh_start;
+  wire n1_fresh_stop;
+  wire n1_fresh_mode;
+  wire n1_fresh_slew;
   wire upd_same;
   wire [1:0] jump_pending;
   wire [1:0] upd_jump_now;
@@ -273,15 +273,20 @@ module dm_nco #(
   wire clear_mode;
   wire clear_slew;
   wire clear_upd;
+  wire [MODE_W-1:0] mode_next;
+  reg n2_valid_reg;
   reg n2_late_reg;
   reg [2:0] n2_channel_reg;
   reg [63:0] n2_index_reg;
+  reg [MODE_W-1:0] n2_mode_reg;
 
   dm_nco_intake #(
       .ENGINE(ENGINE)
   ) u_intake (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .sample_valid         (sample_valid),
+      .sample_index         (sample_index),
       .cmd_valid            (cmd_valid),
       .cmd_channel          (cmd_channel),
       .cmd_op               (cmd_op),
@@ -304,6 +309,18 @@ module dm_nco #(
       .turn_channel         (n0_channel),
       .turn_index           (hold_index_reg),
       .turn_first           (hdr_first_reg[n0_channel]),
+      .cmp_effect           (n1_cmp_effect),
+      .cmp_first            (n1_cmp_first),
+      .cmp_stop             (n1_cmp_stop),
+      .cmp_mode             (n1_cmp_mode),
+      .cmp_slew             (n1_cmp_slew),
+      .cmp_upd              (n1_cmp_upd),
+      .cmp_late             (n1_cmp_late),
+      .fresh_start          (n1_fresh_start),
+      .fresh_stop           (n1_fresh_stop),
+      .fresh_mode           (n1_fresh_mode),
+      .fresh_slew           (n1_fresh_slew),
+      .decide_channel       (c1),
       .pend_run             (n1_run),
       .pend_wait            (n1_wait),
       .pend_start           (n1_start_pend),
@@ -316,18 +333,6 @@ module dm_nco #(
       .pend_slew_old        (n1_slew_old),
       .pend_slew_norm       (n1_slew_norm),
       .pend_upd             (n1_upd_pend),
-      .cmp_effect           (n1_cmp_effect),
-      .cmp_first            (n1_cmp_first),
-      .cmp_stop             (n1_cmp_stop),
-      .cmp_mode             (n1_cmp_mode),
-      .cmp_slew             (n1_cmp_slew),
-      .cmp_upd              (n1_cmp_upd),
-      .cmp_late             (n1_cmp_late),
-      .decide_channel       (c1),
-      .start_same           (start_same),
-      .stop_same            (stop_same),
-      .mode_same            (mode_same),
-      .slew_same            (slew_same),
       .upd_same             (upd_same),
       .jump_pending         (jump_pending),
       .jump_update          (upd_jump_now),
@@ -355,6 +360,10 @@ module dm_nco #(
       .clear_mode           (clear_mode),
       .clear_slew           (clear_slew),
       .clear_upd            (clear_upd),
+      .decide_slots         (mode_next[19:4]),
+      .step_valid           (n2_valid_reg),
+      .step_channel         (n2_channel_reg),
+      .step_slots           (n2_mode_reg[19:4]),
       .target_channel       (c6),
       .target_valid         (target_valid6),
       .target_base          (target_base6),
@@ -374,10 +383,10 @@ module dm_nco #(
   );
 
   // N1: decisions
-  wire start_effect = n1_start_pend && start_same && reached(n1_cmp_effect);
+  wire start_effect = n1_start_pend && !n1_fresh_start && reached(n1_cmp_effect);
   wire running = n1_run && !start_effect;
   assign waiting = n1_wait || start_effect;
-  wire stop_live = n1_stop_pend && stop_same && reached(
+  wire stop_live = n1_stop_pend && !n1_fresh_stop && reached(
       n1_cmp_stop
   ) && !(start_effect && n1_stop_old);
   wire cap = n1_length_reg == LENGTH_MAX;
@@ -391,9 +400,10 @@ module dm_nco #(
   wire live = boundary && !stop_run;
 
   wire held = n1_start_pend;
-  wire mode_usable = n1_mode_pend && mode_same && (held ? (n1_mode_old && !start_effect) : 1'b1);
-  wire slew_usable = n1_slew_pend && slew_same && (held ? (n1_slew_old && !start_effect) : 1'b1);
-  wire mode_due = reached(n1_cmp_mode);
+  wire mode_usable = n1_mode_pend && (held ? (n1_mode_old && !start_effect) : 1'b1);
+  wire slew_usable = n1_slew_pend && (held ? (n1_slew_old && !start_effect) : 1'b1);
+  wire mode_due = reached(n1_cmp_mode) && !n1_fresh_mode;
+  wire slew_due = reached(n1_cmp_slew) && !n1_fresh_slew;
   wire mode_ordinary = mode_usable && !n1_mode_slot && mode_due && (live || start_go);
   wire upd_go = live && n1_upd_pend && upd_same && reached(n1_cmp_upd);
   assign late = upd_go && reached(n1_cmp_late);
@@ -401,7 +411,7 @@ module dm_nco #(
   wire [1:0] jump_value = (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pending;
   wire slot_waiting = mode_usable && n1_mode_slot;
   wire slot_ready = slot_waiting && mode_due;
-  wire slew_ready = slew_usable && reached(n1_cmp_slew) && n1_slew_norm;
+  wire slew_ready = slew_usable && slew_due && n1_slew_norm;
   wire slot_go = live && full && slot_ready && (!slew_usable || slew_ready);
   wire slew_go = live && full && slew_ready && (!slot_waiting || slot_ready);
   wire jump_go = live && full && (jump_value != `DM_JUMP_NONE);
@@ -411,17 +421,17 @@ module dm_nco #(
   wire dump = boundary;
   wire move_partial = jump_go || (slew_go && !slew_period);
 
-  // pending clears, skipped when a newer command arrived after N0
-  assign clear_start = (start_effect || stop_cancel) && start_same;
-  assign clear_stop = (stop_run || stop_idle || (start_effect && n1_stop_old)) && stop_same;
-  assign clear_mode = (mode_go || clear_all || (start_effect && n1_mode_old)) && mode_same;
-  assign clear_slew = (slew_go || clear_all || (start_effect && n1_slew_old)) && slew_same;
-  assign clear_upd = (upd_go || clear_all || start_effect) && upd_same;
+  // pending clears
+  assign clear_start = start_effect || stop_cancel;
+  assign clear_stop = stop_run || stop_idle || (start_effect && n1_stop_old);
+  assign clear_mode = mode_go || clear_all || (start_effect && n1_mode_old);
+  assign clear_slew = slew_go || clear_all || (start_effect && n1_slew_old);
+  assign clear_upd = upd_go || clear_all || start_effect;
   assign jump_next = (jump_go || clear_all || start_effect) ? `DM_JUMP_NONE :
       (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pending;
 
   wire [MODE_W-1:0] mode_now = mode_state[c1*MODE_W+:MODE_W];
-  wire [MODE_W-1:0] mode_next = mode_go ? mode_pending : start_go ? start_mode_now : mode_now;
+  assign mode_next = mode_go ? mode_pending : start_go ? start_mode_now : mode_now;
   wire long_next = start_go ? gps_slot(start_mode_now[`DM_MODE_PILOT_SLOT]) : long_state[c1];
 
   wire [6:0] flags_next;
@@ -442,7 +452,6 @@ module dm_nco #(
     end
   end
   // N1 operand reads
-  reg n2_valid_reg;
   reg n2_integrate_reg;
   reg n2_restart_reg;
   reg n2_dump_reg;
@@ -455,7 +464,6 @@ module dm_nco #(
   reg n2_cap_only_reg;
   reg [17:0] n2_length_reg;
   reg [6:0] n2_flags_reg;
-  reg [MODE_W-1:0] n2_mode_reg;
   reg n2_long_reg;
   reg [7:0] n2_jumps_reg;
   reg [7:0] n2_slews_reg;

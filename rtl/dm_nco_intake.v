@@ -4,6 +4,9 @@ module dm_nco_intake #(
     input clk,
     input rst_n,
 
+    input        sample_valid,
+    input [63:0] sample_index,
+
     input        cmd_valid,
     input [ 4:0] cmd_channel,
     input [ 2:0] cmd_op,
@@ -30,18 +33,6 @@ module dm_nco_intake #(
     input [63:0] turn_index,
     input [63:0] turn_first,
 
-    output reg       pend_run,
-    output reg       pend_wait,
-    output reg       pend_start,
-    output reg       pend_stop,
-    output reg       pend_stop_old,
-    output reg       pend_mode,
-    output reg       pend_mode_old,
-    output reg       pend_mode_slot,
-    output reg       pend_slew,
-    output reg       pend_slew_old,
-    output reg       pend_slew_norm,
-    output reg       pend_upd,
     output reg [2:0] cmp_effect,
     output reg [2:0] cmp_first,
     output reg [2:0] cmp_stop,
@@ -49,12 +40,24 @@ module dm_nco_intake #(
     output reg [2:0] cmp_slew,
     output reg [2:0] cmp_upd,
     output reg [2:0] cmp_late,
+    output reg       fresh_start,
+    output reg       fresh_stop,
+    output reg       fresh_mode,
+    output reg       fresh_slew,
 
     input  [ 2:0] decide_channel,
-    output        start_same,
-    output        stop_same,
-    output        mode_same,
-    output        slew_same,
+    output        pend_run,
+    output        pend_wait,
+    output        pend_start,
+    output        pend_stop,
+    output        pend_stop_old,
+    output        pend_mode,
+    output        pend_mode_old,
+    output        pend_mode_slot,
+    output        pend_slew,
+    output        pend_slew_old,
+    output        pend_slew_norm,
+    output        pend_upd,
     output        upd_same,
     output [ 1:0] jump_pending,
     output [ 1:0] jump_update,
@@ -72,17 +75,22 @@ module dm_nco_intake #(
     output [15:0] slew_second,
     output        slew_period,
 
-    input       decide_valid,
-    input       decide_run,
-    input       decide_wait,
-    input [1:0] decide_jump,
-    input       decide_start_go,
-    input       decide_late,
-    input       clear_start,
-    input       clear_stop,
-    input       clear_mode,
-    input       clear_slew,
-    input       clear_upd,
+    input        decide_valid,
+    input        decide_run,
+    input        decide_wait,
+    input [ 1:0] decide_jump,
+    input        decide_start_go,
+    input        decide_late,
+    input        clear_start,
+    input        clear_stop,
+    input        clear_mode,
+    input        clear_slew,
+    input        clear_upd,
+    input [15:0] decide_slots,
+
+    input        step_valid,
+    input [ 2:0] step_channel,
+    input [15:0] step_slots,
 
     input  [ 2:0] target_channel,
     output        target_valid,
@@ -146,6 +154,13 @@ module dm_nco_intake #(
     end
   endfunction
 
+  function [15:0] clamp_spacing;
+    input [15:0] spacing;
+    begin
+      clamp_spacing = (spacing > HALF_CHIP) ? HALF_CHIP : spacing;
+    end
+  endfunction
+
   // control state
   reg [CHANNELS-1:0] run_reg;
   reg [CHANNELS-1:0] wait_reg;
@@ -160,9 +175,6 @@ module dm_nco_intake #(
   reg [CHANNELS-1:0] slew_norm_reg;
   reg [CHANNELS-1:0] upd_pend_reg;
   reg [1:0] jump_pend_reg[0:CHANNELS-1];
-  reg [1:0] start_gen_reg[0:CHANNELS-1];
-  reg [1:0] stop_gen_reg[0:CHANNELS-1];
-  reg [1:0] mode_gen_reg[0:CHANNELS-1];
   reg [1:0] slew_gen_reg[0:CHANNELS-1];
   reg [1:0] upd_gen_reg[0:CHANNELS-1];
   reg [7:0] late_count_reg[0:CHANNELS-1];
@@ -190,6 +202,23 @@ module dm_nco_intake #(
   reg [1:0] upd_jump_reg[0:CHANNELS-1];
   reg [63:0] upd_not_before_reg[0:CHANNELS-1];
 
+  // staged commands of the current sample
+  reg [CHANNELS-1:0] staged_start_reg;
+  reg [CHANNELS-1:0] staged_stop_reg;
+  reg [CHANNELS-1:0] staged_stop_old_reg;
+  reg [CHANNELS-1:0] staged_mode_reg;
+  reg [CHANNELS-1:0] staged_mode_old_reg;
+  reg [CHANNELS-1:0] staged_slew_reg;
+  reg [CHANNELS-1:0] staged_slew_old_reg;
+  reg [63:0] staged_start_index_reg[0:CHANNELS-1];
+  reg [64:0] staged_phase_reg[0:CHANNELS-1];
+  reg [31:0] staged_carr_reg[0:CHANNELS-1];
+  reg [31:0] staged_code_rate_reg[0:CHANNELS-1];
+  reg [31:0] staged_carr_rate_reg[0:CHANNELS-1];
+  reg [MODE_W-1:0] staged_start_mode_reg[0:CHANNELS-1];
+  reg [MODE_W-1:0] staged_mode_value_reg[0:CHANNELS-1];
+  reg [63:0] staged_slew_value_reg[0:CHANNELS-1];
+
   wire [127:0] start_slots;
 
   genvar g;
@@ -199,128 +228,133 @@ module dm_nco_intake #(
     end
   endgenerate
 
+  // command leads of the held sample
+  reg commit_reg;
+  reg [32:0] near_low_reg;
+  reg [32:0] far_low_reg;
+  reg [31:0] lead_high_reg;
+  reg [63:0] near_reg;
+  reg [63:0] far_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_reg <= 1'b0;
+    end else begin
+      commit_reg <= sample_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sample_valid) begin
+      near_low_reg  <= {1'b0, sample_index[31:0]} + `DM_CMD_LEAD;
+      far_low_reg   <= {1'b0, sample_index[31:0]} + `DM_SLEW_LEAD;
+      lead_high_reg <= sample_index[63:32];
+    end
+  end
+
+  // The leads hold c + CMD_LEAD and c + SLEW_LEAD from t0(c) + 2 to the commit cycle
+  // t0(c) + 9, which is the whole arrival window of a command of sample c.
+  always @(posedge clk) begin
+    if (commit_reg) begin
+      near_reg <= {near_low_reg[32] ? lead_high_reg + 32'd1 : lead_high_reg, near_low_reg[31:0]};
+      far_reg  <= {far_low_reg[32] ? lead_high_reg + 32'd1 : lead_high_reg, far_low_reg[31:0]};
+    end
+  end
+
+  // command arrival
   // bits 63:52 of the mode word are reserved
   wire [11:0] mode_reserved_unused = cmd_mode[63:52];
-
-  // command stage 1
   wire command_here = cmd_valid && (cmd_channel[4:3] == ENGINE_ID);
+  wire [2:0] arrive_channel = cmd_channel[2:0];
+  wire [2:0] start_late_halves = split_compare(cmd_start_index, far_reg);
+  wire start_late = !reached(start_late_halves);
+  wire arrive_start = command_here && (cmd_op == `DM_CMD_START);
+  wire arrive_stop = command_here && (cmd_op == `DM_CMD_STOP);
+  wire arrive_slew = command_here && (cmd_op == `DM_CMD_SLEW);
+  wire arrive_mode = command_here && (cmd_op == `DM_CMD_MODE);
+  wire refused = arrive_start && start_late;
+  wire [MODE_W-1:0] arrive_mode_value = {
+    clamp_spacing(cmd_mode[`DM_MODE_VE_SPACING]),
+    clamp_spacing(cmd_mode[`DM_MODE_E_SPACING]),
+    cmd_mode[19:0]
+  };
 
-  reg in_valid_reg;
-  reg [2:0] in_channel_reg;
-  reg [2:0] in_op_reg;
-  reg [63:0] in_index_reg;
-  reg [63:0] in_start_index_reg;
-  reg [64:0] in_phase_reg;
-  reg [31:0] in_carr_reg;
-  reg [31:0] in_code_rate_reg;
-  reg [31:0] in_carr_rate_reg;
-  reg [63:0] in_slew_reg;
-  reg [MODE_W-1:0] in_mode_reg;
+  // staging, with this cycle's arrival merged in arrival order
+  wire [CHANNELS-1:0] batch_start;
+  wire [CHANNELS-1:0] batch_stop;
+  wire [CHANNELS-1:0] batch_stop_old;
+  wire [CHANNELS-1:0] batch_mode;
+  wire [CHANNELS-1:0] batch_mode_old;
+  wire [CHANNELS-1:0] batch_slew;
+  wire [CHANNELS-1:0] batch_slew_old;
+  wire [63:0] batch_start_index[0:CHANNELS-1];
+  wire [64:0] batch_phase[0:CHANNELS-1];
+  wire [31:0] batch_carr[0:CHANNELS-1];
+  wire [31:0] batch_code_rate[0:CHANNELS-1];
+  wire [31:0] batch_carr_rate[0:CHANNELS-1];
+  wire [MODE_W-1:0] batch_start_mode[0:CHANNELS-1];
+  wire [MODE_W-1:0] batch_mode_value[0:CHANNELS-1];
+  wire [63:0] batch_slew_value[0:CHANNELS-1];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid_reg <= 1'b0;
-    end else begin
-      in_valid_reg <= command_here;
+  generate
+    for (g = 0; g < CHANNELS; g = g + 1) begin : g_batch
+      wire hit = arrive_channel == g[2:0];
+      wire hit_start = hit && arrive_start && !start_late;
+      wire hit_stop = hit && arrive_stop;
+      wire hit_mode = hit && arrive_mode;
+      wire hit_slew = hit && arrive_slew;
+
+      assign batch_start[g] = staged_start_reg[g] || hit_start;
+      assign batch_stop[g] = staged_stop_reg[g] || hit_stop;
+      assign batch_stop_old[g] = hit_start || (!hit_stop && staged_stop_old_reg[g]);
+      assign batch_mode[g] = staged_mode_reg[g] || hit_mode;
+      assign batch_mode_old[g] = hit_start || (!hit_mode && staged_mode_old_reg[g]);
+      assign batch_slew[g] = staged_slew_reg[g] || hit_slew;
+      assign batch_slew_old[g] = hit_start || (!hit_slew && staged_slew_old_reg[g]);
+      assign batch_start_index[g] = hit_start ? cmd_start_index : staged_start_index_reg[g];
+      assign batch_phase[g] = hit_start ? cmd_code_phase : staged_phase_reg[g];
+      assign batch_carr[g] = hit_start ? cmd_carr_phase : staged_carr_reg[g];
+      assign batch_code_rate[g] = hit_start ? cmd_code_rate : staged_code_rate_reg[g];
+      assign batch_carr_rate[g] = hit_start ? cmd_carr_rate : staged_carr_rate_reg[g];
+      assign batch_start_mode[g] = hit_start ? arrive_mode_value : staged_start_mode_reg[g];
+      assign batch_mode_value[g] = hit_mode ? arrive_mode_value : staged_mode_value_reg[g];
+      assign batch_slew_value[g] = hit_slew ? cmd_slew : staged_slew_value_reg[g];
+
+      always @(posedge clk) begin
+        if (!rst_n || commit_reg) begin
+          staged_start_reg[g] <= 1'b0;
+          staged_stop_reg[g]  <= 1'b0;
+          staged_mode_reg[g]  <= 1'b0;
+          staged_slew_reg[g]  <= 1'b0;
+        end else begin
+          staged_start_reg[g] <= batch_start[g];
+          staged_stop_reg[g]  <= batch_stop[g];
+          staged_mode_reg[g]  <= batch_mode[g];
+          staged_slew_reg[g]  <= batch_slew[g];
+        end
+      end
+
+      always @(posedge clk) begin
+        staged_stop_old_reg[g] <= batch_stop_old[g];
+        staged_mode_old_reg[g] <= batch_mode_old[g];
+        staged_slew_old_reg[g] <= batch_slew_old[g];
+        if (hit_start) begin
+          staged_start_index_reg[g] <= cmd_start_index;
+          staged_phase_reg[g] <= cmd_code_phase;
+          staged_carr_reg[g] <= cmd_carr_phase;
+          staged_code_rate_reg[g] <= cmd_code_rate;
+          staged_carr_rate_reg[g] <= cmd_carr_rate;
+          staged_start_mode_reg[g] <= arrive_mode_value;
+        end
+        if (hit_mode) begin
+          staged_mode_value_reg[g] <= arrive_mode_value;
+        end
+        if (hit_slew) begin
+          staged_slew_value_reg[g] <= cmd_slew;
+        end
+      end
     end
-  end
-
-  always @(posedge clk) begin
-    in_channel_reg <= cmd_channel[2:0];
-    in_op_reg <= cmd_op;
-    in_index_reg <= cmd_index;
-    in_start_index_reg <= cmd_start_index;
-    in_phase_reg <= cmd_code_phase;
-    in_carr_reg <= cmd_carr_phase;
-    in_code_rate_reg <= cmd_code_rate;
-    in_carr_rate_reg <= cmd_carr_rate;
-    in_slew_reg <= cmd_slew;
-    in_mode_reg <= cmd_mode[MODE_W-1:0];
-  end
-
-  // leads, carry-select over the halves
-  wire [32:0] near_low = {1'b0, in_index_reg[31:0]} + `DM_CMD_LEAD;
-  wire [32:0] far_low = {1'b0, in_index_reg[31:0]} + `DM_SLEW_LEAD;
-  wire [31:0] index_high_next = in_index_reg[63:32] + 32'd1;
-  wire [63:0] near_thresh = {near_low[32] ? index_high_next : in_index_reg[63:32], near_low[31:0]};
-  wire [63:0] far_thresh = {far_low[32] ? index_high_next : in_index_reg[63:32], far_low[31:0]};
-  wire [15:0] early_clamped = (in_mode_reg[`DM_MODE_E_SPACING] > HALF_CHIP) ? HALF_CHIP :
-      in_mode_reg[`DM_MODE_E_SPACING];
-  wire [15:0] very_clamped = (in_mode_reg[`DM_MODE_VE_SPACING] > HALF_CHIP) ? HALF_CHIP :
-      in_mode_reg[`DM_MODE_VE_SPACING];
-
-  // command stage 2
-  reg i2_valid_reg;
-  reg [2:0] i2_channel_reg;
-  reg [2:0] i2_op_reg;
-  reg [63:0] i2_index_reg;
-  reg [63:0] i2_start_index_reg;
-  reg [64:0] i2_phase_reg;
-  reg [31:0] i2_carr_reg;
-  reg [31:0] i2_code_rate_reg;
-  reg [31:0] i2_carr_rate_reg;
-  reg [63:0] i2_slew_reg;
-  reg [MODE_W-1:0] i2_mode_reg;
-  reg [63:0] i2_near_reg;
-  reg [63:0] i2_far_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      i2_valid_reg <= 1'b0;
-    end else begin
-      i2_valid_reg <= in_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    i2_channel_reg <= in_channel_reg;
-    i2_op_reg <= in_op_reg;
-    i2_index_reg <= in_index_reg;
-    i2_start_index_reg <= in_start_index_reg;
-    i2_phase_reg <= in_phase_reg;
-    i2_carr_reg <= in_carr_reg;
-    i2_code_rate_reg <= in_code_rate_reg;
-    i2_carr_rate_reg <= in_carr_rate_reg;
-    i2_slew_reg <= in_slew_reg;
-    i2_mode_reg <= {very_clamped, early_clamped, in_mode_reg[19:0]};
-    i2_near_reg <= near_thresh;
-    i2_far_reg <= far_thresh;
-  end
-
-  wire start_late = !reached(split_compare(i2_start_index_reg, i2_far_reg));
-  wire i2_start = i2_valid_reg && (i2_op_reg == `DM_CMD_START);
-  wire i2_start_ok = i2_start && !start_late;
-  wire i2_stop = i2_valid_reg && (i2_op_reg == `DM_CMD_STOP);
-  wire i2_slew = i2_valid_reg && (i2_op_reg == `DM_CMD_SLEW);
-  wire i2_mode = i2_valid_reg && (i2_op_reg == `DM_CMD_MODE);
-  wire i2_starting = start_pend_reg[i2_channel_reg] || wait_reg[i2_channel_reg];
-  wire [15:0] i2_reference = i2_starting ? start_slots[i2_channel_reg*16+:16] :
-      mode_slots[i2_channel_reg*16+:16];
-  wire i2_slot_change = i2_mode_reg[19:4] != i2_reference;
-
-  always @(posedge clk) begin
-    if (i2_start_ok) begin
-      start_index_reg[i2_channel_reg] <= i2_start_index_reg;
-      start_thresh_reg[i2_channel_reg] <= i2_near_reg;
-      start_phase_reg[i2_channel_reg] <= i2_phase_reg;
-      start_carr_reg[i2_channel_reg] <= i2_carr_reg;
-      start_code_rate_reg[i2_channel_reg] <= i2_code_rate_reg;
-      start_carr_rate_reg[i2_channel_reg] <= i2_carr_rate_reg;
-      start_mode_reg[i2_channel_reg] <= i2_mode_reg;
-    end
-    if (i2_stop) begin
-      stop_thresh_reg[i2_channel_reg] <= i2_near_reg;
-    end
-    if (i2_mode) begin
-      mode_value_reg[i2_channel_reg]  <= i2_mode_reg;
-      mode_thresh_reg[i2_channel_reg] <= i2_slot_change ? i2_far_reg : i2_near_reg;
-    end
-    if (i2_slew) begin
-      slew_frac_reg[i2_channel_reg]   <= i2_slew_reg[31:0];
-      slew_whole_reg[i2_channel_reg]  <= i2_slew_reg[63:32];
-      slew_thresh_reg[i2_channel_reg] <= i2_far_reg;
-    end
-  end
+  endgenerate
 
   // loop updates
   reg u_valid_reg;
@@ -407,30 +441,13 @@ module dm_nco_intake #(
     end
   end
 
-  // N0: read and split compares
-  reg [1:0] n1_start_gen_reg;
-  reg [1:0] n1_stop_gen_reg;
-  reg [1:0] n1_mode_gen_reg;
-  reg [1:0] n1_slew_gen_reg;
+  // N0: split compares
+  wire [CHANNELS-1:0] slew_push;
   reg [1:0] n1_upd_gen_reg;
 
+  // A command committed in channel 0's N0 cycle was not in its compares, and it cannot be
+  // due yet, so N1 treats that kind as not reached.
   always @(posedge clk) begin
-    pend_run <= run_reg[turn_channel];
-    pend_wait <= wait_reg[turn_channel];
-    pend_start <= start_pend_reg[turn_channel];
-    pend_stop <= stop_pend_reg[turn_channel];
-    pend_stop_old <= stop_old_reg[turn_channel];
-    pend_mode <= mode_pend_reg[turn_channel];
-    pend_mode_old <= mode_old_reg[turn_channel];
-    pend_mode_slot <= mode_slot_reg[turn_channel];
-    pend_slew <= slew_pend_reg[turn_channel];
-    pend_slew_old <= slew_old_reg[turn_channel];
-    pend_slew_norm <= slew_norm_reg[turn_channel];
-    pend_upd <= upd_pend_reg[turn_channel];
-    n1_start_gen_reg <= start_gen_reg[turn_channel];
-    n1_stop_gen_reg <= stop_gen_reg[turn_channel];
-    n1_mode_gen_reg <= mode_gen_reg[turn_channel];
-    n1_slew_gen_reg <= slew_gen_reg[turn_channel];
     n1_upd_gen_reg <= upd_gen_reg[turn_channel];
     cmp_effect <= split_compare(turn_index, start_thresh_reg[turn_channel]);
     cmp_first <= split_compare(turn_index, start_index_reg[turn_channel]);
@@ -439,15 +456,27 @@ module dm_nco_intake #(
     cmp_slew <= split_compare(turn_index, slew_thresh_reg[turn_channel]);
     cmp_upd <= split_compare(turn_index, upd_not_before_reg[turn_channel]);
     cmp_late <= split_compare(turn_first, upd_not_before_reg[turn_channel]);
+    fresh_start <= commit_reg && batch_start[turn_channel];
+    fresh_stop <= commit_reg && batch_stop[turn_channel];
+    fresh_mode <= commit_reg && batch_mode[turn_channel];
+    fresh_slew <= commit_reg && (batch_slew[turn_channel] || slew_push[turn_channel]);
   end
 
-  // N1 reads, a newer command since N0 shows as a changed generation
+  // N1 reads
   wire [2:0] c1 = decide_channel;
 
-  assign start_same = start_gen_reg[c1] == n1_start_gen_reg;
-  assign stop_same = stop_gen_reg[c1] == n1_stop_gen_reg;
-  assign mode_same = mode_gen_reg[c1] == n1_mode_gen_reg;
-  assign slew_same = slew_gen_reg[c1] == n1_slew_gen_reg;
+  assign pend_run = run_reg[c1];
+  assign pend_wait = wait_reg[c1];
+  assign pend_start = start_pend_reg[c1];
+  assign pend_stop = stop_pend_reg[c1];
+  assign pend_stop_old = stop_old_reg[c1];
+  assign pend_mode = mode_pend_reg[c1];
+  assign pend_mode_old = mode_old_reg[c1];
+  assign pend_mode_slot = mode_slot_reg[c1];
+  assign pend_slew = slew_pend_reg[c1];
+  assign pend_slew_old = slew_old_reg[c1];
+  assign pend_slew_norm = slew_norm_reg[c1];
+  assign pend_upd = upd_pend_reg[c1];
   assign upd_same = upd_gen_reg[c1] == n1_upd_gen_reg;
   assign jump_pending = jump_pend_reg[c1];
   assign jump_update = upd_jump_reg[c1];
@@ -465,13 +494,30 @@ module dm_nco_intake #(
   assign slew_second = slew_second_reg[c1];
   assign slew_period = slew_period_reg[c1];
 
-  // per-channel control
+  // per-channel control and commit
   generate
     for (g = 0; g < CHANNELS; g = g + 1) begin : g_control
       wire pipe = decide_valid && (c1 == g[2:0]);
-      wire intake = i2_valid_reg && (i2_channel_reg == g[2:0]);
+      wire stepping = step_valid && (step_channel == g[2:0]);
       wire update = u_valid_reg && (u_channel_reg == g[2:0]);
       wire normalized = slew_done_hit && (slew_done_channel == g[2:0]);
+      wire commit = commit_reg;
+
+      // state after this cycle's decision, which the commit follows
+      wire start_after = start_pend_reg[g] && !(pipe && clear_start);
+      wire wait_after = pipe ? decide_wait : wait_reg[g];
+      wire mode_after = mode_pend_reg[g] && !(pipe && clear_mode);
+      wire slew_after = slew_pend_reg[g] && !(pipe && clear_slew);
+      wire [15:0] force_slots = pipe ? decide_slots : stepping ? step_slots : mode_slots[g*16+:16];
+
+      // slot change against the mode the channel will have before the MODE applies
+      wire mode_after_start = batch_start[g] && !batch_mode_old[g];
+      wire [15:0] reference = mode_after_start ? batch_start_mode[g][19:4] :
+          (start_after || wait_after) ? start_slots[g*16+:16] : force_slots;
+      wire slot_change = batch_mode_value[g][19:4] != reference;
+
+      // the swap set prefetched for a replaced slot change is fetched again
+      assign slew_push[g] = batch_mode[g] && mode_after && mode_slot_reg[g] && slew_after;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -488,9 +534,6 @@ module dm_nco_intake #(
           slew_norm_reg[g] <= 1'b0;
           upd_pend_reg[g] <= 1'b0;
           jump_pend_reg[g] <= `DM_JUMP_NONE;
-          start_gen_reg[g] <= 2'd0;
-          stop_gen_reg[g] <= 2'd0;
-          mode_gen_reg[g] <= 2'd0;
           slew_gen_reg[g] <= 2'd0;
           upd_gen_reg[g] <= 2'd0;
           late_count_reg[g] <= 8'd0;
@@ -517,31 +560,55 @@ module dm_nco_intake #(
             upd_gen_reg[g]  <= upd_gen_reg[g] + 2'd1;
           end
 
-          if (intake && i2_start_ok) begin
+          if (commit && batch_start[g]) begin
             start_pend_reg[g] <= 1'b1;
             wait_reg[g] <= 1'b0;
-            start_gen_reg[g] <= start_gen_reg[g] + 2'd1;
             stop_old_reg[g] <= 1'b1;
             mode_old_reg[g] <= 1'b1;
             slew_old_reg[g] <= 1'b1;
           end
-          if (intake && i2_stop) begin
+          if (commit && batch_stop[g]) begin
             stop_pend_reg[g] <= 1'b1;
-            stop_old_reg[g]  <= 1'b0;
-            stop_gen_reg[g]  <= stop_gen_reg[g] + 2'd1;
+            stop_old_reg[g]  <= batch_stop_old[g];
           end
-          if (intake && i2_mode) begin
+          if (commit && batch_mode[g]) begin
             mode_pend_reg[g] <= 1'b1;
-            mode_old_reg[g]  <= 1'b0;
-            mode_slot_reg[g] <= i2_slot_change;
-            mode_gen_reg[g]  <= mode_gen_reg[g] + 2'd1;
+            mode_old_reg[g]  <= batch_mode_old[g];
+            mode_slot_reg[g] <= slot_change;
           end
-          if (intake && i2_slew) begin
+          if (commit && batch_slew[g]) begin
             slew_pend_reg[g] <= 1'b1;
-            slew_old_reg[g]  <= 1'b0;
+            slew_old_reg[g]  <= batch_slew_old[g];
             slew_norm_reg[g] <= 1'b0;
             slew_gen_reg[g]  <= slew_gen_reg[g] + 2'd1;
           end
+        end
+      end
+
+      // committed operands
+      always @(posedge clk) begin
+        if (commit && batch_start[g]) begin
+          start_index_reg[g] <= batch_start_index[g];
+          start_thresh_reg[g] <= near_reg;
+          start_phase_reg[g] <= batch_phase[g];
+          start_carr_reg[g] <= batch_carr[g];
+          start_code_rate_reg[g] <= batch_code_rate[g];
+          start_carr_rate_reg[g] <= batch_carr_rate[g];
+          start_mode_reg[g] <= batch_start_mode[g];
+        end
+        if (commit && batch_stop[g]) begin
+          stop_thresh_reg[g] <= near_reg;
+        end
+        if (commit && batch_mode[g]) begin
+          mode_value_reg[g]  <= batch_mode_value[g];
+          mode_thresh_reg[g] <= slot_change ? far_reg : near_reg;
+        end
+        if (commit && batch_slew[g]) begin
+          slew_frac_reg[g]  <= batch_slew_value[g][31:0];
+          slew_whole_reg[g] <= batch_slew_value[g][63:32];
+        end
+        if (commit && (batch_slew[g] || slew_push[g])) begin
+          slew_thresh_reg[g] <= far_reg;
         end
       end
     end
@@ -575,12 +642,12 @@ module dm_nco_intake #(
     if (!rst_n) begin
       start_late_valid <= 1'b0;
     end else begin
-      start_late_valid <= i2_start && start_late;
+      start_late_valid <= refused;
     end
   end
 
   always @(posedge clk) begin
-    start_late_channel <= {ENGINE_ID, i2_channel_reg};
+    start_late_channel <= {ENGINE_ID, arrive_channel};
   end
 
   // event queue
@@ -588,13 +655,28 @@ module dm_nco_intake #(
   reg [2:0] event_write_reg;
   reg [2:0] event_read_reg;
   reg [3:0] event_count_reg;
+  reg refused_reg;
+  reg [2:0] refused_channel_reg;
+  reg [63:0] refused_index_reg;
 
-  wire event_start = i2_start && start_late;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refused_reg <= 1'b0;
+    end else begin
+      refused_reg <= refused;
+    end
+  end
+
+  always @(posedge clk) begin
+    refused_channel_reg <= arrive_channel;
+    refused_index_reg   <= cmd_index;
+  end
+
   wire [3:0] event_room = EVENT_DEPTH[3:0] - event_count_reg;
-  wire push_start = event_start && (event_room != 4'd0);
+  wire push_start = refused_reg && (event_room != 4'd0);
   wire push_update = late_valid && (event_room > {3'd0, push_start});
   wire pop_event = event_count_reg != 4'd0;
-  wire [74:0] start_event = {i2_channel_reg, `DM_EVT_START_LATE, i2_index_reg};
+  wire [74:0] start_event = {refused_channel_reg, `DM_EVT_START_LATE, refused_index_reg};
   wire [74:0] update_event = {late_channel, `DM_EVT_UPDATE_LATE, late_index};
 
   always @(posedge clk) begin

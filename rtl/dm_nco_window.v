@@ -142,8 +142,10 @@ module dm_nco_window (
     end
   end
 
+  // A target that goes invalid keeps its last slots and base, because a swap-set fetch
+  // already selected for it still forms its address from them (its response is discarded).
   always @(posedge clk) begin
-    if (target_change) begin
+    if (target_change && target_valid) begin
       target_base_reg[target_channel]  <= target_base;
       target_pilot_reg[target_channel] <= target_pilot_slot;
       target_data_reg[target_channel]  <= target_data_slot;

@@ -59,7 +59,7 @@ module dm_trk_chan #(
     output reg [32*ENGINES-1:0] upd_carr_rate,
     output reg [ 2*ENGINES-1:0] upd_jump,
     output reg [64*ENGINES-1:0] upd_not_before,
-    output reg                  rec_load,
+    output                      rec_load,
     output     [        1023:0] rec_words,
     output     [           4:0] lock_channel,
     output     [         319:0] lock_words,
@@ -113,37 +113,30 @@ module dm_trk_chan #(
   wire partial_done = step_go && step_reg == S_PARTIAL && !rec_busy;
   wire init_step = step_go && step_reg == S_INIT;
 
-  // index sums and record load
+  // index sums
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rec_load <= 1'b0;
-    end else begin
-      rec_load <= 1'b0;
-      if (step_go) begin
-        case (step_reg)
-          S_INIT: lead_reg <= {1'b0, length_reg} + UPDATE_LEAD;
+    if (step_go) begin
+      case (step_reg)
+        S_INIT: lead_reg <= {1'b0, length_reg} + UPDATE_LEAD;
 
-          S_NB: begin
-            {nb_carry_reg, not_before_reg[31:0]} <= {1'b0, first_reg[31:0]} + {14'd0, lead_reg};
-            {end_carry_reg, end_index_reg[31:0]} <= {1'b0, first_reg[31:0]} + {15'd0, length_reg};
-          end
+        S_NB: begin
+          {nb_carry_reg, not_before_reg[31:0]} <= {1'b0, first_reg[31:0]} + {14'd0, lead_reg};
+          {end_carry_reg, end_index_reg[31:0]} <= {1'b0, first_reg[31:0]} + {15'd0, length_reg};
+        end
 
-          S_NB2: begin
-            not_before_reg[63:32] <= first_reg[63:32] + {31'd0, nb_carry_reg};
-            end_index_reg[63:32]  <= first_reg[63:32] + {31'd0, end_carry_reg};
-          end
+        S_NB2: begin
+          not_before_reg[63:32] <= first_reg[63:32] + {31'd0, nb_carry_reg};
+          end_index_reg[63:32]  <= first_reg[63:32] + {31'd0, end_carry_reg};
+        end
 
-          S_RECORD, S_PARTIAL: begin
-            if (!rec_busy) begin
-              rec_load <= 1'b1;
-            end
-          end
-
-          default: ;
-        endcase
-      end
+        default: ;
+      endcase
     end
   end
+
+  // The record is loaded in the last cycle of the run, while the step still
+  // tells a partial dump apart and the sent jump is still pending.
+  assign rec_load = record_done | partial_done;
 
   // per-channel flags
   integer channel;

@@ -73,7 +73,7 @@ localparam FLAG_MODE = 60;
 localparam FLAG_PHASE_LOCK = 62;
 
 // unit latencies
-localparam [4:0] LAT_MUL = 5'd2;
+localparam [4:0] LAT_MUL = 5'd3;
 localparam [4:0] LAT_NORM = 5'd2;
 localparam [4:0] LAT_CORDIC = 5'd17;
 

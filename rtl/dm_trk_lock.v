@@ -143,6 +143,30 @@ module dm_trk_lock (
   wire signed [16:0] f_plus_limit = $signed({f_reg[15], f_reg}) + $signed(fll_limit);
   wire fll_quiet = f_reg[15] ? f_plus_limit >= 17'sd0 : f_reg <= fll_limit[15:0];
 
+  // carrier-mode steps, applied in turn within one run
+  reg [4:0] fll_count_next;
+  reg [1:0] mode_next;
+  always @(*) begin
+    fll_count_next = fll_count_reg;
+    mode_next      = carrier_mode_reg;
+    if (carrier_mode_reg == MODE_FLL && complete_reg) begin
+      if (!f_valid_reg || !fll_quiet) begin
+        fll_count_next = 5'd0;
+      end else if (fll_count_reg + 5'd1 >= fll_target) begin
+        fll_count_next = 5'd0;
+        mode_next      = MODE_FLL_PLL;
+      end else begin
+        fll_count_next = fll_count_reg + 5'd1;
+      end
+    end
+    if (mode_next == MODE_FLL_PLL && phase_lock_reg && pll_only) begin
+      mode_next = MODE_PLL;
+    end
+    if (mode_next == MODE_PLL && !phase_lock_reg) begin
+      mode_next = MODE_FLL_PLL;
+    end
+  end
+
   assign events_pending = events_reg != 4'd0;
 
   always @(posedge clk) begin
@@ -233,7 +257,7 @@ module dm_trk_lock (
             if (code_state_reg == CODE_LOCKED) begin
               if (code_above) begin
                 code_count_reg <= 5'd0;
-              end else if (code_count_reg + 5'd1 == code_off_target) begin
+              end else if (code_count_reg + 5'd1 >= code_off_target) begin
                 code_count_reg           <= 5'd0;
                 code_state_reg           <= CODE_LOST;
                 events_reg[EV_CODE_LOST] <= 1'b1;
@@ -250,7 +274,7 @@ module dm_trk_lock (
             end else begin
               if (!code_above) begin
                 code_count_reg <= 5'd0;
-              end else if (code_count_reg + 5'd1 == code_on_target) begin
+              end else if (code_count_reg + 5'd1 >= code_on_target) begin
                 code_count_reg             <= 5'd0;
                 code_state_reg             <= CODE_LOCKED;
                 events_reg[EV_CODE_GAINED] <= 1'b1;
@@ -266,7 +290,7 @@ module dm_trk_lock (
               if (phase_lock_reg) begin
                 if (phase_above) begin
                   phase_count_reg <= 5'd0;
-                end else if (phase_count_reg + 5'd1 == phase_off_target) begin
+                end else if (phase_count_reg + 5'd1 >= phase_off_target) begin
                   phase_count_reg           <= 5'd0;
                   phase_lock_reg            <= 1'b0;
                   events_reg[EV_PHASE_LOST] <= 1'b1;
@@ -276,7 +300,7 @@ module dm_trk_lock (
               end else begin
                 if (!phase_above) begin
                   phase_count_reg <= 5'd0;
-                end else if (phase_count_reg + 5'd1 == phase_on_target) begin
+                end else if (phase_count_reg + 5'd1 >= phase_on_target) begin
                   phase_count_reg             <= 5'd0;
                   phase_lock_reg              <= 1'b1;
                   events_reg[EV_PHASE_GAINED] <= 1'b1;
@@ -290,32 +314,8 @@ module dm_trk_lock (
           // carrier mode
           S_LOCK3: begin
             if (!events_reg[EV_CODE_LOST]) begin
-              case (carrier_mode_reg)
-                MODE_FLL: begin
-                  if (complete_reg && f_valid_reg) begin
-                    if (!fll_quiet) begin
-                      fll_count_reg <= 5'd0;
-                    end else if (fll_count_reg + 5'd1 == fll_target) begin
-                      fll_count_reg    <= 5'd0;
-                      carrier_mode_reg <= MODE_FLL_PLL;
-                    end else begin
-                      fll_count_reg <= fll_count_reg + 5'd1;
-                    end
-                  end else if (complete_reg) begin
-                    fll_count_reg <= 5'd0;
-                  end
-                end
-                MODE_FLL_PLL: begin
-                  if (phase_lock_reg && pll_only) begin
-                    carrier_mode_reg <= MODE_PLL;
-                  end
-                end
-                default: begin
-                  if (!phase_lock_reg) begin
-                    carrier_mode_reg <= MODE_FLL_PLL;
-                  end
-                end
-              endcase
+              fll_count_reg    <= fll_count_next;
+              carrier_mode_reg <= mode_next;
             end
           end
 

@@ -156,7 +156,8 @@ module dm_trk_loop (
     end
   end
 
-  assign other_raw = gps ? prev_prompt_reg : sums_reg[SUM_DATA+:64];
+  // a gps run without a valid previous prompt normalizes against zero
+  assign other_raw = !gps ? sums_reg[SUM_DATA+:64] : prev_prompt_valid_reg ? prev_prompt_reg : 64'd0;
 
   // loop filter inputs
   wire pll_on = mode_start_reg != MODE_FLL;

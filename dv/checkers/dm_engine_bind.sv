@@ -1,6 +1,13 @@
-bind dm_nco dm_engine_checker u_engine_checker (
+bind dm_nco dm_engine_checker #(
+    .ENGINE(ENGINE)
+) u_engine_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .sample_valid(sample_valid),
+    .sample_index(sample_index),
+    .cmd_valid(cmd_valid),
+    .cmd_channel(cmd_channel),
+    .cmd_index(cmd_index),
     .turn_valid(n7_valid),
     .turn_channel(c7),
     .turn_index(n7_index),
@@ -28,8 +35,7 @@ bind dm_nco dm_engine_checker u_engine_checker (
     .swap_target_long(u_window.target_long_reg[c5]),
     .swap_slots(mode_slots[c5*16+:16]),
     .decide_valid(n1_valid_reg),
-    .decide_slew_waiting(live && full && slew_usable && !n1_slew_norm &&
-                         (n1_cmp_slew[2] || (n1_cmp_slew[1] && n1_cmp_slew[0]))),
+    .decide_slew_waiting(live && full && slew_usable && slew_due && !n1_slew_norm),
     .m_code_valid(m_code_valid),
     .m_code_ready(m_code_ready),
     .m_code_addr(m_code_addr),

@@ -1,6 +1,15 @@
-module dm_engine_checker (
+module dm_engine_checker #(
+    parameter int ENGINE = 0
+) (
     input clk,
     input rst_n,
+
+    // sample strobe and command bus
+    input        sample_valid,
+    input [63:0] sample_index,
+    input        cmd_valid,
+    input [ 4:0] cmd_channel,
+    input [63:0] cmd_index,
 
     // N7 of the channel turn
     input        turn_valid,
@@ -190,6 +199,46 @@ module dm_engine_checker (
             swap_target_data,
             swap_target_pilot,
             swap_slots
+        );
+    end
+  end
+
+  // commands reach the engine from t0(c) + 2 to t0(c) + 9
+  logic   [1:0] strobes;
+  longint       strobe_index;
+  longint       strobe_previous;
+  int           strobe_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobes <= 2'd0;
+    end else if (sample_valid) begin
+      strobes <= (strobes == 2'd2) ? strobes : strobes + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sample_valid) begin
+      strobe_index <= longint'(sample_index);
+      strobe_previous <= strobe_index;
+      strobe_age <= 1;
+    end else begin
+      strobe_age <= strobe_age + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && strobes == 2'd2 && cmd_valid && cmd_channel[4:3] == 2'(ENGINE)) begin
+      a_command_window :
+      assert ((strobe_age >= 2 && strobe_age <= 8 && longint'(cmd_index) == strobe_index) ||
+              (strobe_age == 1 && longint'(cmd_index) == strobe_previous))
+      else
+        $error(
+            "command for channel %0d with index %0d arrived %0d cycles after the strobe of %0d",
+            cmd_channel,
+            cmd_index,
+            strobe_age,
+            strobe_index
         );
     end
   end

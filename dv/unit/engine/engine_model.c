@@ -38,7 +38,7 @@ struct channel {
   int stop_pend, stop_old;
   int64_t stop_thresh;
   int mode_pend, mode_old, mode_slot;
-  int64_t mode_thresh;
+  int64_t mode_thresh, mode_index;
   struct mode mode_value;
   int slew_pend, slew_old;
   int64_t slew_thresh, slew_value;
@@ -240,6 +240,8 @@ void model_code(int address, int word) {
   if (address >= 0 && address < CODE_WORDS) code_memory[address] = (uint32_t)word;
 }
 
+/* Called after model_sample(index), so a command changes the pending state from sample
+ * index + 1 on for every channel. */
 void model_command(int op, int channel, int64_t index, int64_t start_index, int second, int epoch,
                    int chip, int frac, int carr, int code_rate, int carr_rate, int64_t slew,
                    int64_t mode_word) {
@@ -272,6 +274,11 @@ void model_command(int op, int channel, int64_t index, int64_t start_index, int 
       break;
     case OP_MODE: {
       struct mode reference = (c->start_pend || c->waiting) ? c->start_mode : c->mode;
+      /* a slot change written in an earlier sample is replaced: its swap set is fetched again */
+      if (c->mode_pend && c->mode_slot && c->mode_index < index && c->slew_pend &&
+          c->slew_thresh < index + SLEW_LEAD)
+        c->slew_thresh = index + SLEW_LEAD;
+      c->mode_index = index;
       c->mode_pend = 1;
       c->mode_old = 0;
       c->mode_slot =

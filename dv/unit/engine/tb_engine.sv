@@ -490,21 +490,46 @@ module tb_engine;
         (longint'(data_slot) << 12) | (longint'(early) << 20) | (longint'(very) << 36);
   endfunction
 
+  // The register file puts a command on the bus two cycles after its handshake, and its index
+  // is the sample of the handshake. Some commands take one cycle more, still within the sample's
+  // window of t0(c) + 2 to t0(c) + 9, so that every arrival offset is exercised.
+  typedef struct {
+    longint at;
+    int op;
+    int channel;
+    longint index;
+    longint start_index;
+    logic [64:0] phase;
+    int carr;
+    int code_rate;
+    int carr_rate;
+    longint slew;
+    longint mode;
+  } bus_command_t;
+  bus_command_t bus_queue[$];
+  longint iteration;
+  longint last_issue;
+  longint strobe_iteration;
+
   task automatic command(input int op, input int channel, input longint start_index,
                          input int second, input int epoch, input int chip, input int frac,
                          input int carr, input int code_rate, input int carr_rate,
                          input longint slew, input longint mode);
-    cmd_valid <= 1'b1;
-    cmd_channel <= 5'(ENGINE * 8 + channel);
-    cmd_op <= 3'(op);
-    cmd_index <= current_index;
-    cmd_start_index <= start_index;
-    cmd_code_phase <= {16'(second), 5'(epoch), 12'(chip), 32'(frac)};
-    cmd_carr_phase <= carr;
-    cmd_code_rate <= code_rate;
-    cmd_carr_rate <= carr_rate;
-    cmd_slew <= slew;
-    cmd_mode <= mode;
+    bus_command_t b;
+    b.at = iteration + 2;
+    if (iteration - strobe_iteration <= 6 && $urandom_range(0, 1) == 1) b.at++;
+    b.op = op;
+    b.channel = channel;
+    b.index = current_index;
+    b.start_index = start_index;
+    b.phase = {16'(second), 5'(epoch), 12'(chip), 32'(frac)};
+    b.carr = carr;
+    b.code_rate = code_rate;
+    b.carr_rate = carr_rate;
+    b.slew = slew;
+    b.mode = mode;
+    bus_queue.push_back(b);
+    last_issue = iteration;
     if (trace)
       $display(
           "trace: cycle %0d slot %0d command %0d ch %0d index %0d start %0d slew %h mode %h",
@@ -864,6 +889,23 @@ module tb_engine;
     end
   endtask
 
+  task automatic drive_bus();
+    if (bus_queue.size() != 0 && bus_queue[0].at == iteration) begin
+      bus_command_t b = bus_queue.pop_front();
+      cmd_valid <= 1'b1;
+      cmd_channel <= 5'(ENGINE * 8 + b.channel);
+      cmd_op <= 3'(b.op);
+      cmd_index <= b.index;
+      cmd_start_index <= b.start_index;
+      cmd_code_phase <= b.phase;
+      cmd_carr_phase <= b.carr;
+      cmd_code_rate <= b.code_rate;
+      cmd_carr_rate <= b.carr_rate;
+      cmd_slew <= b.slew;
+      cmd_mode <= b.mode;
+    end
+  endtask
+
   task automatic drive_reset(input logic value);
     rst_n <= value;
     reset_next = value;
@@ -932,6 +974,9 @@ module tb_engine;
     next_index = FIRST_INDEX;
     current_index = 0;
     clusters = 0;
+    iteration = 0;
+    last_issue = -2;
+    strobe_iteration = 0;
     loop_enable = 1'b1;
     for (int s = 0; s < 8; s++) begin
       pending_due[s] = 0;
@@ -983,17 +1028,19 @@ module tb_engine;
       sample_valid <= 1'b0;
       cmd_valid <= 1'b0;
       upd_valid <= 1'b0;
+      iteration++;
+      drive_bus();
 
-      // reset in mid-traffic, then a START in the first cycle out of reset; the model
-      // starts again at the first strobe that the engine sees out of reset
+      // reset in mid-traffic, then a START that reaches the engine in the first cycle out of
+      // reset; the model starts again at the first strobe that the engine sees out of reset
       if (reset_cycles > 0) begin
         reset_cycles--;
-        if (reset_cycles == 0) begin
-          drive_reset(1'b1);
+        if (reset_cycles == 2) begin
           command(1, 0, current_index + 64, 3, 19, 1020, 32'h8000_0000, 0, int'(RATE_MAX), 0, 0,
                   mode_word(2, 3, 100, 100, 16'h2000, 16'h8000));
           channel_rate[0] = RATE_MAX;
         end
+        if (reset_cycles == 0) drive_reset(1'b1);
       end else if (reset_rel >= 0 && slot == 3'd3 && next_index == FIRST_INDEX + reset_rel) begin
         drive_reset(1'b0);
         reset_cycles = 13;
@@ -1011,6 +1058,7 @@ module tb_engine;
             (test_mode == "r2" && next_index >= r2_boundary - 1 && next_index <= r2_boundary + 2) ||
             (test_mode == "wrap" && next_index % 257 == 0);
         sample_valid <= 1'b1;
+        strobe_iteration = iteration;
         sample_i <= i_value;
         sample_q <= q_value;
         sample_index <= next_index;
@@ -1021,7 +1069,8 @@ module tb_engine;
         if (stepping) model_sample(next_index, $signed(i_value), $signed(q_value), latch);
         next_index++;
       end
-      if (!cmd_valid && reset_cycles == 0 && next_index <= end_index) issue_planned();
+      if (iteration > last_issue + 1 && reset_cycles == 0 && next_index <= end_index)
+        issue_planned();
     end
     begin
       int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code;
