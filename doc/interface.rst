@@ -504,6 +504,12 @@ Requests that meet
        ``SLEW_LEAD`` samples after the write
    * - second mode apply or slew before the first has taken effect
      - the second replaces the first
+   * - a command written in the sample of a boundary
+     - it takes effect from the next sample; in its own sample every channel
+       sees the state from before it
+   * - a mode apply that replaces a pending slot-change mode while a slew is
+       pending
+     - the slew waits until ``SLEW_LEAD`` samples after the replacing write
    * - start command to a running channel
      - the channel restarts; the running integration is discarded without a
        dump

@@ -1071,8 +1071,8 @@ command bus two cycles after its handshake cycle, with the channel number,
 the operation, the sample index of the write and the operands of the
 channel's page as they are before the write. With *t0(c)* the cycle in
 which ``sample_valid`` presents sample *c*, a handshake cycle in sample *c*
-therefore puts the command on the bus by cycle *t0(c)* + 9, well before the
-limit of *t0(c)* + 28 in ``engine.rst``.
+therefore puts the command on the bus in cycles *t0(c)* + 2 to *t0(c)* + 9,
+the window in which ``engine.rst`` takes a command of sample *c*.
 
 .. list-table::
    :header-rows: 1

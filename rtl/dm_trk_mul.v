@@ -6,12 +6,12 @@ module dm_trk_mul (
     output signed [35:0] out_p
 );
 
-  reg signed [17:0] a_reg;
-  reg signed [17:0] b_reg;
-  reg signed [26:0] high_reg;
-  reg signed [27:0] low_reg;
-  reg        [26:0] sum_reg;
-  reg        [ 8:0] bottom_reg;
+  reg signed  [17:0] a_reg;
+  reg signed  [17:0] b_reg;
+  reg signed  [26:0] high_reg;
+  reg signed  [27:0] low_reg;
+  reg         [26:0] sum_reg;
+  reg         [ 8:0] bottom_reg;
 
   // b splits into a signed upper and an unsigned lower 9 bits
   wire signed [ 8:0] b_high = b_reg[17:9];
