@@ -932,17 +932,15 @@
     int sats[2];
     longint start;
     longint epochs[2];
-    longint start_boundary;
     longint stop_index;
     longint stop_boundary;
     longint other_boundary;
     longint unsigned last_end;
-    logic [31:0] drops;
     int dumps;
-    int waited = 0;
 
     tracking_bring_up();
     ring_setup(0, MEAS_RING, 6);
+    ring_setup(1, DUMP_RING, 4);
     ring_setup(3, EVENT_RING, 4);
     start = sample_now() + 3000;
     for (int k = 0; k < 2; k++) begin
@@ -956,23 +954,9 @@
     if (model_channel_running(stopped) != 1 || model_channel_running(other) != 1) begin
       fail("the model did not start both channels");
     end
-    start_boundary = model_next_boundary(other);
 
-    // the partial START dumps reach the dump ring while it is disabled, so they are dropped and counted and
-    // the compared dumps are full ones
-    wait_sample(start_boundary + 200);
-    do begin
-      repeat (500) @(posedge clk);
-      ring_read(1, RING_DROPS, drops);
-      if (++waited > 200) fail($sformatf("the START dumps were not dropped on the disabled ring (%0d drops)", drops));
-    end while (drops != 32'd2);
-    ring_setup(1, DUMP_RING, 4);
-    ring_drops_expected[1] = 2;
-    ring_drop_flag[1] = 1;
-    model_record_lost(1, 2, stopped, start);
-    model_record_lost(1, 2, other, start);
-
-    // both running at the first epoch
+    // both running at the first epoch, after the partial START dumps
+    wait_sample(model_next_boundary(other) + 200);
     epoch_now(epochs[0]);
     wait_epoch_settled(0, 0, 0, 0);
     ring_drain(0);
@@ -995,8 +979,8 @@
     expect_register(channel_register(stopped, CH_STATUS), 32'h0, CH_RUNNING, "CH_STATUS of the stopped channel");
     expect_register(channel_register(other, CH_STATUS), CH_RUNNING, CH_RUNNING, "CH_STATUS of the other channel");
     dumps = published_dumps(stopped, last_end);
-    if (dumps != 1 || last_end != longint'(stop_boundary)) begin
-      fail($sformatf("the stopped channel published %0d full dumps ending at %0d, expected 1 ending at %0d", dumps,
+    if (dumps != 2 || last_end != longint'(stop_boundary)) begin
+      fail($sformatf("the stopped channel published %0d dumps ending at %0d, expected 2 ending at %0d", dumps,
                      last_end, stop_boundary));
     end
 
@@ -1015,7 +999,7 @@
     if (last_end != longint'(other_boundary)) begin
       fail($sformatf("the other channel's last dump ends at %0d, expected %0d", last_end, other_boundary));
     end
-    if (published_dumps(stopped, last_end) != 1) fail("the stopped channel dumped again");
+    if (published_dumps(stopped, last_end) != 2) fail("the stopped channel dumped again");
     if (ring_compared[0] != 2 * EPOCH_RECORDS) fail($sformatf("%0d measurement records compared", ring_compared[0]));
     expect_all_published(0, sample_now() - 2000);
     expect_all_published(1, sample_now() - 4000);
