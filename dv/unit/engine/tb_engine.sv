@@ -68,7 +68,10 @@ module tb_engine;
 
   localparam ENGINE = 1;
   localparam CODE_WORDS = 13824;
-  localparam FIRST_INDEX = 64'd5000;
+  localparam longint FIRST_INDEX = 5000;
+  localparam longint WORD_SPAN = 64'h1_0000_0000;
+  localparam START_LEAD = 64;
+  localparam SLEW_LEAD = 64;
   localparam [31:0] RATE_MAX = 32'h0800_0000;
   localparam TAIL_SAMPLES = 4;
   localparam GPS_EPOCH = 32736;
@@ -215,6 +218,9 @@ module tb_engine;
   int late_dumps;
   int mode_dumps;
   int cap_dumps;
+  int spanning_dumps;
+  int carried_dumps;
+  longint carry_index;
   longint jump_first[$];
 
   task automatic fail(input string what);
@@ -389,6 +395,8 @@ module tb_engine;
         if (flags[3]) late_dumps++;
         if (flags[2]) mode_dumps++;
         if (length == 262143) cap_dumps++;
+        if (first < carry_index && first + longint'(length) > carry_index) spanning_dumps++;
+        if (first >= carry_index) carried_dumps++;
       end
     end
     if (rst_n && latch_valid) begin
@@ -456,6 +464,8 @@ module tb_engine;
 
   // stimulus
   int seed;
+  longint first_index;
+  int carry_commands;
   int zero_rate_channel;
   longint reset_rel;
   int reset_cycles;
@@ -598,10 +608,48 @@ module tb_engine;
     channel_rate[s] = rate;
   endtask
 
+  // Commands written in the last 64 samples before the index carries into bit 32, so that
+  // their leads c + 4 and c + 64 carry into the high half.
+  task automatic carry_stimulus(input longint n, output logic issued);
+    longint to_carry = WORD_SPAN - n % WORD_SPAN;
+    issued = 1'b1;
+    case (to_carry)
+      60: command(3, 0, 0, 0, 0, 0, 0, 0, 0, 0, {-32'sd5, 32'h4000_0000}, 0);
+      50: start_channel(1, n + START_LEAD);
+      40: begin
+        longint mode = mode_word(
+            $urandom_range(
+                0, 3
+            ),
+            $urandom_range(
+                0, 3
+            ),
+            122,
+            122,
+            $urandom_range(
+                0, 32'h8000
+            ),
+            $urandom_range(
+                0, 32'h8000)
+        );
+        command(4, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0, mode);
+      end
+      4: start_channel(6, n + START_LEAD);
+      3: command(2, 3, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      2: command(1, 5, n + START_LEAD - 1, 0, 0, 0, 0, 0, int'(RATE_MAX), 0, 0, random_mode(5));
+      1: command(3, 4, 0, 0, 0, 0, 0, 0, 0, 0, -64'sd2 * 1023 <<< 32, 0);
+      default: issued = 1'b0;
+    endcase
+    if (issued) carry_commands++;
+  endtask
+
   // one action per strobe at most, chosen from the sample index
   task automatic random_stimulus(input longint n);
     int s;
-    longint rel = n - FIRST_INDEX;
+    longint rel = n - first_index;
+    logic carried;
+    carry_stimulus(n, carried);
+    if (carried) return;
     for (s = 0; s < 8; s++) begin
       if (pending_due[s] != 0 && n >= pending_due[s]) begin
         int rate = channel_rate[s] + $urandom_range(0, 2000) - 1000;
@@ -681,7 +729,7 @@ module tb_engine;
   // R2: every channel crosses into chip 0 of both codes in the same sample, where a loop
   // update's jump applies on all eight
   task automatic r2_stimulus(input longint n);
-    longint rel = n - FIRST_INDEX;
+    longint rel = n - first_index;
     int frac = -int'(RATE_MAX) - int'(RATE_MAX / 2);
     if (rel >= 10 && rel < 18) begin
       int s = int'(rel - 10);
@@ -735,7 +783,7 @@ module tb_engine;
   endtask
 
   task automatic wrap_stimulus(input longint n);
-    longint rel = n - FIRST_INDEX;
+    longint rel = n - first_index;
     int frac = -int'(RATE_MAX) - int'(RATE_MAX / 2);
     if (rel >= 10 && rel < 18) begin
       int s = int'(rel - 10);
@@ -969,9 +1017,11 @@ module tb_engine;
     late_dumps = 0;
     mode_dumps = 0;
     cap_dumps = 0;
+    spanning_dumps = 0;
+    carried_dumps = 0;
     reset_cycles = 0;
     stepping = 1'b1;
-    next_index = FIRST_INDEX;
+    carry_commands = 0;
     current_index = 0;
     clusters = 0;
     iteration = 0;
@@ -995,22 +1045,29 @@ module tb_engine;
     if (!$value$plusargs("jump=%d", r2_jump)) r2_jump = 1;
     if (!$value$plusargs("zero_rate=%d", zero_rate_channel)) zero_rate_channel = -1;
     if (!$value$plusargs("reset_at=%d", reset_rel)) reset_rel = -1;
-    start_at = FIRST_INDEX + 150;
+
+    // every index below derives from the first one, so it is read before any of them is set
+    if (!$value$plusargs("first_index=%d", first_index)) first_index = FIRST_INDEX;
+    if (first_index < 0)
+      $fatal(1, "first_index %0d is outside the signed 64-bit range", first_index);
+    next_index = first_index;
+    carry_index = (first_index / WORD_SPAN + 1) * WORD_SPAN;
+    start_at = first_index + 150;
     r2_boundary = start_at + 2 + GPS_EPOCH;
     case (test_mode)
       "r2": begin
-        end_index   = r2_boundary + (r2_jump == 1 ? GPS_EPOCH : 200) - FIRST_INDEX;
+        end_index   = r2_boundary + (r2_jump == 1 ? GPS_EPOCH : 200) - first_index;
         loop_enable = 1'b0;
       end
       "wrap": begin
-        end_index   = start_at + 2 + E1_EPOCH + 300 - FIRST_INDEX;
+        end_index   = start_at + 2 + E1_EPOCH + 300 - first_index;
         loop_enable = 1'b0;
         wrap_plan();
       end
       default: end_index = 120000;
     endcase
     void'($value$plusargs("samples=%d", end_index));
-    end_index += FIRST_INDEX;
+    end_index += first_index;
     model_reset();
     for (int k = 0; k < CODE_WORDS; k++) begin
       code_memory[k] = $urandom;
@@ -1041,7 +1098,7 @@ module tb_engine;
           channel_rate[0] = RATE_MAX;
         end
         if (reset_cycles == 0) drive_reset(1'b1);
-      end else if (reset_rel >= 0 && slot == 3'd3 && next_index == FIRST_INDEX + reset_rel) begin
+      end else if (reset_rel >= 0 && slot == 3'd3 && next_index == first_index + reset_rel) begin
         drive_reset(1'b0);
         reset_cycles = 13;
         stepping = 1'b0;
@@ -1115,7 +1172,7 @@ module tb_engine;
   // because a 1,023-chip epoch takes 32,736 samples at the highest code rate.
 
   task automatic check_traffic();
-    longint samples = end_index - FIRST_INDEX;
+    longint samples = end_index - first_index;
     longint epochs = samples / GPS_EPOCH;
     case (test_mode)
       "r2": begin
@@ -1135,6 +1192,15 @@ module tb_engine;
         if (dumps_seen < 8 + 4 * epochs || full_dumps < 2 * epochs - 1 ||
             latches_seen < 8 * (samples / 1777))
           fail("too little traffic");
+        if (carry_index - SLEW_LEAD > first_index + 18 && carry_index < end_index &&
+            (carry_commands != 7 || spanning_dumps == 0 || carried_dumps == 0))
+          fail($sformatf(
+               "carry at %0d: %0d commands before it (expected 7), %0d dumps across it, %0d after it",
+               carry_index,
+               carry_commands,
+               spanning_dumps,
+               carried_dumps
+               ));
       end
     endcase
     if (slow_fetch != 0 && fetches < samples / 16) fail("too few code fetches");
