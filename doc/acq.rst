@@ -1,0 +1,700 @@
+dm_acq acquisition engine
+=========================
+
+dm_acq searches the front-end signal for one satellite at a time over code
+delay and Doppler. A capture command resamples the 56.25 Msps sample stream to
+4.096 Msps with a boxcar fractional resampler and stores up to ``DWELLS``
+dwells of ``FFT_POINTS`` samples in the snapshot RAM. A search command then
+correlates the snapshot with the spectrum of a code held in code memory, by
+FFT, over a grid of Doppler bins, accumulates the correlation power over the
+dwells, keeps for every delay the largest power over Doppler, and reports the
+peak, the second peak and the mean cell power in an acquisition record.
+
+One radix-2\ :sup:`2` single-path delay-feedback FFT of one sample per cycle
+does every transform of a search, forward and inverse, with frames back to
+back. The search runs in two passes, one for each half-bin prerotation, so the
+Doppler grid has half-bin steps although the bin rotation moves whole bins.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full build
+     - Layout build
+     - Meaning
+   * - ``FFT_POINTS`` (N)
+     - 16384
+     - 4096
+     - transform length and dwell length in resampled samples
+   * - ``DWELLS``
+     - 4
+     - 1
+     - dwells held in the snapshot
+
+Only these two values of ``FFT_POINTS`` are supported. The resampled rate is
+4.096 Msps in both builds, so a dwell is 4 ms at 16,384 points and 1 ms at
+4,096 points. The bin spacing is 4.096 MHz / N (250 Hz and 1 kHz) and the
+Doppler step of a search is half of it (125 Hz and 500 Hz). At 4,096 points a
+4,092-chip code is correlated over its first 1,023 chips only, because the
+replica covers one dwell, so the layout build acquires 1,023-chip codes
+properly and 4,092-chip codes only with the loss of a partial correlation.
+
+Conventions
+-----------
+
+All numbers are two's complement unless marked unsigned. ``>>`` on a signed
+value is an arithmetic shift (floor). "Round half away" means
+``(v + 2^(k-1)) >> k`` for ``v >= 0`` and ``(v + 2^(k-1) - 1) >> k`` for
+``v < 0``. "Round half up" means ``(v + 2^(k-1)) >> k``. "Clip" limits a
+16-bit result to [-32767, 32767], so that negation never overflows. No other
+operation rounds.
+
+Capture
+-------
+
+Resampler
+~~~~~~~~~
+
+The resampler advances a 32-bit phase by ``RATE = 312,749,975`` per input
+sample, which is 2^32 x 4.096 / 56.25 rounded up. Input sample *j* of a dwell
+(*j* = 0 at the dwell's first sample) belongs to output sample
+``n = floor(j * RATE / 2^32)``. Each output is the sum of its 13 or 14 inputs,
+separately for I and Q, and the phase restarts at zero at the start of every
+dwell. With this rate a dwell of N outputs uses exactly 225,000 input samples
+at 16,384 points and 56,250 at 4,096 points, so the replica of the code
+spectrum (below) is exactly periodic over a dwell. The output rate is 4.096
+Msps x (1 + 2.1e-9).
+
+The sum S of a component (at most 14 inputs of [-32, 31]) is requantized to
+six bits as ``round half away (S / 4)`` clipped to [-31, 31]. At the AGC's
+reset setting the input noise is about 2.5 input steps rms, which is 5 units
+of the sample bus, so S has a deviation near 18.5 and the snapshot one near
+4.6, and the clip lies beyond 6 sigma. The snapshot word is 12 bits, I in
+[11:6] and Q in [5:0].
+
+Dwells
+~~~~~~
+
+A capture command carries a start index and a dwell count from 1 to
+``DWELLS``. Dwell *j* starts at the first sample whose index is at least
+``start + 337,500 j`` (6 ms per dwell), which in normal operation is exactly
+that sample. Its N outputs are written to snapshot address ``j N + n``. The
+capture ends when the last dwell's last output is written, and the snapshot is
+then valid with that many dwells. The start compare is a 64-bit subtraction
+split over two cycles, and it is made once per sample.
+
+The stagger puts the code epoch at fraction *x* of the even dwells and at
+*x* + 0.5 of the odd ones, so a sign change of the secondary code or the data
+at the epoch spoils at most half of the dwells. At 16,384 points the code
+delay in an odd dwell is N/2 samples less than in the even dwells, and the
+noncoherent accumulation takes it out by address.
+
+Search
+------
+
+A search uses code slot A, and slot B as well when the two-code flag is set,
+with the replica (BOC(1,1) or BPSK) and the Doppler centre of the command and
+the half span S and dwell count of the global settings. ``D`` below is the
+number of dwells used, ``min(max(acq_dwells, 1), dwells in the snapshot)``,
+and ``C`` the number of codes (1 or 2).
+
+Code spectrum
+~~~~~~~~~~~~~
+
+The codes are read from code memory, 128 words for a 4,092-chip code or 32
+for a 1,023-chip code, into a local buffer per code. Slot *s* below 100 has
+word base 128 *s* and slot *s* from 100 to 131 has word base
+12,800 + 32 (*s* - 100). Chip *c* is bit ``c mod 32`` of word ``c >> 5``, and
+a bit of 0 is chip +1.
+
+The replica at the input rate is defined for input sample *j* of a dwell by
+the half-chip count ``h = floor(341 j / 9375)`` (2 x 1.023 / 56.25 half chips
+per sample, exactly). Its chip is ``floor(h / 2) mod L`` for a code of L
+chips, and its value is the chip sign, multiplied by ``(-1)^(h mod 2)`` for
+BOC(1,1) (the sine-phased subcarrier, positive in the first half chip). The
+replica sample ``r(n)`` is the sum of the input-rate replica over the inputs
+of output *n*, with the same interval rule as the resampler, so it lies in
+[-14, 14] and has the same filtering as the signal. At 16,384 points a
+1,023-chip code repeats four times in a dwell.
+
+The hardware produces one replica sample per cycle. It follows the interval
+start phase and the half-chip remainder ``341 j mod 9375`` from one output to
+the next, finds how many of the output's inputs fall before the next half-chip
+boundary as ``ceil((9375 - remainder) / 341)`` by a constant multiply, and
+forms ``r(n)`` from the two half-chip values. At most one half-chip boundary
+falls inside an output.
+
+The code frame feeds ``256 r(n)`` to the forward transform, with a zero
+imaginary part. The transform output is conjugated and stored in the code
+spectrum RAM of its code (A or B).
+
+Passes and bins
+~~~~~~~~~~~~~~~
+
+The Doppler grid is ``centre + m F`` for m = -S .. S, where F is half the bin
+spacing (125 Hz at 16,384 points). Pass 0 covers the even m with a
+prerotation of ``centre``, and pass 1 covers the odd m with a prerotation of
+``centre + F``. Pass 1 is skipped when S is 0. In pass *p* the bin of m is
+rotated by ``k = (m - p) / 2`` whole bins. The centre is a signed rate in
+2^-32 cycle per resampled sample, and F is 2^(31 - log2 N) in the same unit
+(2^17 at 16,384 points). With S = 48 the grid is +/-6 kHz in 97 steps.
+
+Forward transforms
+~~~~~~~~~~~~~~~~~~
+
+Each pass starts with the forward transform of every dwell used. The snapshot
+sample (I, Q) of dwell *d* at position *n* is rotated by the prerotation
+oscillator, whose 32-bit phase is ``n R mod 2^32`` with
+``R = centre + p F mod 2^32`` and restarts at every dwell. The top ten phase
+bits *u* select the angle ``theta = 2 pi (u + 0.5) / 1024`` from a quarter-wave
+table ``T[i] = round(2047 sin((i + 0.5) pi / 512))``, *i* = 0 .. 255.
+With quadrant ``q = u[9:8]`` and ``i = u[7:0]`` the cosine and sine are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - cosine
+     - sine
+   * - 0
+     - T[255 - i]
+     - T[i]
+   * - 1
+     - -T[i]
+     - T[255 - i]
+   * - 2
+     - -T[255 - i]
+     - -T[i]
+   * - 3
+     - T[i]
+     - -T[255 - i]
+
+The transform input is ``round half away ((I c + Q s) / 4)`` and
+``round half away ((Q c - I s) / 4)``, which fit 16 bits without clipping. The
+transform output of dwell *d* is stored in natural frequency order in the
+spectrum RAM of that dwell.
+
+Inverse transforms
+~~~~~~~~~~~~~~~~~~
+
+For each bin of the pass, in ascending m, and within a bin for code A then
+code B, and within a code for dwell 0 to D - 1, one inverse frame is made. The
+spectrum of the dwell is read from bin ``(f + k) mod N`` for f = 0 .. N - 1,
+which removes a frequency of k bins, and multiplied by the stored conjugate
+code spectrum ``G(f)``:
+
+* ``re = X_re G_re - X_im G_im`` and ``im = X_re G_im + X_im G_re`` (33 bits),
+* each rounded half up by 2^15 and clipped.
+
+The product is conjugated and transformed forward, which is the inverse
+transform apart from a final conjugation and a gain. The final conjugation is
+left out because only the power is used. Apart from rounding, the output is
+``y(tau) = conj(sum_n x(n + tau) r(n)) / (128 sqrt(N))``, the circular
+correlation of the prerotated snapshot x (in its 16-bit units) with the
+replica r, where ``tau`` is the delay of the code's first chip in the dwell.
+
+Noncoherent map and delay profile
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The power of an output is ``(y_re^2 + y_im^2) >> 3`` (unsigned, at most
+2^28). The noncoherent map holds one 32-bit cell per delay. The first frame of
+a bin writes the power and the following frames of the bin add to it. At
+16,384 points the power of an odd dwell at delay ``tau`` goes to cell
+``(tau + N/2) mod N``. The sum of at most eight frames cannot overflow 32
+bits.
+
+The last frame of a bin updates the delay profile instead of writing the map.
+The profile holds for each delay a 32-bit value and the signed m of the bin
+that set it. A cell takes the new value and m when the value is strictly
+greater than the stored one, and always in the first bin of pass 0. Bins are
+processed in pass 0 in ascending m, then in pass 1 in ascending m, so a tie
+keeps the earlier bin in that order.
+
+For a 1,023-chip code at 16,384 points the profile is folded to 4,096 delays.
+Cell c takes the largest of the bin's values at delays c, c + 4,096, c + 8,192
+and c + 12,288 before the compare. At 4,096 points a 1,023-chip code needs no
+fold, and the profile has N cells in every other case.
+
+Peak search
+-----------
+
+After the last bin, two passes read the whole profile (L cells, L = N or 4,096
+when folded):
+
+#. The peak is the cell with the largest value, the lowest delay on a tie. The
+   same pass sums all cells, and the mean cell power is
+   ``floor(sum / L)``.
+#. The second peak is the largest cell whose circular distance to the peak
+   delay, ``min((d - d_peak) mod L, (d_peak - d) mod L)``, is more than 4
+   samples (one chip), again the lowest delay on a tie.
+
+Peak values are in the profile's units: the sum over the search's D C frames
+of ``floor(|y|^2 / 8)``, with y as given above. The mean is in the same units.
+
+Transform
+---------
+
+The FFT is a radix-2\ :sup:`2` single-path delay-feedback pipeline of
+``log4 N`` stage pairs (7 at 16,384 points, 6 at 4,096). Stage pair *s* (from
+0) works on spans of ``N_s = N / 4^s`` samples. It has a butterfly with a
+delay line of N_s / 2, a multiplication by -j of the last quarter of the span,
+a butterfly with a delay line of N_s / 4, and, except in the last pair, a
+twiddle multiplier that applies ``exp(-j 2 pi e / N_s)`` with
+``e = n3 (k1 + 2 k2)``, where ``k1`` and ``k2`` are the top two bits of the
+position in the span and ``n3`` the rest. The input is in natural order, and
+the output at position q is bin ``bitreverse(q)`` (log2 N bits). The
+transform is a forward DFT scaled by ``1 / sqrt(N)``. The inverse direction
+conjugates the input.
+
+Every datapath value is a 16-bit complex number. The first butterfly of a pair
+clips its sum and difference to 16 bits, and the second halves them. The
+second butterfly keeps 17-bit sums in its delay line and rounds half to even
+on the way out, because rounding half up in the feedback loop biases the low
+bins by several LSB. The twiddles are 16-bit values of
+``round(32767 cos)`` and ``round(32767 sin)``, and a twiddle product is
+rounded half up by 2^15 and clipped.
+
+Twiddles are stored for the first octant only (N_s / 8 entries of cosine and
+sine) and the other octants are found by symmetry, with the angle pi/4 as the
+constant 23,170. The first two stage pairs read RAMs of N / 8 and N / 32
+entries (2,048 and 512 at 16,384 points). A CORDIC of 18 iterations fills them
+after every reset, one entry each 20 cycles, which takes ``20 N / 8`` cycles
+(40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
+stages use constant tables of 128, 32, 8 and 2 entries, which
+``syn/gen_twiddle.py`` writes into ``rtl/dm_acq_twiddle_rom.v``. The same
+script writes the prerotation table ``rtl/dm_acq_sine_rom.v``. CORDIC and
+table values may differ by one LSB.
+
+A delay line of 256 samples or more is a single-port RAM two samples wide that
+writes a pair in one cycle and reads a pair in the next, with ``N_s / 2 - 1``
+words. Shorter lines are flops. The latency of the transform from the input
+of a frame's first sample to the output of its first sample is
+``LAT = N + 12 log4(N) - 8`` cycles (16,460 at 16,384 points). The transform
+runs only while a search is busy. In between, its delay lines and twiddle
+RAMs are not accessed and hold their contents, which no later frame uses.
+
+Fixed-point summary
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Rule
+   * - boxcar sum S
+     - 10
+     - sum of 13 or 14 six-bit inputs
+   * - snapshot I, Q
+     - 6
+     - round half away (S / 4), clipped to +/-31
+   * - prerotation cosine, sine
+     - 12
+     - quarter-wave table of 2047 sin
+   * - forward input, snapshot
+     - 16
+     - round half away of the 18-bit rotation / 4
+   * - forward input, code
+     - 16
+     - 256 r(n), r in [-14, 14]
+   * - transform data
+     - 16
+     - first butterfly clipped, second halved and rounded half to even
+   * - twiddle
+     - 16
+     - round(32767 cos), round(32767 sin)
+   * - stored spectrum, code spectrum
+     - 16 + 16
+     - transform output, the code's conjugated
+   * - product into the inverse
+     - 16
+     - 33-bit product rounded half up by 2^15, clipped
+   * - power
+     - 28
+     - ``(y_re^2 + y_im^2) >> 3``
+   * - map cell, profile value
+     - 32
+     - unsigned sum of powers
+   * - profile Doppler
+     - 8
+     - signed m
+   * - mean
+     - 32
+     - ``floor(sum / L)``
+
+Sequencing and cycle count
+--------------------------
+
+The search runs in frame slots of N cycles. A frame starts only at a slot
+boundary, and the transform takes one frame per slot, so frames run back to
+back. The sources (replica, snapshot read, spectrum multiply) deliver their
+first sample 8 cycles after the slot starts. The slots of a search are, in
+order:
+
+#. C code frames.
+#. Pass 0: D forward frames, then ``G = max(0, 3 - D)`` empty slots, so that a
+   dwell's spectrum is written before an inverse frame reads it, then
+   ``B0 C D`` inverse frames, where ``B0 = 2 floor(S / 2) + 1`` is the number
+   of even m.
+#. Pass 1, when S > 0: D forward frames, G empty slots and ``B1 C D`` inverse
+   frames, where ``B1 = 2 ceil(S / 2)`` is the number of odd m.
+
+The number of slots is ``F = C + D + G + B0 C D`` plus ``D + G + B1 C D`` when
+S > 0. Before the first slot the codes are fetched (``W_c`` words: 128 or 32
+per code, times C), and after the last slot the transform drains, the peak
+passes read ``W`` profile words twice (W = N / 2, or 4,096 when folded) and
+the record is formed. The search cycle count, from the cycle of the
+``search_start`` pulse to the first cycle in which beat 0 of the record is
+valid, is::
+
+    T = F N + LAT + 2 W + W_c + lambda + 54
+
+where ``lambda`` is the code memory's latency from an accepted request to its
+response (3 cycles in ``dm_codemem``) and every request is accepted in the
+cycle it is made. Cycles in which ``m_code_ready`` is low add to T, and so do
+the cycles of a refusal record written ahead of the search's record.
+
+For the full-build target search (one 4,092-chip code, S = 48, D = 4) this
+gives F = 1 + 4 + 196 + 4 + 192 = 397 and
+``T = 6,504,448 + 16,460 + 16,384 + 128 + 3 + 54 = 6,537,477`` cycles when
+no engine fetch delays the code reads, below the 7,200,000 of the
+specification by about 0.66 million. The engines can delay the 128 code reads
+by a few hundred cycles at most. This figure is computed from the formula,
+not measured. A two-code search over +/-500 Hz (S = 4) with four dwells has
+F = 2 + 4 + 40 + 4 + 32 = 82 and takes about 1.38 million cycles.
+
+Commands
+--------
+
+Both commands are taken on a one-cycle pulse with their operands, and the
+global settings ``acq_half_span`` and ``acq_dwells`` are sampled in the same
+cycle. A command is decided two cycles after its pulse, against the state in
+that cycle, so commands on consecutive cycles are decided in order. A search
+and a capture decided in the same cycle are taken search first.
+
+A capture is refused when:
+
+* a capture is running,
+* a search still needs the snapshot (see below), or a search is accepted in
+  the same cycle,
+* its dwell count is 0 or more than ``DWELLS``,
+* its start index is less than ``ACQ_LEAD`` = 64 samples after
+  ``acq_cmd_index``, the sample index of the register write that gave the
+  command (late). A command is late only if it is not refused for one of the
+  reasons above. The compare is ``capture_index - acq_cmd_index < 64`` as a
+  signed 64-bit difference.
+
+An accepted capture invalidates the snapshot at once. A refused capture leaves
+the snapshot and its validity as they were.
+
+A search is refused when:
+
+* the twiddle fill has not finished (``twiddle_ready`` low),
+* a capture is running,
+* a search is running,
+* no complete snapshot exists since reset, or the last accepted capture has
+  not finished,
+* slot A is above 131, or, for a two-code search, slot B is above 131 or the
+  two slots have codes of different lengths.
+
+A search needs the snapshot until the first inverse frame of its last pass
+starts, when all of its snapshot reads have ended. A capture accepted after
+that point overwrites the snapshot while the search finishes, and the search
+record still carries the start index of the snapshot that it used.
+
+Every refused command writes a refused record, and ``cmd_refused`` pulses one
+cycle after the decision (once for two refusals in the same cycle).
+``capture_late`` pulses with it for a late capture. Refused records wait in a
+queue of four and go out ahead of a waiting search record. A refusal that
+finds the queue full is not recorded, although ``cmd_refused`` still pulses.
+
+Status
+------
+
+``twiddle_ready`` rises when the fill ends and stays high until reset.
+``capture_busy`` is high from the cycle after an accepted capture's decision
+until its last dwell is written, and ``capture_done`` pulses in the cycle
+after that write. ``search_busy`` is high from the cycle after an accepted
+search's decision until the last beat of its record has been accepted, and
+``search_done`` pulses in the cycle after that beat, when ``search_busy``
+falls. A search command is refused until then.
+
+A reset stops a running capture or search at once and empties the refusal
+queue and the record writer. The snapshot becomes invalid, the twiddle fill
+runs again, and no record of the interrupted search is written. RAM contents
+are not reset, and nothing reads them before it has written them.
+
+Acquisition record
+------------------
+
+One 64-byte unit of eight beats on the record port. ``m_rec_valid`` holds
+until ``m_rec_ready``, and ``m_rec_last`` marks beat 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [3:0]
+     - record type, 3
+   * - 0
+     - [7:4], [8]
+     - zero (DROP is set by the DMA)
+   * - 0
+     - [9]
+     - REFUSED
+   * - 0
+     - [10]
+     - LATE: a capture refused as late
+   * - 0
+     - [11]
+     - TWO_CODES
+   * - 0
+     - [12]
+     - BPSK
+   * - 0
+     - [13]
+     - CAPTURE: the refused command was a capture
+   * - 0
+     - [15:14]
+     - zero
+   * - 0
+     - [23:16], [31:24]
+     - code slot A, code slot B
+   * - 0
+     - [63:32]
+     - zero (sequence number, filled by the DMA)
+   * - 1
+     - [63:0]
+     - capture start index of the snapshot
+   * - 2
+     - [31:0], [63:32]
+     - peak value, second peak value
+   * - 3
+     - [15:0], [31:16]
+     - peak delay in resampled samples (0 to L - 1), peak Doppler as signed m
+   * - 3
+     - [47:32], [63:48]
+     - second peak delay, second peak m
+   * - 4
+     - [31:0]
+     - mean cell power
+   * - 4
+     - [63:32]
+     - search cycle count T
+   * - 5
+     - [31:0]
+     - Doppler centre
+   * - 5
+     - [39:32]
+     - half span S
+   * - 5
+     - [42:40]
+     - dwells used D
+   * - 5
+     - [47:43]
+     - zero
+   * - 5
+     - [63:48]
+     - dwell stagger in ms, 6
+   * - 6, 7
+     - [63:0]
+     - zero
+
+A refused search record carries the command's flags, slots, centre and span,
+the dwells that it would have used (0 without a snapshot) and the start index
+of the last accepted capture (0 if there was none since reset), with words 2
+to 4 zero. A refused capture record has CAPTURE set, LATE when late, the
+commanded start index in word 1 and the commanded dwell count in word 5
+[42:40], with the slots, words 2 to 4 and the centre and span zero.
+
+RAMs
+----
+
+Every array is a single-port ``dm_ram_sp``. A RAM that is read and written in
+the same stream alternates read and write cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits (full build)
+     - Access
+   * - snapshot
+     - 65,536 x 12
+     - capture writes, forward frames read
+   * - dwell spectra, one per dwell
+     - 4 x (16,384 x 32)
+     - forward frames write, inverse frames read
+   * - code spectra A and B
+     - 2 x (16,384 x 32)
+     - code frames write, inverse frames read
+   * - noncoherent map
+     - 8,192 x 64 (delays d and d + N/2)
+     - read on even output positions, written on odd ones
+   * - delay profile
+     - 8,192 x 80 (two cells of value and m)
+     - read on even positions and written on odd ones, or once each per
+       four outputs when folded, and read by the peak passes
+   * - FFT delay lines
+     - 4,096, 2,048, 1,024, 512, 256 and 128 x 64, one word unused in each
+     - alternate pair writes and reads
+   * - twiddles
+     - 2,048 x 32 and 512 x 32
+     - filled after reset, read every cycle
+   * - code buffers
+     - 2 x (128 x 32)
+     - code fetch writes, replica reads
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``sample_valid``
+     - in
+     - 1
+     - sample strobe, slot 0 of every sample
+   * - ``sample_i``, ``sample_q``
+     - in
+     - 6
+     - sample components, taken on the strobe
+   * - ``sample_index``
+     - in
+     - 64
+     - index of the sample presented, stable for the sample
+   * - ``acq_cmd_index``
+     - in
+     - 64
+     - sample index of the command's register write, with the pulse
+   * - ``capture_start``
+     - in
+     - 1
+     - capture command pulse
+   * - ``capture_index``
+     - in
+     - 64
+     - start sample index of dwell 0
+   * - ``capture_dwells``
+     - in
+     - 3
+     - dwells to capture, 1 to ``DWELLS``
+   * - ``search_start``
+     - in
+     - 1
+     - search command pulse
+   * - ``search_slot_a``, ``search_slot_b``
+     - in
+     - 8
+     - code slots
+   * - ``search_two_codes``
+     - in
+     - 1
+     - search both slots and accumulate them
+   * - ``search_bpsk``
+     - in
+     - 1
+     - BPSK replica, else BOC(1,1)
+   * - ``search_centre``
+     - in
+     - 32
+     - Doppler centre, signed, 2^-32 cycle per resampled sample
+   * - ``acq_half_span``
+     - in
+     - 6
+     - half span S in steps of F (level)
+   * - ``acq_dwells``
+     - in
+     - 3
+     - dwells to use (level), 0 counts as 1
+   * - ``twiddle_ready``
+     - out
+     - 1
+     - twiddle fill finished
+   * - ``capture_busy``, ``search_busy``
+     - out
+     - 1
+     - levels, see Status
+   * - ``capture_done``, ``search_done``
+     - out
+     - 1
+     - pulses, see Status
+   * - ``cmd_refused``, ``capture_late``
+     - out
+     - 1
+     - pulses, see Commands
+   * - ``m_code_valid``, ``m_code_ready``
+     - out, in
+     - 1
+     - code memory read request handshake
+   * - ``m_code_addr``
+     - out
+     - 14
+     - code memory word address
+   * - ``m_code_rvalid``, ``m_code_rdata``
+     - in
+     - 1, 32
+     - read response, one per accepted request, in order
+   * - ``m_rec_valid``, ``m_rec_ready``
+     - out, in
+     - 1
+     - record stream handshake
+   * - ``m_rec_data``
+     - out
+     - 64
+     - record beat
+   * - ``m_rec_last``
+     - out
+     - 1
+     - last beat of the record
+
+The code port keeps one request valid with a stable address until it is
+accepted and issues the requests of a search back to back. Every output comes
+from a register, except ``capture_busy``, which is the OR of two.
+
+Verification status
+-------------------
+
+Two self-checks of sub-blocks live in ``dv/unit/acq_fft/``. They build their
+testbench with Verilator and compare with NumPy, and they are not part of
+``make test``.
+
+* ``check_fft.py`` streams six frames (noise, a tone between bins, an
+  impulse, an inverse frame of noise, a +/-3584 sequence and an inverse
+  constant) through ``dm_acq_fft`` with the CORDIC-filled twiddles, with an
+  idle gap after the third frame during part of which the transform is
+  stopped, and compares every output with
+  ``numpy.fft`` scaled by ``1 / sqrt(N)``. A frame passes with an RMS error of
+  at most 2 LSB and no error above 12 LSB. All six frames pass at both sizes,
+  with RMS errors of at most 1.2 LSB and largest errors of at most 6.5 LSB.
+* ``check_replica.py`` loads random codes through the code port (with random
+  stalls and latency), makes the replica of four slots, two of each length,
+  as BOC(1,1) and BPSK, and compares every sample with a direct NumPy sum of
+  the definition above. All 16 frames match exactly at both sizes.
+
+``dv/checkers/dm_acq_checker.sv``, bound by ``dv/checkers/dm_acq_bind.sv``,
+checks the code and record handshakes, the record length and type, the command
+rules, the frame sources and descriptor queue, and that no single-port RAM
+sees two accesses in a cycle.
+
+The accuracy target and the +/-6 kHz cycle count are measured by the unit
+testbench, ``dv/unit/acq/tb_acq.sv``, in its ``acq_accuracy`` and
+``acq_cycles`` tests.

@@ -1,0 +1,170 @@
+module dm_acq_checker #(
+    parameter int DWELLS = 4
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              twiddle_ready,
+    input logic              capture_busy,
+    input logic              search_busy,
+    input logic              m_code_valid,
+    input logic              m_code_ready,
+    input logic [      13:0] m_code_addr,
+    input logic              m_code_rvalid,
+    input logic              m_rec_valid,
+    input logic              m_rec_ready,
+    input logic [      63:0] m_rec_data,
+    input logic              m_rec_last,
+    input logic              search_accept,
+    input logic              capture_accept,
+    input logic              snapshot_lock,
+    input logic              snapshot_write,
+    input logic              snapshot_read,
+    input logic              fft_sync,
+    input logic              source_code,
+    input logic              source_snapshot,
+    input logic              source_multiply,
+    input logic              descriptor_push,
+    input logic              descriptor_pop,
+    input logic [       2:0] outstanding,
+    input logic              sink_done,
+    input logic              frame_done,
+    input logic [DWELLS-1:0] spectrum_write,
+    input logic [DWELLS-1:0] spectrum_read,
+    input logic [       1:0] code_write,
+    input logic [       1:0] code_read,
+    input logic              map_read,
+    input logic              map_write,
+    input logic              profile_read,
+    input logic              profile_write,
+    input logic              peak_read,
+    input logic [       2:0] refusal_count
+);
+
+  // code read port
+  int code_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_pending <= 0;
+    end else begin
+      code_pending <= code_pending + int'(m_code_valid && m_code_ready) - int'(m_code_rvalid);
+    end
+  end
+
+  code_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_code_valid && !m_code_ready |=> m_code_valid && $stable(
+      m_code_addr
+  ));
+
+  code_response_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) m_code_rvalid |-> code_pending > 0);
+
+  // record stream: held until taken, eight beats a record
+  int beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat <= 0;
+    end else if (m_rec_valid && m_rec_ready) begin
+      beat <= m_rec_last ? 0 : beat + 1;
+    end
+  end
+
+  record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
+      m_rec_data
+  ) && $stable(
+      m_rec_last
+  ));
+
+  record_last_on_eighth :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid |-> (m_rec_last == (beat == 7)));
+
+  record_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && beat == 0 |-> m_rec_data[3:0] == 4'd3 && m_rec_data[8:4] == 5'd0 &&
+      m_rec_data[63:32] == 32'd0);
+
+  // commands
+  search_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) search_accept |-> twiddle_ready);
+
+  one_command_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(search_accept && capture_accept));
+
+  search_not_during_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) search_accept |-> !capture_busy);
+
+  snapshot_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_lock |-> !snapshot_write);
+
+  snapshot_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(snapshot_write && snapshot_read));
+
+  lock_within_search :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_lock |-> search_busy);
+
+  // frames: exactly one source starts with each sync, sources never overlap
+  sync_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_sync |-> $onehot(
+      {source_code, source_snapshot, source_multiply}
+  ));
+
+  sources_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {source_code, source_snapshot, source_multiply}
+  ));
+
+  // descriptor queue and frame count
+  int queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= 0;
+    end else begin
+      queued <= queued + int'(descriptor_push) - int'(descriptor_pop);
+    end
+  end
+
+  descriptor_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      descriptor_pop |-> queued > 0 || descriptor_push);
+
+  descriptor_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queued <= 4);
+
+  frames_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding <= 3 && !(sink_done && frame_done));
+
+  frames_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sink_done || frame_done) |-> outstanding > 0);
+
+  // single-port RAMs: one access a cycle
+  spectrum_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (spectrum_write & spectrum_read) == '0);
+
+  code_spectrum_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (code_write & code_read) == '0);
+
+  map_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(map_read && map_write));
+
+  map_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n) map_write |=> !map_write);
+
+  profile_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {profile_read, profile_write, peak_read}
+  ));
+
+  profile_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n) profile_write |=> !profile_write);
+
+  refusal_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) refusal_count <= 3'd4);
+
+endmodule

@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+"""Floating-point acquisition map of a dm_acq snapshot, in profile units.
+
+The resampler and the six-bit snapshot are exact integer rules and are
+reproduced as such. The transforms follow the radix-2^2 pipeline with its
+16-bit clipping, which the spectrum of a repeated 1,023-chip code reaches,
+but without any rounding.
+"""
+
+import argparse
+import functools
+import sys
+
+import numpy as np
+
+RATE = 312749975
+LIMIT = 32767.0
+WORD_BASE_SHORT = 12800
+
+
+def code_chips(memory, slot):
+    if slot < 100:
+        length, base = 4092, 128 * slot
+    else:
+        length, base = 1023, WORD_BASE_SHORT + 32 * (slot - 100)
+    chip = np.arange(length)
+    bits = (memory[base + chip // 32] >> (chip % 32)) & 1
+    return np.where(bits == 1, -1, 1)
+
+
+def interval(inputs):
+    return (np.arange(inputs, dtype=np.int64) * RATE) >> 32
+
+
+def snapshot(pairs, points):
+    total = interval(len(pairs))
+    out = []
+    for component in (pairs[:, 0], pairs[:, 1]):
+        sums = np.bincount(total, weights=component, minlength=points)[:points].astype(np.int64)
+        halves = np.where(sums >= 0, (sums + 2) >> 2, (sums + 1) >> 2)
+        out.append(np.clip(halves, -31, 31))
+    return out[0] + 1j * out[1]
+
+
+def replica(chips, points, inputs, bpsk):
+    j = np.arange(inputs, dtype=np.int64)
+    half = (341 * j) // 9375
+    value = chips[(half // 2) % len(chips)].astype(np.float64)
+    if not bpsk:
+        value = value * np.where(half % 2 == 1, -1.0, 1.0)
+    return np.bincount(interval(inputs), weights=value, minlength=points)[:points]
+
+
+def clip(value):
+    return np.clip(value.real, -LIMIT, LIMIT) + 1j * np.clip(value.imag, -LIMIT, LIMIT)
+
+
+@functools.lru_cache(maxsize=None)
+def twiddles(span):
+    position = np.arange(span // 4)
+    return [np.exp(-2j * np.pi * position * exponent / span) for exponent in (0, 2, 1, 3)]
+
+
+@functools.lru_cache(maxsize=None)
+def bit_reversal(points):
+    bits = points.bit_length() - 1
+    order = np.zeros(points, dtype=np.int64)
+    for bit in range(bits):
+        order |= ((np.arange(points) >> bit) & 1) << (bits - 1 - bit)
+    return order
+
+
+def transform(samples):
+    """Forward DFT / sqrt(N) in natural order through the clipping stage pairs."""
+    points = len(samples)
+    pairs = int(round(np.log2(points))) // 2
+    data = samples.astype(np.complex128)
+    for pair in range(pairs):
+        span = points >> (2 * pair)
+        half, quarter = span // 2, span // 4
+        block = data.reshape(-1, span)
+        upper = clip(block[:, :half] + block[:, half:])
+        lower = clip(block[:, :half] - block[:, half:])
+        lower[:, quarter:] *= -1j
+        parts = []
+        for part in (upper, lower):
+            parts.append((part[:, :quarter] + part[:, quarter:]) / 2.0)
+            parts.append((part[:, :quarter] - part[:, quarter:]) / 2.0)
+        block = np.stack(parts, axis=1)
+        if pair < pairs - 1:
+            block = clip(block * np.stack(twiddles(span))[None, :, :])
+        data = block.reshape(-1)
+    natural = np.empty_like(data)
+    natural[bit_reversal(points)] = data
+    return natural
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--samples', required=True)
+    parser.add_argument('--memory', required=True)
+    parser.add_argument('--points', type=int, required=True, choices=(4096, 16384))
+    parser.add_argument('--dwells', type=int, required=True)
+    parser.add_argument('--slot-a', type=int, required=True)
+    parser.add_argument('--slot-b', type=int, default=0)
+    parser.add_argument('--two-codes', type=int, default=0)
+    parser.add_argument('--bpsk', type=int, default=0)
+    parser.add_argument('--centre', type=int, required=True, help='signed, 2^-32 cycle per sample')
+    parser.add_argument('--span', type=int, required=True)
+    parser.add_argument('--probe', action='append', default=[])
+    args = parser.parse_args()
+
+    points = args.points
+    inputs = 225000 if points == 16384 else 56250
+    step = 2 ** (31 - int(np.log2(points)))
+    memory = np.array([int(line, 16) for line in open(args.memory).read().split()], dtype=np.int64)
+    raw = np.fromfile(args.samples, dtype=np.int8).astype(np.int64).reshape(args.dwells, inputs, 2)
+
+    slots = [args.slot_a] + ([args.slot_b] if args.two_codes else [])
+    codes = [code_chips(memory, slot) for slot in slots]
+    if len({len(chips) for chips in codes}) != 1:
+        sys.exit('codes of different lengths')
+    folded = len(codes[0]) == 1023 and points == 16384
+    length = 4096 if folded else points
+
+    codes = [np.conj(transform(256.0 * replica(chips, points, inputs, args.bpsk))) for chips in codes]
+    dwell_samples = [snapshot(raw[dwell], points) * (2047.0 / 4.0) for dwell in range(args.dwells)]
+    n = np.arange(points)
+
+    grid = range(-args.span, args.span + 1)
+    order = [m for m in grid if m % 2 == 0] + [m for m in grid if m % 2 != 0]
+    maps = {}
+    for rotation in (0, 1):
+        bins = [m for m in order if (m - rotation) % 2 == 0]
+        if not bins:
+            continue
+        phase = ((args.centre + rotation * step) * n / 2.0 ** 32) % 1.0
+        spectra = [transform(samples * np.exp(-2j * np.pi * phase)) for samples in dwell_samples]
+        for m in bins:
+            shift = (m - rotation) // 2
+            cells = np.zeros(points)
+            for code in codes:
+                for dwell, spectrum in enumerate(spectra):
+                    product = clip(np.roll(spectrum, -shift) * code / 2.0 ** 15)
+                    power = np.abs(transform(np.conj(product))) ** 2 / 8.0
+                    if points == 16384 and dwell % 2 == 1:
+                        power = np.roll(power, points // 2)
+                    cells += power
+            if folded:
+                cells = cells.reshape(4, 4096).max(axis=0)
+            maps[m] = cells
+
+    profile = np.full(length, -1.0)
+    doppler = np.zeros(length, dtype=int)
+    for m in order:
+        better = maps[m] > profile
+        profile[better] = maps[m][better]
+        doppler[better] = m
+
+    peak = int(np.argmax(profile))
+    delay = np.arange(length)
+    distance = np.minimum((delay - peak) % length, (peak - delay) % length)
+    outside = np.where(distance > 4, profile, -1.0)
+    second = int(np.argmax(outside))
+
+    print(f'peak {profile[peak]:.6f} {peak} {doppler[peak]}')
+    print(f'second {profile[second]:.6f} {second} {doppler[second]}')
+    print(f'mean {profile.sum() / length:.6f}')
+    for probe in args.probe:
+        probe_delay, probe_m = (int(field) for field in probe.split(','))
+        value = maps[probe_m][probe_delay] if probe_m in maps and 0 <= probe_delay < length else -1.0
+        print(f'probe {probe_delay} {probe_m} {value:.6f}')
+
+
+if __name__ == '__main__':
+    main()

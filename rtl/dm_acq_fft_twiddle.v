@@ -1,0 +1,191 @@
+module dm_acq_fft_twiddle #(
+    parameter POINTS     = 1024,
+    parameter FROM_RAM   = 0,
+    parameter WIDTH      = 16,
+    parameter ADDR_WIDTH = $clog2(POINTS / 8)
+) (
+    input                   clk,
+    input                   rst_n,
+    input                   run,
+    input                   fill_we,
+    input  [ADDR_WIDTH-1:0] fill_addr,
+    input  [          31:0] fill_data,
+    input                   in_sync,
+    input  [     WIDTH-1:0] in_re,
+    input  [     WIDTH-1:0] in_im,
+    output                  out_sync,
+    output [     WIDTH-1:0] out_re,
+    output [     WIDTH-1:0] out_im
+);
+
+  localparam POS_WIDTH = $clog2(POINTS);
+  localparam LATENCY = 8;
+  localparam DATA_DELAY = 5;
+  localparam integer OCTANT_ENTRIES = POINTS / 8;
+  localparam [ADDR_WIDTH:0] OCTANT_SPAN = OCTANT_ENTRIES[ADDR_WIDTH:0];
+  localparam [15:0] DIAGONAL = 16'd23170;
+  localparam signed [WIDTH+16:0] LIMIT = (1 << (WIDTH - 1)) - 1;
+  localparam [WIDTH-1:0] MAX_VALUE = LIMIT[WIDTH-1:0];
+  localparam [WIDTH-1:0] MIN_VALUE = -LIMIT[WIDTH-1:0];
+
+  reg [POS_WIDTH-1:0] pos_reg;
+  wire [POS_WIDTH-1:0] pos_next;
+  wire [POS_WIDTH-3:0] inner;
+  wire [POS_WIDTH-1:0] inner_wide;
+  reg [POS_WIDTH-1:0] exponent_reg;
+  wire [2:0] octant;
+  wire [ADDR_WIDTH-1:0] remainder;
+  wire [ADDR_WIDTH:0] mirrored;
+  reg [ADDR_WIDTH-1:0] addr_reg;
+  reg [2:0] octant_reg[1:3];
+  reg diagonal_reg[1:3];
+  wire [31:0] table_data;
+  reg [31:0] table_reg;
+  wire [15:0] table_cos;
+  wire [15:0] table_sin;
+  wire [15:0] base_cos;
+  wire [15:0] base_sin;
+  wire swap;
+  wire negate_cos;
+  wire negate_sin;
+  reg signed [15:0] cos_reg;
+  reg signed [15:0] sin_reg;
+
+  reg [WIDTH-1:0] data_re_reg[1:DATA_DELAY];
+  reg [WIDTH-1:0] data_im_reg[1:DATA_DELAY];
+  reg signed [WIDTH+15:0] product_ac_reg;
+  reg signed [WIDTH+15:0] product_bs_reg;
+  reg signed [WIDTH+15:0] product_bc_reg;
+  reg signed [WIDTH+15:0] product_as_reg;
+  reg signed [WIDTH+16:0] sum_re_reg;
+  reg signed [WIDTH+16:0] sum_im_reg;
+  wire signed [WIDTH+16:0] round_re;
+  wire signed [WIDTH+16:0] round_im;
+  wire unused_round = ^{round_re[WIDTH+16:WIDTH], round_im[WIDTH+16:WIDTH]};
+  reg [WIDTH-1:0] out_re_reg;
+  reg [WIDTH-1:0] out_im_reg;
+  reg [LATENCY-1:0] sync_reg;
+  integer i;
+
+  // exponent n3 * (k1 + 2 k2) of the sample's twiddle
+  assign pos_next   = in_sync ? {POS_WIDTH{1'b0}} : pos_reg + 1'b1;
+  assign inner      = pos_next[POS_WIDTH-3:0];
+  assign inner_wide = {2'b00, inner};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pos_reg <= {POS_WIDTH{1'b0}};
+    end else begin
+      pos_reg <= pos_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    case ({
+      pos_next[POS_WIDTH-2], pos_next[POS_WIDTH-1]
+    })
+      2'd0: exponent_reg <= {POS_WIDTH{1'b0}};
+      2'd1: exponent_reg <= inner_wide;
+      2'd2: exponent_reg <= inner_wide << 1;
+      default: exponent_reg <= inner_wide + (inner_wide << 1);
+    endcase
+  end
+
+  // octant folding
+  assign octant    = exponent_reg[POS_WIDTH-1:POS_WIDTH-3];
+  assign remainder = exponent_reg[ADDR_WIDTH-1:0];
+  assign mirrored  = OCTANT_SPAN - {1'b0, remainder};
+  wire unused_mirrored = mirrored[ADDR_WIDTH];
+
+  always @(posedge clk) begin
+    addr_reg        <= octant[0] ? mirrored[ADDR_WIDTH-1:0] : remainder;
+    octant_reg[1]   <= octant;
+    diagonal_reg[1] <= octant[0] && (remainder == {ADDR_WIDTH{1'b0}});
+    octant_reg[2]   <= octant_reg[1];
+    diagonal_reg[2] <= diagonal_reg[1];
+    octant_reg[3]   <= octant_reg[2];
+    diagonal_reg[3] <= diagonal_reg[2];
+    table_reg       <= table_data;
+  end
+
+  generate
+    if (FROM_RAM != 0) begin : g_ram
+      dm_ram_sp #(
+          .WIDTH     (32),
+          .DEPTH     (POINTS / 8),
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_table (
+          .clk  (clk),
+          .en   (run || fill_we),
+          .we   (fill_we),
+          .addr (fill_we ? fill_addr : addr_reg),
+          .wdata(fill_data),
+          .rdata(table_data)
+      );
+    end else begin : g_rom
+      wire unused_fill = ^{run, fill_we, fill_addr, fill_data};
+
+      dm_acq_twiddle_rom #(
+          .POINTS    (POINTS),
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_table (
+          .clk (clk),
+          .addr(addr_reg),
+          .data(table_data)
+      );
+    end
+  endgenerate
+
+  // octant symmetry
+  assign table_cos  = diagonal_reg[3] ? DIAGONAL : table_reg[31:16];
+  assign table_sin  = diagonal_reg[3] ? DIAGONAL : table_reg[15:0];
+  assign swap       = octant_reg[3][0] ^ octant_reg[3][1];
+  assign negate_cos = octant_reg[3][1] ^ octant_reg[3][2];
+  assign negate_sin = octant_reg[3][2];
+  assign base_cos   = swap ? table_sin : table_cos;
+  assign base_sin   = swap ? table_cos : table_sin;
+
+  always @(posedge clk) begin
+    cos_reg <= negate_cos ? -base_cos : base_cos;
+    sin_reg <= negate_sin ? -base_sin : base_sin;
+  end
+
+  // (a + jb)(c - js)
+  always @(posedge clk) begin
+    data_re_reg[1] <= in_re;
+    data_im_reg[1] <= in_im;
+    for (i = 2; i <= DATA_DELAY; i = i + 1) begin
+      data_re_reg[i] <= data_re_reg[i-1];
+      data_im_reg[i] <= data_im_reg[i-1];
+    end
+    product_ac_reg <= $signed(data_re_reg[DATA_DELAY]) * cos_reg;
+    product_bs_reg <= $signed(data_im_reg[DATA_DELAY]) * sin_reg;
+    product_bc_reg <= $signed(data_im_reg[DATA_DELAY]) * cos_reg;
+    product_as_reg <= $signed(data_re_reg[DATA_DELAY]) * sin_reg;
+    sum_re_reg     <= product_ac_reg + product_bs_reg;
+    sum_im_reg     <= product_bc_reg - product_as_reg;
+  end
+
+  assign round_re = (sum_re_reg + (1 <<< 14)) >>> 15;
+  assign round_im = (sum_im_reg + (1 <<< 14)) >>> 15;
+
+  always @(posedge clk) begin
+    out_re_reg <= (round_re > LIMIT) ? MAX_VALUE : (round_re < -LIMIT) ? MIN_VALUE :
+        round_re[WIDTH-1:0];
+    out_im_reg <= (round_im > LIMIT) ? MAX_VALUE : (round_im < -LIMIT) ? MIN_VALUE :
+        round_im[WIDTH-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sync_reg <= {LATENCY{1'b0}};
+    end else begin
+      sync_reg <= {sync_reg[LATENCY-2:0], in_sync};
+    end
+  end
+
+  assign out_sync = sync_reg[LATENCY-1];
+  assign out_re   = out_re_reg;
+  assign out_im   = out_im_reg;
+
+endmodule

@@ -1,0 +1,254 @@
+module dm_acq_mul #(
+    parameter POINTS = 16384,
+    parameter DWELLS = 4,
+    parameter DELAY  = 0
+) (
+    input         clk,
+    input         rst_n,
+    input         sink_sync,
+    input  [ 1:0] sink_kind,
+    input  [ 2:0] sink_dwell,
+    input         sink_code,
+    input  [15:0] sink_re,
+    input  [15:0] sink_im,
+    input         src_start,
+    input  [ 2:0] src_dwell,
+    input         src_code,
+    input  [ 6:0] src_bin,
+    output        out_valid,
+    output [15:0] out_re,
+    output [15:0] out_im,
+    output        sink_done
+);
+
+  localparam LOG2_POINTS = $clog2(POINTS);
+  localparam [LOG2_POINTS-1:0] LAST_SAMPLE = {LOG2_POINTS{1'b1}};
+  localparam [1:0] KIND_CODE = 2'd1;
+  localparam [1:0] KIND_FORWARD = 2'd2;
+  localparam signed [32:0] LIMIT = 33'sd32767;
+
+  function [LOG2_POINTS-1:0] bit_reverse;
+    input [LOG2_POINTS-1:0] value;
+    integer b;
+    begin
+      bit_reverse = {LOG2_POINTS{1'b0}};
+      for (b = 0; b < LOG2_POINTS; b = b + 1) begin
+        bit_reverse[b] = value[LOG2_POINTS-1-b];
+      end
+    end
+  endfunction
+
+  // transform output into the spectrum or code-spectrum RAMs
+  reg                    sink_active_reg;
+  reg  [LOG2_POINTS-1:0] sink_pos_reg;
+  reg  [            1:0] sink_kind_reg;
+  reg  [            2:0] sink_dwell_reg;
+  reg                    sink_code_reg;
+  reg  [           15:0] sink_re_reg;
+  reg  [           15:0] sink_im_reg;
+  reg                    sink_sync_reg;
+  wire [LOG2_POINTS-1:0] sink_pos;
+  wire [LOG2_POINTS-1:0] sink_addr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sink_sync_reg <= 1'b0;
+    end else begin
+      sink_sync_reg <= sink_sync;
+    end
+  end
+
+  always @(posedge clk) begin
+    sink_re_reg <= sink_re;
+    sink_im_reg <= sink_im;
+    if (sink_sync) begin
+      sink_kind_reg  <= sink_kind;
+      sink_dwell_reg <= sink_dwell;
+      sink_code_reg  <= sink_code;
+    end
+  end
+
+  assign sink_pos  = sink_sync_reg ? {LOG2_POINTS{1'b0}} : sink_pos_reg + 1'b1;
+  assign sink_addr = bit_reverse(sink_pos);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sink_active_reg <= 1'b0;
+      sink_pos_reg    <= {LOG2_POINTS{1'b0}};
+    end else begin
+      sink_pos_reg <= sink_pos;
+      if (sink_sync_reg) begin
+        sink_active_reg <= 1'b1;
+      end else if (sink_pos == LAST_SAMPLE) begin
+        sink_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  wire sink_writing = sink_sync_reg || (sink_active_reg && sink_pos != {LOG2_POINTS{1'b0}});
+  reg  sink_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sink_done_reg <= 1'b0;
+    end else begin
+      sink_done_reg <= sink_writing && (sink_pos == LAST_SAMPLE) &&
+          ((sink_kind_reg == KIND_CODE) || (sink_kind_reg == KIND_FORWARD));
+    end
+  end
+
+  // rotated spectrum read
+  wire                   start;
+  reg                    src_active_reg;
+  reg  [LOG2_POINTS-1:0] src_pos_reg;
+  reg  [            2:0] src_dwell_reg;
+  reg                    src_code_reg;
+  reg  [LOG2_POINTS-1:0] src_shift_reg;
+  wire [LOG2_POINTS-1:0] spectrum_addr;
+
+  dm_acq_pulse_delay #(
+      .LENGTH(DELAY)
+  ) u_start_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (src_start),
+      .dout (start)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      src_active_reg <= 1'b0;
+      src_pos_reg    <= {LOG2_POINTS{1'b0}};
+    end else if (start) begin
+      src_active_reg <= 1'b1;
+      src_pos_reg    <= {LOG2_POINTS{1'b0}};
+    end else if (src_active_reg) begin
+      src_pos_reg <= src_pos_reg + 1'b1;
+      if (src_pos_reg == LAST_SAMPLE) begin
+        src_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      src_dwell_reg <= src_dwell;
+      src_code_reg  <= src_code;
+      src_shift_reg <= {{(LOG2_POINTS - 7) {src_bin[6]}}, src_bin};
+    end
+  end
+
+  assign spectrum_addr = src_pos_reg + src_shift_reg;
+
+  // RAMs
+  wire [DWELLS-1:0] spectrum_write;
+  wire [DWELLS-1:0] spectrum_read;
+  wire [       1:0] code_write;
+  wire [       1:0] code_read;
+  wire [      31:0] spectrum_rdata [0:DWELLS-1];
+  wire [      31:0] code_rdata     [       0:1];
+  reg  [       2:0] read_dwell_reg;
+  reg               read_code_reg;
+
+  genvar d;
+  generate
+    for (d = 0; d < DWELLS; d = d + 1) begin : g_spectrum
+      assign spectrum_write[d] = sink_writing && (sink_kind_reg == KIND_FORWARD) &&
+          (sink_dwell_reg == d);
+      assign spectrum_read[d] = src_active_reg && (src_dwell_reg == d);
+      dm_ram_sp #(
+          .WIDTH     (32),
+          .DEPTH     (POINTS),
+          .ADDR_WIDTH(LOG2_POINTS)
+      ) u_ram (
+          .clk  (clk),
+          .en   (spectrum_write[d] || spectrum_read[d]),
+          .we   (spectrum_write[d]),
+          .addr (spectrum_write[d] ? sink_addr : spectrum_addr),
+          .wdata({sink_re_reg, sink_im_reg}),
+          .rdata(spectrum_rdata[d])
+      );
+    end
+    for (d = 0; d < 2; d = d + 1) begin : g_code
+      assign code_write[d] = sink_writing && (sink_kind_reg == KIND_CODE) && (sink_code_reg == d);
+      assign code_read[d]  = src_active_reg && (src_code_reg == d);
+      dm_ram_sp #(
+          .WIDTH     (32),
+          .DEPTH     (POINTS),
+          .ADDR_WIDTH(LOG2_POINTS)
+      ) u_ram (
+          .clk  (clk),
+          .en   (code_write[d] || code_read[d]),
+          .we   (code_write[d]),
+          .addr (code_write[d] ? sink_addr : src_pos_reg),
+          .wdata({sink_re_reg, -sink_im_reg}),
+          .rdata(code_rdata[d])
+      );
+    end
+  endgenerate
+
+  // X(f + k) times the stored conjugate code spectrum
+  reg                valid_reg     [1:5];
+  reg signed  [15:0] a_reg;
+  reg signed  [15:0] b_reg;
+  reg signed  [15:0] c_reg;
+  reg signed  [15:0] d_reg;
+  reg signed  [31:0] ac_reg;
+  reg signed  [31:0] bd_reg;
+  reg signed  [31:0] ad_reg;
+  reg signed  [31:0] bc_reg;
+  reg signed  [32:0] re_reg;
+  reg signed  [32:0] im_reg;
+  wire signed [32:0] re_round;
+  wire signed [32:0] im_round;
+  reg         [15:0] out_re_reg;
+  reg         [15:0] out_im_reg;
+  reg         [31:0] spectrum_word;
+  integer            i;
+
+  always @(*) begin
+    spectrum_word = 32'd0;
+    for (i = 0; i < DWELLS; i = i + 1) begin
+      if (read_dwell_reg == i[2:0]) begin
+        spectrum_word = spectrum_rdata[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 1; i <= 5; i = i + 1) valid_reg[i] <= 1'b0;
+    end else begin
+      valid_reg[1] <= src_active_reg;
+      for (i = 2; i <= 5; i = i + 1) valid_reg[i] <= valid_reg[i-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    read_dwell_reg <= src_dwell_reg;
+    read_code_reg <= src_code_reg;
+    a_reg <= spectrum_word[31:16];
+    b_reg <= spectrum_word[15:0];
+    c_reg <= code_rdata[read_code_reg][31:16];
+    d_reg <= code_rdata[read_code_reg][15:0];
+    ac_reg <= a_reg * c_reg;
+    bd_reg <= b_reg * d_reg;
+    ad_reg <= a_reg * d_reg;
+    bc_reg <= b_reg * c_reg;
+    re_reg <= ac_reg - bd_reg;
+    im_reg <= ad_reg + bc_reg;
+    out_re_reg     <= (re_round > LIMIT) ? 16'sd32767 : (re_round < -LIMIT) ? -16'sd32767 :
+        re_round[15:0];
+    out_im_reg     <= (im_round > LIMIT) ? 16'sd32767 : (im_round < -LIMIT) ? -16'sd32767 :
+        im_round[15:0];
+  end
+
+  assign re_round = (re_reg + 33'sd16384) >>> 15;
+  assign im_round = (im_reg + 33'sd16384) >>> 15;
+
+  assign out_valid = valid_reg[5];
+  assign out_re    = out_re_reg;
+  assign out_im    = out_im_reg;
+  assign sink_done = sink_done_reg;
+
+endmodule
