@@ -21,7 +21,7 @@ VERILATOR_SIM = verilator --binary --timing --assert -Wno-fatal --x-assign uniqu
 export SIM_RUN SIM_RAN SIM_FAIL
 
 .PHONY: all check-tools lint lint-waivers lint-verilator lint-slang elab test mutants \
-	synth pnr coverage formal clean
+	synth pnr coverage formal stats clean
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ elab:
 
 test:
 	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+# statistical runs that take far longer than the per-landing budget
+stats:
+	python3 dv/run_tests.py --list dv/stats.list --build $(BUILD)/stats --jobs $(JOBS) --timeout 7200
 
 mutants:
 	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)

@@ -40,7 +40,6 @@ module dm_acq_rec (
 
   `include "dm_defs.vh"
 
-  localparam FLAG_CAPTURE = 13;
   localparam [15:0] STAGGER_MS = 16'd6;
   localparam DEPTH = 4;
 
@@ -174,7 +173,7 @@ module dm_acq_rec (
       flags[`DM_ACQ_FLAG_LATE]      = late_q_reg[read_ptr_reg];
       flags[`DM_ACQ_FLAG_TWO_CODES] = two_q_reg[read_ptr_reg];
       flags[`DM_ACQ_FLAG_BPSK]      = bpsk_q_reg[read_ptr_reg];
-      flags[FLAG_CAPTURE]           = capture_q_reg[read_ptr_reg];
+      flags[`DM_ACQ_FLAG_CAPTURE]   = capture_q_reg[read_ptr_reg];
     end else begin
       flags[`DM_ACQ_FLAG_TWO_CODES] = result_two_reg;
       flags[`DM_ACQ_FLAG_BPSK]      = result_bpsk_reg;
