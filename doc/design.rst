@@ -41,8 +41,16 @@ Units
        dumps, latch
      - ``engine.rst``
    * - ``dm_trk``
-     - loop processor, dump slots, correlator-dump and lock event records
+     - loop processor, dump slots, correlator-dump and lock event records,
+       dump feed
      - ``trk.rst``
+   * - ``dm_bj``
+     - bump-jump counters, jump requests, handoff verification
+     - ``bj.rst``
+   * - ``dm_sync``
+     - CS25 sync, half-rate carrier step, data-pilot polarity, E1-B soft
+       symbols
+     - ``sync.rst``
    * - ``dm_time``
      - measurement epochs, latch banks, measurement records
      - ``time.rst``
@@ -55,14 +63,12 @@ Units
    * - ``dm_regs``
      - AXI4-Lite slave, register file, shadow sets, interrupt
      - ``registers.rst``
+   * - ``dm_rec_mux``
+     - whole-record merge of the ``dm_bj`` and ``dm_sync`` record streams
+     - ``dma.rst``
    * - ``dm_ram_sp``, ``dm_sync2``, ``dm_rst_sync``
      - single-port RAM, synchronizer and reset synchronizer wrappers
      - this document
-
-The bump-jump unit ``dm_bj`` and the secondary-code sync unit ``dm_sync`` are
-not built yet. Until they are, the loop processor's jump request and sync
-inputs are tied inactive in ``dm_top``, so no bump jump is requested and
-coherent integration stays at one code period.
 
 Interfaces between units
 ------------------------
@@ -99,8 +105,90 @@ always accepted. Every unit registers its outputs.
      - ``latch_valid``, ``latch_channel``, ``latch_sample_index``,
        ``latch_data[255:0]``
    * - record
-     - ``dm_time``, ``dm_trk``, ``dm_acq`` to ``dm_dma``
+     - ``dm_time``, ``dm_trk``, ``dm_acq``, ``dm_rec_mux`` to ``dm_dma``;
+       ``dm_bj``, ``dm_sync`` to ``dm_rec_mux``
      - 64-bit beats, ``valid``, ``ready``, ``last``
+   * - dump feed
+     - ``dm_trk`` to ``dm_bj`` and ``dm_sync``
+     - ``feed_*``, no ready, below
+   * - jump request, verification
+     - ``dm_bj`` to ``dm_trk``
+     - ``bj_valid``, ``bj_channel[4:0]``, ``bj_dir[1:0]``,
+       ``bj_verified[31:0]``
+   * - sync
+     - ``dm_sync`` to ``dm_trk``
+     - ``sync_done[31:0]``, ``sync_polarity[31:0]``, ``sync_step_valid``,
+       ``sync_step_channel[4:0]``, ``sync_step_dir``
+   * - sync slew
+     - ``dm_sync`` to ``dm_regs``
+     - ``sync_slew_valid``, ``sync_slew_ready``, ``sync_slew_channel[4:0]``,
+       ``sync_slew_chips[31:0]``
+   * - unit status
+     - ``dm_bj``, ``dm_sync`` to ``dm_regs``
+     - ``bj_status[511:0]``, ``sync_status[511:0]``, ``bj_irq_jump``,
+       ``bj_irq_fail``, ``sync_irq``; configuration ``ch_bj_cfg``,
+       ``ch_bj_enable``, ``ch_pilot_replica``, ``sync_cfg`` back
+
+Dump feed
+~~~~~~~~~
+
+``dm_trk`` presents every dump that it takes from a slot, full or partial, on
+the feed for one cycle, in the cycle its sequencer starts it. Consecutive
+feed beats are at least 16 cycles apart, and a dump that ``dm_trk`` drops on
+overrun never appears. The feed is a register output and carries the dump as
+it arrived from the engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Content
+   * - ``feed_valid``
+     - 1
+     - one dump in this cycle
+   * - ``feed_channel``
+     - 5
+     - global channel
+   * - ``feed_flags``
+     - 8
+     - engine dump flags (``DM_DUMP_PARTIAL`` to ``DM_DUMP_GPS``)
+   * - ``feed_sums``
+     - 384
+     - VE, E, P, L, VL and data P, each I then Q, 32 bits signed, in the
+       order of ``dump_sums``
+   * - ``feed_first_index``, ``feed_length``
+     - 64, 18
+     - first sample index and length of the integration
+   * - ``feed_epoch``, ``feed_second``
+     - 5, 16
+     - code count and secondary count at the first sample
+   * - ``feed_jumps``, ``feed_slews``
+     - 8, 8
+     - jump count and slew count at the first sample
+
+Bump-jump and sync connections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bj_valid`` is a one-cycle request that sets the channel's pending jump in
+``dm_trk``, which sends it with the channel's next update. ``bj_verified[c]``
+is 1 while channel *c* has passed its handoff verification since its last
+start, or while its BJ_ENABLE is 0, and ``dm_trk`` gains code lock only while
+it is 1. ``sync_done`` and ``sync_polarity`` are levels that ``dm_trk`` samples
+when it dispatches a dump, and ``sync_step_valid`` is a one-cycle request
+(``trk.rst``).
+
+A sync slew is a request held with its operands until ``sync_slew_ready``.
+``dm_regs`` sends it on the engine command bus as a SLEW of
+``sync_slew_chips`` whole chips (a signed multiple of the code length) and
+zero fraction, in the command window of a sample in which no firmware command
+is sent. It then follows every rule of a firmware slew: it waits for
+``SLEW_LEAD``, applies at a boundary that ends a full integration, is counted
+in the slew count, and is replaced by a later slew of the same channel.
+
+``dm_bj`` and ``dm_sync`` each send event records, and ``dm_sync`` also symbol
+records, on a record port. ``dm_rec_mux`` merges the two by whole records into
+the ``s_chan_evt`` port of ``dm_dma``, whose queue feeds ring 3.
 
 The code memory holds 100 codes of 4,092 chips at word base 128 *s* (slots 0
 to 99) and 32 codes of 1,023 chips at word base 12,800 + 32 (*s* - 100)
@@ -201,9 +289,8 @@ the 3.8 m/s step of the NCO's code rate.
 
 A carrier loop that settled half a dump rate (125 Hz) away from the signal
 sees pilot signs that are the secondary code times an alternating sequence.
-The sync unit is specified to test for that pattern and to step the carrier
-by 125 Hz through the loop processor's carrier-step input. That unit is not
-built yet.
+The sync unit tests for that pattern and steps the carrier by 125 Hz through
+the loop processor's carrier-step input.
 
 A capture is refused while a search still reads the snapshot, and a search is
 refused while a capture runs, so a snapshot never changes between the two

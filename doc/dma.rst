@@ -58,6 +58,12 @@ Record queues
      - 8 beats
      - 64 beats (8 records)
      - record dropped
+   * - ``s_chan_evt``
+     - ``dm_rec_mux`` (dm_bj events, dm_sync events and symbol records)
+     - 3
+     - 8 beats
+     - 512 beats (64 records)
+     - record dropped
 
 Each queue is a ``dm_ram_sp`` two beats wide. Write and read cycles alternate
 (writes in even cycles of a free-running phase, reads in odd ones), and a

@@ -249,7 +249,8 @@ little-endian order. Word 0 of every record has the same header.
    * - Bits
      - Field
    * - [3:0]
-     - record type: 1 measurement, 2 correlator dump, 3 acquisition, 4 event
+     - record type: 1 measurement, 2 correlator dump, 3 acquisition, 4 event,
+       5 symbol
    * - [7:4]
      - zero
    * - [8]
@@ -393,6 +394,26 @@ the channel in [31:24], and word 1 the sample index of the event.
    * - 0x23
      - measurement epoch dropped
      - word 2 epoch number
+   * - 0x30
+     - bump jump requested
+     - ``bj.rst``
+   * - 0x31, 0x32
+     - handoff verification passed, failed
+     - ``bj.rst``
+   * - 0x40, 0x41
+     - secondary-code sync gained, lost
+     - ``sync.rst``
+   * - 0x42
+     - carrier stepped by 125 Hz after a half-rate pattern
+     - ``sync.rst``
+   * - 0x43
+     - data-pilot polarity resolved
+     - ``sync.rst``
+
+Symbol record (ring 3, one unit, type 5): E1-B soft symbols of one channel,
+one per code epoch of the data prompt, with the sample index of the first
+symbol's code epoch in word 1. ``sync.rst`` gives the fields. Symbols of a
+channel are numbered, and every symbol is in exactly one record.
 
 Record rings
 ------------

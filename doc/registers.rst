@@ -31,7 +31,7 @@ Address map
      - channel pages, channel *c* at 0x11000 + 0x80 *c*
 
 Every address that no table below lists is unmapped. This includes code
-memory words 13,824 to 16,383 (0x0D800 to 0x0FFFC), the offsets 0x70 to 0x7C
+memory words 13,824 to 16,383 (0x0D800 to 0x0FFFC), the offsets 0x78 to 0x7C
 of every channel page, the offsets 0x30 to 0x3C of every ring and the gaps
 between the blocks. The pages of channels 8 x ``ENGINES`` to 31 exist in a
 smaller build only as address space. They read as zero, ignore writes, and a
@@ -148,7 +148,7 @@ the ten loop words CH_LOOP_CTRL to CH_OVR_CARR_RATE.
   channel's first integration boundary at least ``CMD_LEAD`` samples after
   the write (``engine.rst`` gives the exact rule) and pulses
   ``mode_applied``. In the cycle after that pulse the pending loop fields
-  (the loop words, CH_BJ and the coherent length, secondary-code selection
+  (the loop words, CH_BJ and the pilot replica, secondary-code selection
   and bump-jump enable of CH_MODE) become active on the loop buses, and
   CH_STATUS.APPLY_PENDING, set by the APPLY, clears.
 * A ``mode_applied`` pulse of the channel in the 16 cycles from the cycle in
@@ -245,7 +245,7 @@ Global registers
      - IRQ_ENABLE
      - RW
      - 0
-     - [17:0] interrupt enables, one per status bit
+     - [20:0] interrupt enables, one per status bit
    * - 0x10018
      - TIME_NOW_LO
      - RO
@@ -266,6 +266,11 @@ Global registers
      - RO
      - 0
      - [15:0] DUMP, dump records lost, [31:16] EVENT, event records lost
+   * - 0x10034
+     - SYNC_CFG
+     - RW
+     - 0
+     - secondary-code sync configuration, fields in ``sync.rst``
 
 .. list-table:: CAPS
    :header-rows: 1
@@ -436,6 +441,16 @@ timer of ring *r* in ``dm_dma``.
      - TRK_OVERRUN
      - the loop processor lost a dump or event record and a TRK_OVERRUN field
        rose
+   * - 18
+     - BJ_JUMP
+     - the bump-jump unit requested a jump (``bj_irq_jump``)
+   * - 19
+     - BJ_VERIFY_FAILED
+     - a handoff verification failed (``bj_irq_fail``)
+   * - 20
+     - SYNC_CHANGE
+     - a channel gained or lost secondary-code sync, or its carrier was
+       stepped (``sync_irq``)
 
 Measurement, PPS and time-mark registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -978,6 +993,18 @@ Channel *c* has its page at 0x11000 + 0x80 *c* + offset.
      - RO
      - 0
      - [7:0] loop updates applied late since the last start, wrapping
+   * - 0x70
+     - CH_BJ_STATUS
+     - RO
+     - 0
+     - [15:0] bump-jump status of the channel (``bj_status``), fields in
+       ``bj.rst``
+   * - 0x74
+     - CH_SYNC_STATUS
+     - RO
+     - 0
+     - [15:0] sync status of the channel (``sync_status``), fields in
+       ``sync.rst``
 
 .. list-table:: CH_MODE
    :header-rows: 1
@@ -1001,18 +1028,15 @@ Channel *c* has its page at 0x11000 + 0x80 *c* + offset.
      - SEC_SELECT
      - secondary code register SEC_CODE0 to SEC_CODE3 of the channel
    * - [23:22]
-     - COH_LENGTH
-     - coherent length of the sync unit after secondary-code sync: 0 one
-       code period, 1 20 ms, 2 100 ms, 3 reserved
+     - reserved
+     - reads 0
    * - 24
      - BJ_ENABLE
-     - bump-jumping enabled
+     - bump-jumping and handoff verification enabled
 
-COH_LENGTH is read by the secondary-code sync unit, which is not built yet.
-Value 3 is reserved and behaves as 0. ``dm_regs`` stores the field as
-written and passes it unchanged on ``ch_coh_len``, so the sync unit maps 3
-to 0. The loop processor does not read COH_LENGTH. Its coherent length is
-the COH field of CH_LOOP_CTRL (``trk.rst``).
+The coherent length after secondary-code sync is the COH field of
+CH_LOOP_CTRL (``trk.rst``), which is in the same shadow set, so it applies
+with the loop coefficients that depend on it.
 
 .. list-table:: CH_STATUS
    :header-rows: 1
@@ -1175,10 +1199,28 @@ engine *e* at field *e*.
      - out
      - ``dm_bj``
      - active CH_BJ and BJ_ENABLE per channel
-   * - ``ch_coh_len[63:0]``
+   * - ``ch_pilot_replica[63:0]``
+     - out
+     - ``dm_bj``
+     - active PILOT_REPLICA per channel
+   * - ``bj_status[511:0]``, ``sync_status[511:0]``
+     - in
+     - ``dm_bj``, ``dm_sync``
+     - 16-bit status word per channel, shown in CH_BJ_STATUS and
+       CH_SYNC_STATUS
+   * - ``bj_irq_jump``, ``bj_irq_fail``, ``sync_irq``
+     - in
+     - ``dm_bj``, ``dm_sync``
+     - event pulses for IRQ_STATUS bits 18 to 20
+   * - ``sync_cfg[31:0]``
      - out
      - ``dm_sync``
-     - active COH_LENGTH per channel
+     - SYNC_CFG
+   * - ``sync_slew_valid``, ``sync_slew_ready``,
+       ``sync_slew_channel[4:0]``, ``sync_slew_chips[31:0]``
+     - in, out, in, in
+     - ``dm_sync``
+     - whole-period slew request, sent on the engine command bus as a SLEW
    * - ``ch_sec_sel[63:0]``
      - out
      - ``dm_trk``, ``dm_sync``

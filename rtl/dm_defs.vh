@@ -89,6 +89,7 @@
 `define DM_REC_DUMP 4'd2
 `define DM_REC_ACQ 4'd3
 `define DM_REC_EVENT 4'd4
+`define DM_REC_SYMBOL 4'd5
 `define DM_FLAG_DROP 8
 `define DM_MEAS_FLAG_EPOCH_DROPPED 9
 `define DM_MEAS_FLAG_RUNNING 10
@@ -117,6 +118,17 @@
 `define DM_EVT_PPS_SKIPPED 8'h21
 `define DM_EVT_TIME_MARK 8'h22
 `define DM_EVT_EPOCH_DROPPED 8'h23
+`define DM_EVT_BJ_JUMP 8'h30
+`define DM_EVT_BJ_VERIFIED 8'h31
+`define DM_EVT_BJ_VERIFY_FAILED 8'h32
+`define DM_EVT_SYNC_GAINED 8'h40
+`define DM_EVT_SYNC_LOST 8'h41
+`define DM_EVT_SYNC_STEP 8'h42
+`define DM_EVT_DATA_POLARITY 8'h43
+
+// per-channel status words of dm_bj and dm_sync
+`define DM_BJ_STATUS_W 16
+`define DM_SYNC_STATUS_W 16
 
 // rings
 `define DM_RINGS 4

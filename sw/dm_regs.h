@@ -32,6 +32,7 @@
 #define DM_TIME_NOW_HI 0x1001Cu
 #define DM_SEC_CODE(k) (0x10020u + 4u * (k))
 #define DM_TRK_OVERRUN 0x10030u
+#define DM_SYNC_CFG 0x10034u
 
 #define DM_ID_VALUE 0x444D4731u
 
@@ -118,7 +119,10 @@
 #define DM_IRQ_TIME_MARK (1u << 15)
 #define DM_IRQ_EPOCH_DROPPED (1u << 16)
 #define DM_IRQ_TRK_OVERRUN (1u << 17)
-#define DM_IRQ_ALL 0x0003FFFFu
+#define DM_IRQ_BJ_JUMP (1u << 18)
+#define DM_IRQ_BJ_VERIFY_FAILED (1u << 19)
+#define DM_IRQ_SYNC_CHANGE (1u << 20)
+#define DM_IRQ_ALL 0x001FFFFFu
 
 /* measurement, PPS and time-mark registers */
 #define DM_MEAS_CTRL 0x10200u
@@ -264,6 +268,8 @@
 #define DM_CH_CNO 0x64u
 #define DM_CH_TRK 0x68u
 #define DM_CH_LATE 0x6Cu
+#define DM_CH_BJ_STATUS 0x70u
+#define DM_CH_SYNC_STATUS 0x74u
 
 #define DM_CH_CMD_START (1u << 0)
 #define DM_CH_CMD_STOP (1u << 1)
@@ -290,8 +296,6 @@
 #define DM_CH_MODE_DATA_SLOT_MASK 0x000FF000u
 #define DM_CH_MODE_SEC_SELECT_SHIFT 20
 #define DM_CH_MODE_SEC_SELECT_MASK 0x00300000u
-#define DM_CH_MODE_COH_LENGTH_SHIFT 22
-#define DM_CH_MODE_COH_LENGTH_MASK 0x00C00000u
 #define DM_CH_MODE_BJ_ENABLE (1u << 24)
 
 #define DM_REPLICA_BPSK 0u
