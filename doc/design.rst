@@ -133,7 +133,8 @@ Dump feed
 ~~~~~~~~~
 
 ``dm_trk`` presents every dump that it takes from a slot, full or partial, on
-the feed for one cycle, in the cycle its sequencer starts it. Consecutive
+the feed for one cycle, in the cycle after the slot hands it to the
+sequencer. Consecutive
 feed beats are at least 16 cycles apart, and a dump that ``dm_trk`` drops on
 overrun never appears. The feed is a register output and carries the dump as
 it arrived from the engine.

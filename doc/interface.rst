@@ -465,21 +465,70 @@ bits.
 PPS and time mark
 -----------------
 
-The PPS is commanded as a 64.32 sample time T. Writing its last word arms the
-command. The PPS fires in the core cycle nearest T, that is in slot *s* of
-sample *n* with *n* + *s*/8 = round(8 T)/8, ties rounded up. The quantization
-error is T minus the firing time, in 2^-32 sample, signed. It goes into the
-PPS event record and the PPS_QERR register. A command whose firing cycle is
-less than K = 16 cycles after the handshake cycle of its arming write is late.
-A late command is skipped and flagged, never fired late. In free-running mode
-the PPS fires at a programmed period from the last commanded time, and in
-time-mark capture mode the PPS output stays low.
+The PPS mode is PPS_MODE of the global shadow set: 0 off, 1 free-running, 2
+steered and 3 time-mark capture. It takes effect at a measurement epoch, or
+at once while epochs are stopped, like the rest of the global set. A change
+of mode disarms an armed command without an event.
 
-Each rising edge of ``time_mark`` is time-stamped to the slot in which it
-reaches the core, minus the synchronizer latency of the input path, and
-reported as a 64.32 sample time in an event record and the TM registers. The
-PPS and time-mark unit is not built yet, so ``pps`` stays low and no PPS or
-time-mark event is written.
+A PPS time is a 64.32 sample time T. The PPS fires at the clock edge nearest
+T, that is at the edge *s* cycles after the capture edge of sample *n*, with
+*n* + *s*/8 = round(8 T)/8 and ties rounded up, and ``pps`` is high in the
+cycle that begins at that edge. It stays high for PPS_WIDTH samples (eight
+cycles each, a width of 0 counts as 1) and then falls, unless the next edge
+is due first. The quantization error is T - (*n* + *s*/8) in 2^-32 sample,
+a signed 32-bit value from -2^28 to 2^28 - 1. It goes into PPS_QERR and the
+PPS event record.
+
+In steered mode the write of PPS_TIME_HI arms the command held in
+PPS_TIME_HI, PPS_TIME_LO and PPS_TIME_FRAC. The command fires once and is
+then disarmed. A command written while another is armed replaces it, and the
+replaced command leaves no event. A command whose firing edge is less than
+K = 16 cycles after the handshake cycle of its arming write is late, and so
+is one whose time has already passed. A late command is skipped, never fired:
+it sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED and writes a PPS
+skipped event record.
+
+In free-running mode the write of PPS_TIME_HI arms a series of edges at T,
+T + P, T + 2P and so on, where the period P is PPS_PERIOD samples plus
+PPS_PERIOD_FRAC in 2^-32 sample, sampled at the arming write. Each edge is
+rounded on its own from the exact time, so the fractional period accumulates
+without error, and each edge reports its own quantization error. A late first
+edge is skipped and flagged, and the series goes on at T + P. A period under
+16 samples is taken as 16.
+
+In time-mark capture mode ``pps`` stays low. Each rising edge of
+``time_mark`` passes the two-flop synchronizer wrapper, and the unit stamps
+it with the time of the clock edge at which the synchronized level rose,
+less the latency of the synchronizer and edge detector, as a 64.32 sample
+time whose fraction is a multiple of 1/8 sample. For a mark whose edge is at time *t*
+and not within a flop's setup window, the stamp S is the first clock edge at
+or after *t*, so 0 <= S - *t* < 1/8 sample; near a clock edge it can be one
+edge later. A mark whose stamp is less than 16 cycles after the previous
+stored mark's stamp is not stored and counts in TM_STATUS.MISSED. Time marks
+are ignored in the other modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Record (code)
+     - Status
+   * - PPS fired
+     - 0x20, word 1 the sample index *n* of the edge, word 2 commanded time
+       integer samples, word 3 [31:0] commanded fraction and [63:32] the
+       quantization error, word 4 [2:0] the slot *s*
+     - PPS_STATUS.FIRED, PPS_QERR, IRQ_STATUS.PPS_FIRED
+   * - PPS skipped
+     - 0x21, word 1 the sample index of the skip decision, words 2 and 3 the
+       commanded time as above
+     - PPS_STATUS.SKIPPED, IRQ_STATUS.PPS_SKIPPED
+   * - time mark
+     - 0x22, word 1 the stamp's sample index, word 2 the same, word 3 [31:0]
+       the stamp's fraction
+     - TM_TIME, TM_STATUS.CAPTURED, IRQ_STATUS.TIME_MARK
+
+A reset takes ``pps`` low within three cycles of ``rst_n`` falling, disarms
+every command and clears every PPS and time-mark status.
 
 Acquisition
 -----------

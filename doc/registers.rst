@@ -558,6 +558,11 @@ Measurement, PPS and time-mark registers
      - RO
      - 0
      - time-mark time, fraction in 2^-32 sample
+   * - 0x10250
+     - PPS_PERIOD_FRAC
+     - RW
+     - 0
+     - free-running period, fraction in 2^-32 sample
 
 Address 0x1021C is unmapped.
 
@@ -638,6 +643,12 @@ the measurement records also carry.
      - OVERRUN
      - W1C
      - a time mark arrived while CAPTURED was set and was not stored
+   * - TM_STATUS
+     - [23:16]
+     - MISSED
+     - RO
+     - time marks closer than 16 cycles to the previous stored mark,
+       saturating at 255, cleared by reset
 
 The write of PPS_TIME_HI arms the command held in PPS_TIME_HI, PPS_TIME_LO
 and PPS_TIME_FRAC, so firmware writes PPS_TIME_FRAC and PPS_TIME_LO first.

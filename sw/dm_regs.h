@@ -144,6 +144,7 @@
 #define DM_TM_TIME_LO 0x10244u
 #define DM_TM_TIME_HI 0x10248u
 #define DM_TM_TIME_FRAC 0x1024Cu
+#define DM_PPS_PERIOD_FRAC 0x10250u
 
 #define DM_MEAS_CTRL_START (1u << 0)
 #define DM_MEAS_CTRL_STOP (1u << 1)
@@ -174,6 +175,8 @@
 
 #define DM_TM_STATUS_CAPTURED (1u << 8)
 #define DM_TM_STATUS_OVERRUN (1u << 9)
+#define DM_TM_STATUS_MISSED_SHIFT 16
+#define DM_TM_STATUS_MISSED_MASK 0x00FF0000u
 
 /* acquisition registers */
 #define DM_ACQ_CMD 0x10400u
