@@ -1,0 +1,2 @@
+-GENGINES=1
+-f dv/unit/bj/bj_tb.f
