@@ -1,12 +1,12 @@
 dm_dma record DMA
 =================
 
-dm_dma takes the record streams of dm_time, dm_trk and dm_acq into five
-record queues, gives each record a slot and a sequence number in one of four
-rings in system memory, and writes it there through a 64-bit AXI4 write
-master. It keeps each ring's allocation, producer and drop accounting, halts a
-ring on an error response, and raises each ring's interrupt by count and by
-timeout.
+dm_dma takes the record streams of dm_time, dm_trk, dm_acq and dm_rec_mux
+into six record queues, gives each record a slot and a sequence number in
+one of four rings in system memory, and writes it there through a 64-bit
+AXI4 write master. It keeps each ring's allocation, producer and drop
+accounting, halts a ring on an error response, and raises each ring's
+interrupt by count and by timeout.
 
 A record reaches memory in four steps. Its beats are stored in the queue of
 its port. When it is whole and at the head of its queue, the allocator picks
@@ -99,20 +99,27 @@ move at least 64 beats per 1,000 cycles, which is more than ten times the
 * The dm_trk event queue holds 64 records, more than the 36 that dm_trk's
   event FIFOs can hold in the full build, so a burst that empties all of them
   at once does not drop.
+* The channel-event queue holds 64 records, two for each of the 32 channels,
+  so an event record and a symbol record of every channel, sent back to back
+  by dm_bj and dm_sync through dm_rec_mux, do not drop.
 * dm_time's events (PPS, time marks, dropped epochs) and acquisition records
   are firmware or second-scale events, and 8 and 4 records give ample margin.
 
-The correlator-dump and dm_trk event queues exceed 4,096 bits and use RAM
-macros. The others fit in 4,096 bits, which ``dm_ram_sp`` maps to flops.
+The correlator-dump, dm_trk event and channel-event queues exceed 4,096 bits
+and use RAM macros. The others fit in 4,096 bits, which ``dm_ram_sp`` maps to
+flops.
 
 Allocation
 ----------
 
-The allocator serves the five queues round-robin, one whole committed record
-at a time. It decides in a cycle in which no record is being read, so the
-decision for the next record falls in the gap between two read cycles and
-records leave back to back. The event ports 3 and 4 share ring 3 and are
-therefore merged by whole records in the same round-robin order.
+The allocator serves the six queues round-robin in port order (``s_meas``,
+``s_dump``, ``s_acq``, ``s_trk_evt``, ``s_time_evt``, ``s_chan_evt``), one
+whole committed record at a time, starting after the queue it served last.
+It decides in a cycle in which no record is being read, so the decision for
+the next record falls in the gap between two read cycles and records leave
+back to back. The three event ports share ring 3 and are therefore merged by
+whole records in the same round-robin order. Up to three of them can drop a
+record in one cycle, and each drop counts.
 
 A record at the head of its queue is allocated on ring *r* when the ring is
 enabled, not halted, and A - C < 2^k, with A the allocation index, C the
@@ -275,6 +282,10 @@ s_time_evt_valid        in    1        dm_time event record beat (port 4)
 s_time_evt_ready        out   1        high after reset
 s_time_evt_data         in    64
 s_time_evt_last         in    1
+s_chan_evt_valid        in    1        dm_rec_mux record beat (port 5)
+s_chan_evt_ready        out   1        high after reset
+s_chan_evt_data         in    64
+s_chan_evt_last         in    1
 ring_base               in    4 x 28   base address bits [39:12] (level)
 ring_size               in    4 x 5    k, ring of 2^k slots (level)
 ring_enable             in    4        enable (level)
@@ -318,6 +329,62 @@ after the response that publishes, and ``ring_halted``, ``ring_fail``,
 ``ring_resp``, ``irq_halt_set`` and the restored ``ring_alloc`` the cycle after
 an error response.
 
+Record merge
+------------
+
+``dm_rec_mux`` merges the record streams of ``dm_bj`` and ``dm_sync`` into
+the ``s_chan_evt`` port. Its parameter ``SOURCES`` (2 in ``dm_top``) sets the
+number of input streams, which use the same 64-bit beats and ``valid``,
+``ready`` and ``last`` as every record port.
+
+The merge works on whole records. While no record is open, the mux grants
+the first source after the one it granted last, in index order and cyclically,
+that presents a beat, and takes that beat in the same cycle. The grant then
+stays with that source until its beat with ``last`` is taken, and only the
+granted source sees ``ready``. A source that drops ``valid`` inside its
+record keeps the grant, so records are never interleaved. The first beat of
+the next record can be taken in the cycle after the last beat of the one
+before, so records from waiting sources pass at one beat per cycle without a
+gap.
+
+Accepted beats go through a two-beat buffer whose head drives the output, so
+``m_valid``, ``m_data`` and ``m_last`` come from registers and a beat appears
+on the output one cycle after it is taken at the earliest. The buffer takes a
+beat whenever it holds fewer than two, so ``s_ready`` does not depend on
+``m_ready`` in the same cycle, and one beat per cycle passes while
+``m_ready`` stays high. At a record start ``s_ready`` of the chosen source
+follows the sources' ``s_valid`` in the same cycle, which is what lets the
+first beat pass without a gap. ``rst_n`` clears the grant and the buffer, and
+``m_valid`` and every ``s_ready`` are low while it is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock, synchronous reset, active low
+   * - ``s_valid``, ``s_ready``, ``s_last``
+     - in, out, in
+     - ``SOURCES``
+     - one bit per source stream
+   * - ``s_data``
+     - in
+     - 64 ``SOURCES``
+     - beat of source *i* in bits [64 *i* + 63 : 64 *i*]
+   * - ``m_valid``, ``m_ready``, ``m_last``
+     - out, in, out
+     - 1
+     - merged stream
+   * - ``m_data``
+     - out
+     - 64
+     - merged beat
+
 Verification
 ------------
 
@@ -334,7 +401,7 @@ allocation is less than a ring size ahead of ``ring_cons`` as it was two
 cycles earlier, that P never passes A, and that the in-flight count stays
 bounded.
 
-The unit testbench (``dv/unit/dma``) drives the five ports, plays firmware
+The unit testbench (``dv/unit/dma``) drives the six ports, plays firmware
 (consumes and checks records in memory, restarts halted rings, clears
 interrupts, toggles enables) and models an AXI memory with random
 backpressure, random response latency and injected SLVERR and DECERR. A ring
@@ -371,6 +438,36 @@ record start on one of the ring's ports in that cycle.
      - as ``random``, with three resets in mid-traffic and a record beat
        presented in the first cycle after each reset
      - all checks
+
+The DMA testbench checks in the ``smooth``, ``random`` and ``reset`` modes
+that every port had at least one record written.
+
+``dm_rec_mux`` has its own checker (``dv/checkers/dm_rec_mux_checker.sv``,
+bound by ``dv/checkers/dm_rec_mux_bind.sv``). It asserts that ``s_ready`` is
+high for at most one source, that a grant is held from the first beat of a
+record to its last with no beat of another source taken in between, that a
+waiting beat is taken whenever the output buffer has room, that the output
+is held while not ready, that the sources hold their beats, and that nothing
+is valid or ready in reset. The unit testbench ``dv/unit/recmux`` drives two
+sources with records of 1 to 16 beats. A scoreboard in the testbench checks
+every accepted beat against the source, the round-robin choice at every
+record start against the sources that were waiting, and every output beat and
+``m_last`` against the order of acceptance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``recmux_random``
+     - random gaps inside and between records (20%), ``m_ready`` high 60% of
+       cycles, 30,000 cycles
+     - all checks
+   * - ``recmux_full``
+     - both sources always waiting, ``m_ready`` always high
+     - all checks, one output beat in every cycle from the first beat to the
+       last
 
 Not covered by the testbench: changes of base or size between runs, size
 fields of 0 or above 16, addresses that wrap at 2^40, a consumer index that

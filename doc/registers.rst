@@ -21,7 +21,7 @@ Address map
      - global registers
    * - 0x10040 to 0x1007F
      - front-end registers
-   * - 0x10200 to 0x1024F
+   * - 0x10200 to 0x10253
      - measurement, PPS and time-mark registers
    * - 0x10400 to 0x10423
      - acquisition registers
@@ -302,6 +302,9 @@ consistent 64-bit count.
 SEC_CODE0 to SEC_CODE3 hold the four secondary codes that the loop processor
 and the sync unit use. CH_MODE selects one of them for each channel.
 
+SYNC_CFG keeps every bit written and drives ``sync_cfg``. ``dm_regs`` does
+not interpret its fields.
+
 TRK_OVERRUN counts the records that the loop processor drops in overload
 before they reach a ring. DUMP counts the correlator dumps that found both
 entries of their channel occupied (``trk_dump_overrun``), and EVENT counts
@@ -540,7 +543,7 @@ Measurement, PPS and time-mark registers
      - quantization error of the last PPS fired, signed, 2^-32 sample
    * - 0x10240
      - TM_STATUS
-     - W1C
+     - RO, W1C
      - 0
      - time-mark status
    * - 0x10244
@@ -658,12 +661,14 @@ K = 16 cycles from the handshake cycle. PPS_QERR is loaded from ``pps_qerr``
 when the PPS fires. A time mark is stored in TM_TIME when CAPTURED is clear,
 or is being cleared in the same cycle, and sets CAPTURED. A time mark that
 finds CAPTURED set and not being cleared sets OVERRUN and leaves TM_TIME as
-it is, so the three TM_TIME words always belong to one mark.
+it is, so the three TM_TIME words always belong to one mark. PPS_PERIOD_FRAC
+drives ``pps_period_frac``, and TM_STATUS.MISSED shows the PPS unit's
+``tm_missed`` count as it is in the cycle the read samples the registers.
 
 The PPS and time-mark unit is not built yet. Until it is, its registers are
 storage with the reset values above, PPS_MODE has no effect, ``pps`` stays
-low, ARMED, FIRED, SKIPPED, CAPTURED and OVERRUN stay 0, and PPS_QERR and
-TM_TIME stay 0.
+low, ARMED, FIRED, SKIPPED, CAPTURED, OVERRUN and MISSED stay 0, and PPS_QERR
+and TM_TIME stay 0.
 
 Acquisition registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -878,7 +883,7 @@ Channel *c* has its page at 0x11000 + 0x80 *c* + offset.
      - CH_MODE
      - RW shadow
      - 0
-     - replicas, code slots, secondary code, coherent length, bump-jump
+     - replicas, code slots, secondary code, bump-jump
    * - 0x0C
      - CH_SPACING
      - RW shadow
@@ -1098,8 +1103,12 @@ CH_LOOP_CTRL keeps bits 0 to 6, 8 to 10 and 16 to 27, the coefficient words
 CH_DLL_K1 to CH_FLL_K1 keep bits 0 to 20, and CH_LOCK_CFG and the override
 rates keep all 32 bits. The other bits read as 0. CH_CNO and CH_TRK show the
 channel's loop status word (``trk_status``), CH_LATE the engine's late-update
-count (``ch_late_count``), and bits 0 to 3 of CH_STATUS the engine's channel
-state (``ch_state``).
+count (``ch_late_count``), CH_BJ_STATUS and CH_SYNC_STATUS the channel's
+words of ``bj_status`` and ``sync_status``, and bits 0 to 3 of CH_STATUS the
+engine's channel state (``ch_state``). These are the input values in the
+cycle the read samples the registers. A write of CH_MODE stores bits [21:0]
+and 24, and bits [23:22] read 0. ``ch_pilot_replica`` carries the active
+PILOT_REPLICA, which follows the shadow-set rules with CH_BJ and BJ_ENABLE.
 
 A write of CH_CMD with one command bit set sends one command on the engine
 command bus two cycles after its handshake cycle, with the channel number,
@@ -1146,6 +1155,53 @@ operands. ``dm_regs`` does not check them. START_LATE is set by the engine's
 code 0x15 for the channel. IRQ_STATUS.START_LATE is set by every
 ``start_late`` pulse.
 
+Sync slews
+~~~~~~~~~~
+
+``dm_sync`` asks for a slew of whole code periods on one channel with a
+request that it holds, with ``sync_slew_channel`` and ``sync_slew_chips``,
+until ``sync_slew_ready``. ``dm_regs`` sends the request on the engine
+command bus at the end of the command window of a sample in which no
+firmware command is sent, so it never meets a firmware command there.
+
+The request is examined in cycle *t0(c)* + 8, the last cycle in which a
+write with its handshake cycle in sample *c* (cycles *t0(c)* to
+*t0(c)* + 7) is decoded. It is taken when ``sync_slew_valid`` is high in
+that cycle and no CH_CMD write of sample *c* sends a command. A CH_CMD write
+that sends nothing (no command bit, several bits, or a page that the build
+lacks) does not hold it back. ``sync_slew_ready`` comes from a register and
+is high for one cycle, *t0(c)* + 9, which is the handshake cycle, and the
+SLEW is on the command bus in the same cycle. A request that meets a
+firmware command in its sample waits for the next sample without one. At
+most one request is taken in a sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value of a sync slew
+   * - ``cmd_channel``
+     - ``sync_slew_channel``
+   * - ``cmd_op``
+     - 3 (SLEW)
+   * - ``cmd_index``
+     - *c*, the sample in whose window the SLEW is sent
+   * - ``cmd_slew``
+     - {``sync_slew_chips``, 32'd0}, whole chips and zero fraction
+   * - ``cmd_start_index``, ``cmd_code_phase``, ``cmd_carr_phase``,
+       ``cmd_code_rate``, ``cmd_carr_rate``, ``cmd_mode``
+     - from the channel's page as a firmware command forms them, with the
+       page as it is in cycle *t0(c)* + 8, which includes every page write
+       whose handshake cycle is *t0(c)* + 6 or earlier
+
+A sync slew has no effect in ``dm_regs``, and CH_SLEW_FRAC and CH_SLEW_CHIPS
+keep their values. In the engine it is an ordinary SLEW: it is due at
+*c* + ``SLEW_LEAD``, it replaces a SLEW of the channel that is still
+pending, and a later SLEW of the channel, from firmware or from ``dm_sync``,
+replaces it while it is pending. A STOP or START of the channel clears it as
+it clears any pending SLEW. A request for a channel whose page the build
+lacks is taken in the same way and sends nothing.
+
 Connections of dm_regs
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1166,10 +1222,11 @@ engine *e* at field *e*.
      - slave
      - top
      - AXI4-Lite port of the block
-   * - ``sample_index[63:0]``
+   * - ``sample_valid``, ``sample_index[63:0]``
      - in
      - ``dm_fe``
-     - sample count, for TIME_NOW and the sample index of a write
+     - sample strobe, for the sync slew window, and sample count, for
+       TIME_NOW and the sample index of a write
    * - ``cm_valid``, ``cm_ready``, ``cm_write``, ``cm_addr[13:0]``,
        ``cm_wdata[31:0]``, ``cm_rvalid``, ``cm_rdata[31:0]``
      - master
@@ -1256,13 +1313,13 @@ engine *e* at field *e*.
      - ``dm_time``
      - measurement status and events
    * - ``pps_mode[1:0]``, ``pps_time[95:0]``, ``pps_arm``,
-       ``pps_period[31:0]``, ``pps_width[31:0]``
+       ``pps_period[31:0]``, ``pps_period_frac[31:0]``, ``pps_width[31:0]``
      - out
      - PPS unit
      - active PPS mode, commanded time {HI, LO, FRAC}, arming pulse, period,
-       width
+       period fraction, width
    * - ``pps_armed``, ``pps_fired``, ``pps_skipped``, ``pps_qerr[31:0]``,
-       ``tm_valid``, ``tm_time[95:0]``
+       ``tm_valid``, ``tm_time[95:0]``, ``tm_missed[7:0]``
      - in
      - PPS unit
      - PPS and time-mark status and events, tied inactive until the unit is
@@ -1298,3 +1355,40 @@ engine *e* at field *e*.
      - out
      - top
      - interrupt
+
+Verification
+~~~~~~~~~~~~
+
+``dv/checkers/dm_regs_checker.sv``, bound by ``dv/checkers/dm_regs_bind.sv``,
+asserts the AXI4-Lite and code memory handshakes, the register response
+latencies and the sync slew rules: a request held until ``sync_slew_ready``,
+``sync_slew_ready`` only in cycle *t0(c)* + 9 and never within seven cycles
+after a command on the bus, and a SLEW of the requested channel, chips and
+sample index in the same cycle, or no command for a page that the build
+lacks.
+
+The unit testbench ``dv/unit/regs`` drives ``dm_regs`` of a two-engine build
+(16 channels) with an eight-cycle sample strobe, random page writes and
+CH_CMD writes to all 32 pages (one, none or several command bits), and a
+``dm_sync`` stand-in that raises slew requests for random channels, absent
+pages included. A model written from this document predicts, cycle by cycle,
+every command on the bus with all its operands, the cycle of every
+``sync_slew_ready``, and the active PILOT_REPLICA after a START. It also
+checks SYNC_CFG, PPS_PERIOD_FRAC, TM_STATUS.MISSED, CH_BJ_STATUS,
+CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``regs_sync_random``
+     - 3,000 accesses with gaps of up to 12 cycles, a request raised in 5% of
+       the cycles without one
+     - all checks, and at least one slew sent, one taken for an absent page
+       and one held back by a firmware command
+   * - ``regs_sync_busy``
+     - gaps of up to 2 cycles, so most samples carry a firmware write, and a
+       request raised in 20% of the cycles without one
+     - as above

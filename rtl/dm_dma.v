@@ -25,6 +25,10 @@ module dm_dma #(
     output         s_time_evt_ready,
     input  [ 63:0] s_time_evt_data,
     input          s_time_evt_last,
+    input          s_chan_evt_valid,
+    output         s_chan_evt_ready,
+    input  [ 63:0] s_chan_evt_data,
+    input          s_chan_evt_last,
     input  [111:0] ring_base,
     input  [ 19:0] ring_size,
     input  [  3:0] ring_enable,
@@ -64,13 +68,15 @@ module dm_dma #(
 
   `include "dm_defs.vh"
 
-  localparam QUEUES = 5;
+  localparam QUEUES = 6;
   localparam RINGS = `DM_RINGS;
   localparam Q_MEAS = 0;
   localparam Q_DUMP = 1;
   localparam Q_ACQ = 2;
   localparam Q_TRK_EVT = 3;
   localparam Q_TIME_EVT = 4;
+  localparam Q_CHAN_EVT = 5;
+  localparam [QUEUES-1:0] QUEUE_FIRST = 1;
   localparam [2:0] LAST_PAIR_ONE_UNIT = 3'd3;
   localparam [2:0] LAST_PAIR_TWO_UNITS = 3'd7;
   localparam [1:0] PAIR_UNIT_END = 2'd3;
@@ -98,7 +104,7 @@ module dm_dma #(
   wire    [     RINGS-1:0] ring_gen;
   wire    [     RINGS-1:0] ring_alloc_pulse;
   wire    [     RINGS-1:0] ring_alloc_drop;
-  wire    [   2*RINGS-1:0] ring_queue_drop;
+  wire    [   3*RINGS-1:0] ring_queue_drop;
   wire    [     RINGS-1:0] ring_resp_valid;
 
   reg     [           2:0] rr_reg;
@@ -270,15 +276,38 @@ module dm_dma #(
       .read_data   (queue_read_data[128*Q_TIME_EVT+:128])
   );
 
+  dm_dma_queue #(
+      .DEPTH       (512),
+      .RECORD_BEATS(8),
+      .HOLD        (0),
+      .ADDR_W      (8),
+      .COUNT_W     (10)
+  ) u_chan_evt_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_phase  (phase_reg),
+      .s_valid     (s_chan_evt_valid),
+      .s_ready     (s_chan_evt_ready),
+      .s_data      (s_chan_evt_data),
+      .s_last      (s_chan_evt_last),
+      .drop        (queue_drop[Q_CHAN_EVT]),
+      .record_ready(queue_record_ready[Q_CHAN_EVT]),
+      .take        (queue_take[Q_CHAN_EVT]),
+      .skip        (queue_skip),
+      .read        (queue_read[Q_CHAN_EVT]),
+      .read_data   (queue_read_data[128*Q_CHAN_EVT+:128])
+  );
+
   // rings
   assign ring_queue_drop = {
+    queue_drop[Q_CHAN_EVT],
     queue_drop[Q_TIME_EVT],
     queue_drop[Q_TRK_EVT],
-    1'b0,
+    2'b00,
     queue_drop[Q_ACQ],
-    1'b0,
+    2'b00,
     queue_drop[Q_DUMP],
-    1'b0,
+    2'b00,
     queue_drop[Q_MEAS]
   };
 
@@ -298,7 +327,7 @@ module dm_dma #(
           .coal_clear  (coal_clear[r]),
           .alloc       (ring_alloc_pulse[r]),
           .alloc_drop  (ring_alloc_drop[r]),
-          .queue_drop  (ring_queue_drop[2*r+:2]),
+          .queue_drop  (ring_queue_drop[3*r+:3]),
           .resp_valid  (ring_resp_valid[r]),
           .resp_gen    (resp_gen),
           .resp_last   (resp_last),
@@ -326,7 +355,7 @@ module dm_dma #(
   endgenerate
 
   // round-robin pick of a whole record
-  assign pick_ready = {3'b000, queue_record_ready};
+  assign pick_ready = {2'b00, queue_record_ready};
 
   always @(*) begin
     pick       = rr_reg;
@@ -343,10 +372,10 @@ module dm_dma #(
     end
   end
 
-  assign pick_ring = (pick == Q_TIME_EVT) ? `DM_RING_EVENT : pick[1:0];
+  assign pick_ring = (pick >= Q_TRK_EVT) ? `DM_RING_EVENT : pick[1:0];
   assign pick_ok = ring_can_alloc[pick_ring];
   assign decide = !busy_reg && pick_found;
-  assign queue_take = decide ? (5'b00001 << pick) : 5'b00000;
+  assign queue_take = decide ? (QUEUE_FIRST << pick) : {QUEUES{1'b0}};
   assign queue_skip = !pick_ok;
 
   always @(posedge clk) begin
@@ -361,7 +390,7 @@ module dm_dma #(
   assign last_pair  = (cur_queue_reg == Q_DUMP) ? LAST_PAIR_TWO_UNITS : LAST_PAIR_ONE_UNIT;
   assign unit_first = cur_pair_reg[1:0] == 2'd0;
   assign read_issue = phase_reg && busy_reg && w_room && (aw_room || !unit_first);
-  assign queue_read = read_issue ? (5'b00001 << cur_queue_reg) : 5'b00000;
+  assign queue_read = read_issue ? (QUEUE_FIRST << cur_queue_reg) : {QUEUES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin

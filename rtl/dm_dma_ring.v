@@ -11,7 +11,7 @@ module dm_dma_ring (
     input         coal_clear,
     input         alloc,
     input         alloc_drop,
-    input  [ 1:0] queue_drop,
+    input  [ 2:0] queue_drop,
     input         resp_valid,
     input         resp_gen,
     input         resp_last,
@@ -133,7 +133,7 @@ module dm_dma_ring (
   end
 
   // drop counter
-  assign drop_step = {2'b00, queue_drop[0]} + {2'b00, queue_drop[1]} +
+  assign drop_step = {2'b00, queue_drop[0]} + {2'b00, queue_drop[1]} + {2'b00, queue_drop[2]} +
       {2'b00, alloc_drop} + {2'b00, lost};
 
   always @(posedge clk) begin

@@ -26,6 +26,7 @@ module dm_regs #(
     output [31:0] s_axil_rdata,
     output [ 1:0] s_axil_rresp,
 
+    input        sample_valid,
     input [63:0] sample_index,
 
     output [ 2:0] fe_phase,
@@ -86,9 +87,20 @@ module dm_regs #(
     output [       10239:0] ch_loop_cfg,
     output [         511:0] ch_bj_cfg,
     output [          31:0] ch_bj_enable,
-    output [          63:0] ch_coh_len,
+    output [          63:0] ch_pilot_replica,
     output [          63:0] ch_sec_sel,
     output [          99:0] sec_code,
+
+    input  [511:0] bj_status,
+    input  [511:0] sync_status,
+    input          bj_irq_jump,
+    input          bj_irq_fail,
+    input          sync_irq,
+    output [ 31:0] sync_cfg,
+    input          sync_slew_valid,
+    output         sync_slew_ready,
+    input  [  4:0] sync_slew_channel,
+    input  [ 31:0] sync_slew_chips,
 
     output        meas_start,
     output        meas_stop,
@@ -109,6 +121,7 @@ module dm_regs #(
     output [95:0] pps_time,
     output        pps_arm,
     output [31:0] pps_period,
+    output [31:0] pps_period_frac,
     output [31:0] pps_width,
     input         pps_armed,
     input         pps_fired,
@@ -116,6 +129,7 @@ module dm_regs #(
     input  [31:0] pps_qerr,
     input         tm_valid,
     input  [95:0] tm_time,
+    input  [ 7:0] tm_missed,
 
     output        capture_start,
     output [63:0] capture_index,
@@ -159,32 +173,48 @@ module dm_regs #(
 );
 
   // register bus
-  wire        reg_wr_valid;
+  wire reg_wr_valid;
   wire [14:0] reg_wr_addr;
   wire [31:0] reg_wr_data;
   wire [63:0] reg_wr_index;
-  wire        reg_rd_valid;
+  wire reg_rd_valid;
   wire [14:0] reg_rd_addr;
 
-  wire        glob_wr_hit;
-  wire        glob_wr_error;
+  wire glob_wr_hit;
   wire [31:0] glob_rd_data;
-  wire        glob_rd_hit;
-  wire        fe_wr_hit;
+  wire glob_rd_hit;
+  wire time_wr_hit;
+  wire time_wr_error;
+  wire [31:0] time_rd_data;
+  wire time_rd_hit;
+  wire acq_wr_hit;
+  wire acq_wr_error;
+  wire [31:0] acq_rd_data;
+  wire acq_rd_hit;
+  wire fe_wr_hit;
   wire [31:0] fe_rd_data;
-  wire        fe_rd_hit;
-  wire        ring_wr_hit;
+  wire fe_rd_hit;
+  wire ring_wr_hit;
   wire [31:0] ring_rd_data;
-  wire        ring_rd_hit;
-  wire        chan_wr_hit;
-  wire        chan_wr_error;
+  wire ring_rd_hit;
+  wire chan_wr_hit;
+  wire chan_wr_error;
   wire [31:0] chan_rd_data;
-  wire        chan_rd_hit;
-  wire        overrun_wr_hit;
+  wire chan_rd_hit;
+  wire overrun_wr_hit;
   wire [31:0] overrun_rd_data;
-  wire        overrun_rd_hit;
-  wire        start_late_any;
-  wire        trk_overrun_any;
+  wire overrun_rd_hit;
+  wire start_late_any;
+  wire trk_overrun_any;
+  wire global_apply;
+
+  wire        wr_hit_any = glob_wr_hit | time_wr_hit | acq_wr_hit | fe_wr_hit | ring_wr_hit
+      | chan_wr_hit | overrun_wr_hit;
+  wire wr_error_any = time_wr_error | acq_wr_error | chan_wr_error;
+  wire [31:0] rd_data_any = glob_rd_data | time_rd_data | acq_rd_data | fe_rd_data | ring_rd_data
+      | chan_rd_data | overrun_rd_data;
+  wire        rd_hit_any = glob_rd_hit | time_rd_hit | acq_rd_hit | fe_rd_hit | ring_rd_hit
+      | chan_rd_hit | overrun_rd_hit;
 
   dm_regs_axil u_axil (
       .clk           (clk),
@@ -220,12 +250,12 @@ module dm_regs #(
       .reg_wr_addr   (reg_wr_addr),
       .reg_wr_data   (reg_wr_data),
       .reg_wr_index  (reg_wr_index),
-      .reg_wr_hit    (glob_wr_hit | fe_wr_hit | ring_wr_hit | chan_wr_hit | overrun_wr_hit),
-      .reg_wr_error  (glob_wr_error | chan_wr_error),
+      .reg_wr_hit    (wr_hit_any),
+      .reg_wr_error  (wr_error_any),
       .reg_rd_valid  (reg_rd_valid),
       .reg_rd_addr   (reg_rd_addr),
-      .reg_rd_data   (glob_rd_data | fe_rd_data | ring_rd_data | chan_rd_data | overrun_rd_data),
-      .reg_rd_hit    (glob_rd_hit | fe_rd_hit | ring_rd_hit | chan_rd_hit | overrun_rd_hit)
+      .reg_rd_data   (rd_data_any),
+      .reg_rd_hit    (rd_hit_any)
   );
 
   dm_regs_glob #(
@@ -233,26 +263,59 @@ module dm_regs #(
       .FFT_POINTS(FFT_POINTS),
       .DWELLS    (DWELLS)
   ) u_glob (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_wr_valid   (reg_wr_valid),
+      .reg_wr_addr    (reg_wr_addr),
+      .reg_wr_data    (reg_wr_data),
+      .reg_wr_hit     (glob_wr_hit),
+      .reg_rd_valid   (reg_rd_valid),
+      .reg_rd_addr    (reg_rd_addr),
+      .reg_rd_data    (glob_rd_data),
+      .reg_rd_hit     (glob_rd_hit),
+      .sample_index   (sample_index),
+      .sec_code       (sec_code),
+      .sync_cfg       (sync_cfg),
+      .irq_coal_set   (irq_coal_set),
+      .irq_halt_set   (irq_halt_set),
+      .search_done    (search_done),
+      .capture_done   (capture_done),
+      .cmd_refused    (cmd_refused),
+      .capture_late   (capture_late),
+      .meas_late      (meas_late),
+      .start_late_any (start_late_any),
+      .pps_fired      (pps_fired),
+      .pps_skipped    (pps_skipped),
+      .tm_valid       (tm_valid),
+      .meas_dropped   (meas_dropped),
+      .trk_overrun_any(trk_overrun_any),
+      .bj_irq_jump    (bj_irq_jump),
+      .bj_irq_fail    (bj_irq_fail),
+      .sync_irq       (sync_irq),
+      .coal_clear     (coal_clear),
+      .irq            (irq)
+  );
+
+  dm_regs_time u_time (
       .clk               (clk),
       .rst_n             (rst_n),
       .reg_wr_valid      (reg_wr_valid),
       .reg_wr_addr       (reg_wr_addr),
       .reg_wr_data       (reg_wr_data),
       .reg_wr_index      (reg_wr_index),
-      .reg_wr_hit        (glob_wr_hit),
-      .reg_wr_error      (glob_wr_error),
+      .reg_wr_hit        (time_wr_hit),
+      .reg_wr_error      (time_wr_error),
       .reg_rd_valid      (reg_rd_valid),
       .reg_rd_addr       (reg_rd_addr),
-      .reg_rd_data       (glob_rd_data),
-      .reg_rd_hit        (glob_rd_hit),
-      .sample_index      (sample_index),
-      .sec_code          (sec_code),
+      .reg_rd_data       (time_rd_data),
+      .reg_rd_hit        (time_rd_hit),
       .meas_start        (meas_start),
       .meas_stop         (meas_stop),
       .meas_origin       (meas_origin),
       .meas_index        (meas_index),
       .global_pending    (global_pending),
       .global_period     (global_period),
+      .global_apply      (global_apply),
       .global_applied    (global_applied),
       .meas_running      (meas_running),
       .meas_busy         (meas_busy),
@@ -265,6 +328,7 @@ module dm_regs #(
       .pps_time          (pps_time),
       .pps_arm           (pps_arm),
       .pps_period        (pps_period),
+      .pps_period_frac   (pps_period_frac),
       .pps_width         (pps_width),
       .pps_armed         (pps_armed),
       .pps_fired         (pps_fired),
@@ -272,31 +336,43 @@ module dm_regs #(
       .pps_qerr          (pps_qerr),
       .tm_valid          (tm_valid),
       .tm_time           (tm_time),
-      .capture_start     (capture_start),
-      .capture_index     (capture_index),
-      .capture_dwells    (capture_dwells),
-      .search_start      (search_start),
-      .search_slot_a     (search_slot_a),
-      .search_slot_b     (search_slot_b),
-      .search_two_codes  (search_two_codes),
-      .search_bpsk       (search_bpsk),
-      .search_centre     (search_centre),
-      .acq_cmd_index     (acq_cmd_index),
-      .acq_half_span     (acq_half_span),
-      .acq_dwells        (acq_dwells),
-      .twiddle_ready     (twiddle_ready),
-      .capture_busy      (capture_busy),
-      .search_busy       (search_busy),
-      .capture_done      (capture_done),
-      .search_done       (search_done),
-      .cmd_refused       (cmd_refused),
-      .capture_late      (capture_late),
-      .irq_coal_set      (irq_coal_set),
-      .irq_halt_set      (irq_halt_set),
-      .coal_clear        (coal_clear),
-      .start_late_any    (start_late_any),
-      .trk_overrun_any   (trk_overrun_any),
-      .irq               (irq)
+      .tm_missed         (tm_missed)
+  );
+
+  dm_regs_acq u_acq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_wr_valid    (reg_wr_valid),
+      .reg_wr_addr     (reg_wr_addr),
+      .reg_wr_data     (reg_wr_data),
+      .reg_wr_index    (reg_wr_index),
+      .reg_wr_hit      (acq_wr_hit),
+      .reg_wr_error    (acq_wr_error),
+      .reg_rd_valid    (reg_rd_valid),
+      .reg_rd_addr     (reg_rd_addr),
+      .reg_rd_data     (acq_rd_data),
+      .reg_rd_hit      (acq_rd_hit),
+      .global_apply    (global_apply),
+      .global_applied  (global_applied),
+      .capture_start   (capture_start),
+      .capture_index   (capture_index),
+      .capture_dwells  (capture_dwells),
+      .search_start    (search_start),
+      .search_slot_a   (search_slot_a),
+      .search_slot_b   (search_slot_b),
+      .search_two_codes(search_two_codes),
+      .search_bpsk     (search_bpsk),
+      .search_centre   (search_centre),
+      .acq_cmd_index   (acq_cmd_index),
+      .acq_half_span   (acq_half_span),
+      .acq_dwells      (acq_dwells),
+      .twiddle_ready   (twiddle_ready),
+      .capture_busy    (capture_busy),
+      .search_busy     (search_busy),
+      .capture_done    (capture_done),
+      .search_done     (search_done),
+      .cmd_refused     (cmd_refused),
+      .capture_late    (capture_late)
   );
 
   dm_regs_overrun #(
@@ -403,6 +479,12 @@ module dm_regs #(
       .cmd_carr_rate       (cmd_carr_rate),
       .cmd_slew            (cmd_slew),
       .cmd_mode            (cmd_mode),
+      .sample_valid        (sample_valid),
+      .sample_index        (sample_index),
+      .sync_slew_valid     (sync_slew_valid),
+      .sync_slew_ready     (sync_slew_ready),
+      .sync_slew_channel   (sync_slew_channel),
+      .sync_slew_chips     (sync_slew_chips),
       .ch_state            (ch_state),
       .ch_late_count       (ch_late_count),
       .mode_applied_valid  (mode_applied_valid),
@@ -413,10 +495,12 @@ module dm_regs #(
       .ev_channel          (ev_channel),
       .ev_code             (ev_code),
       .trk_status          (trk_status),
+      .bj_status           (bj_status),
+      .sync_status         (sync_status),
       .ch_loop_cfg         (ch_loop_cfg),
       .ch_bj_cfg           (ch_bj_cfg),
       .ch_bj_enable        (ch_bj_enable),
-      .ch_coh_len          (ch_coh_len),
+      .ch_pilot_replica    (ch_pilot_replica),
       .ch_sec_sel          (ch_sec_sel),
       .start_late_any      (start_late_any)
   );

@@ -27,6 +27,13 @@ module dm_regs_chan #(
     output reg [63:0] cmd_slew,
     output reg [63:0] cmd_mode,
 
+    input         sample_valid,
+    input  [63:0] sample_index,
+    input         sync_slew_valid,
+    output        sync_slew_ready,
+    input  [ 4:0] sync_slew_channel,
+    input  [31:0] sync_slew_chips,
+
     input  [32*ENGINES-1:0] ch_state,
     input  [64*ENGINES-1:0] ch_late_count,
     input  [   ENGINES-1:0] mode_applied_valid,
@@ -37,10 +44,12 @@ module dm_regs_chan #(
     input  [ 5*ENGINES-1:0] ev_channel,
     input  [ 8*ENGINES-1:0] ev_code,
     input  [         511:0] trk_status,
+    input  [         511:0] bj_status,
+    input  [         511:0] sync_status,
     output [       10239:0] ch_loop_cfg,
     output [         511:0] ch_bj_cfg,
     output [          31:0] ch_bj_enable,
-    output [          63:0] ch_coh_len,
+    output [          63:0] ch_pilot_replica,
     output [          63:0] ch_sec_sel,
 
     output start_late_any
@@ -55,13 +64,16 @@ module dm_regs_chan #(
   // 0x11000 to 0x11fff in words
   localparam [4:0] BLOCK_TAG = 5'b10001;
   localparam [4:0] OFF_CMD = 5'd0;
-  localparam [4:0] OFF_LAST = 5'd27;
+  localparam [4:0] OFF_LAST = 5'd29;
 
   // CH_CMD bits
   localparam CMD_BIT_START = 0;
   localparam CMD_BIT_STOP = 1;
   localparam CMD_BIT_SLEW = 2;
   localparam CMD_BIT_APPLY = 3;
+
+  // sample_valid of sample c delayed to cycle t0(c) + 8
+  localparam WINDOW_END = 8;
 
   wire       wr_block = reg_wr_addr[14:10] == BLOCK_TAG;
   wire [4:0] wr_page = reg_wr_addr[9:5];
@@ -117,33 +129,35 @@ module dm_regs_chan #(
           && ev_code[8*ENGINE+:8] == `DM_EVT_UPDATE_LATE;
 
       dm_regs_page u_page (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .wr_en       (page_write & selected),
-          .wr_offset   (wr_offset),
-          .wr_data     (reg_wr_data),
-          .start       (cmd_go & selected & cmd_bits[CMD_BIT_START]),
-          .apply       (cmd_go & selected & cmd_bits[CMD_BIT_APPLY]),
-          .rd_offset   (rd_offset),
-          .rd_data     (page_rd_data[channel]),
-          .engine_state(ch_state[4*channel+:4]),
-          .trk_status  (trk_status[16*channel+:16]),
-          .late_count  (ch_late_count[8*channel+:8]),
-          .mode_applied(mode_applied),
-          .start_late  (start_late),
-          .update_late (update_late),
-          .start_index (page_start[channel]),
-          .code_phase  (page_phase[channel]),
-          .carr_phase  (page_carr[channel]),
-          .code_rate   (page_code_rate[channel]),
-          .carr_rate   (page_carr_rate[channel]),
-          .slew        (page_slew[channel]),
-          .mode        (page_mode[channel]),
-          .loop_cfg    (ch_loop_cfg[320*channel+:320]),
-          .bj_cfg      (ch_bj_cfg[16*channel+:16]),
-          .bj_enable   (ch_bj_enable[channel]),
-          .coh_len     (ch_coh_len[2*channel+:2]),
-          .sec_sel     (ch_sec_sel[2*channel+:2])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .wr_en        (page_write & selected),
+          .wr_offset    (wr_offset),
+          .wr_data      (reg_wr_data),
+          .start        (cmd_go & selected & cmd_bits[CMD_BIT_START]),
+          .apply        (cmd_go & selected & cmd_bits[CMD_BIT_APPLY]),
+          .rd_offset    (rd_offset),
+          .rd_data      (page_rd_data[channel]),
+          .engine_state (ch_state[4*channel+:4]),
+          .trk_status   (trk_status[16*channel+:16]),
+          .late_count   (ch_late_count[8*channel+:8]),
+          .mode_applied (mode_applied),
+          .start_late   (start_late),
+          .update_late  (update_late),
+          .bj_status    (bj_status[16*channel+:16]),
+          .sync_status  (sync_status[16*channel+:16]),
+          .start_index  (page_start[channel]),
+          .code_phase   (page_phase[channel]),
+          .carr_phase   (page_carr[channel]),
+          .code_rate    (page_code_rate[channel]),
+          .carr_rate    (page_carr_rate[channel]),
+          .slew         (page_slew[channel]),
+          .mode         (page_mode[channel]),
+          .loop_cfg     (ch_loop_cfg[320*channel+:320]),
+          .bj_cfg       (ch_bj_cfg[16*channel+:16]),
+          .bj_enable    (ch_bj_enable[channel]),
+          .pilot_replica(ch_pilot_replica[2*channel+:2]),
+          .sec_sel      (ch_sec_sel[2*channel+:2])
       );
     end
 
@@ -151,21 +165,57 @@ module dm_regs_chan #(
       assign ch_loop_cfg[10239:320*CHANNELS] = {320 * (PAGES - CHANNELS) {1'b0}};
       assign ch_bj_cfg[511:16*CHANNELS] = {16 * (PAGES - CHANNELS) {1'b0}};
       assign ch_bj_enable[31:CHANNELS] = {(PAGES - CHANNELS) {1'b0}};
-      assign ch_coh_len[63:2*CHANNELS] = {2 * (PAGES - CHANNELS) {1'b0}};
+      assign ch_pilot_replica[63:2*CHANNELS] = {2 * (PAGES - CHANNELS) {1'b0}};
       assign ch_sec_sel[63:2*CHANNELS] = {2 * (PAGES - CHANNELS) {1'b0}};
-      wire unused_trk_status = ^trk_status[511:16*CHANNELS];
+      wire unused_status = ^{
+        trk_status[511:16*CHANNELS], bj_status[511:16*CHANNELS], sync_status[511:16*CHANNELS]
+      };
     end
   endgenerate
 
-  wire [CHANNEL_W-1:0] wr_channel = wr_page[CHANNEL_W-1:0];
-  wire [CHANNEL_W-1:0] rd_channel = rd_page[CHANNEL_W-1:0];
+  wire [ CHANNEL_W-1:0] wr_channel = wr_page[CHANNEL_W-1:0];
+  wire [ CHANNEL_W-1:0] rd_channel = rd_page[CHANNEL_W-1:0];
+  wire [ CHANNEL_W-1:0] sync_channel = sync_slew_channel[CHANNEL_W-1:0];
+
+  // a sync slew waits for the end of a sample's command window, when every
+  // firmware command of that sample has been decoded, and goes out only in a
+  // sample without one, so the two never meet on the bus
+  reg  [WINDOW_END-1:0] window_age_reg;
+  reg                   window_fw_reg;
+  reg  [          63:0] window_index_reg;
+  reg                   sync_ready_reg;
+
+  wire                  window_end = window_age_reg[WINDOW_END-1];
+  wire                  window_fw = window_fw_reg | cmd_go;
+  wire                  sync_take = window_end & sync_slew_valid & ~window_fw;
+  wire                  sync_send = sync_take & (sync_slew_channel < CHANNELS);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_age_reg <= {WINDOW_END{1'b0}};
+      window_fw_reg  <= 1'b0;
+      sync_ready_reg <= 1'b0;
+    end else begin
+      window_age_reg <= {window_age_reg[WINDOW_END-2:0], sample_valid};
+      window_fw_reg  <= ~sample_valid & window_fw;
+      sync_ready_reg <= sync_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sample_valid) begin
+      window_index_reg <= sample_index;
+    end
+  end
+
+  assign sync_slew_ready = sync_ready_reg;
 
   // command bus
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_valid <= 1'b0;
     end else begin
-      cmd_valid <= cmd_go;
+      cmd_valid <= cmd_go | sync_send;
     end
   end
 
@@ -181,6 +231,17 @@ module dm_regs_chan #(
       cmd_carr_rate <= page_carr_rate[wr_channel];
       cmd_slew <= page_slew[wr_channel];
       cmd_mode <= page_mode[wr_channel];
+    end else if (sync_send) begin
+      cmd_channel <= sync_slew_channel;
+      cmd_op <= `DM_CMD_SLEW;
+      cmd_index <= window_index_reg;
+      cmd_start_index <= page_start[sync_channel];
+      cmd_code_phase <= page_phase[sync_channel];
+      cmd_carr_phase <= page_carr[sync_channel];
+      cmd_code_rate <= page_code_rate[sync_channel];
+      cmd_carr_rate <= page_carr_rate[sync_channel];
+      cmd_slew <= {sync_slew_chips, 32'd0};
+      cmd_mode <= page_mode[sync_channel];
     end
   end
 

@@ -17,6 +17,8 @@ module dm_regs_page (
     input        mode_applied,
     input        start_late,
     input        update_late,
+    input [15:0] bj_status,
+    input [15:0] sync_status,
 
     output [ 63:0] start_index,
     output [ 64:0] code_phase,
@@ -28,7 +30,7 @@ module dm_regs_page (
     output [319:0] loop_cfg,
     output [ 15:0] bj_cfg,
     output         bj_enable,
-    output [  1:0] coh_len,
+    output [  1:0] pilot_replica,
     output [  1:0] sec_sel
 );
 
@@ -53,6 +55,8 @@ module dm_regs_page (
   localparam [4:0] OFF_CNO = 5'd25;
   localparam [4:0] OFF_TRK = 5'd26;
   localparam [4:0] OFF_LATE = 5'd27;
+  localparam [4:0] OFF_BJ_STATUS = 5'd28;
+  localparam [4:0] OFF_SYNC_STATUS = 5'd29;
 
   localparam LOOP_WORDS = 10;
   localparam MODE_W = 25;
@@ -66,10 +70,11 @@ module dm_regs_page (
   localparam GUARD_W = 5;
 
   // CH_MODE fields
+  localparam MODE_PILOT_LSB = 0;
   localparam MODE_ENGINE_MSB = 19;
   localparam MODE_SEC_LSB = 20;
-  localparam MODE_COH_LSB = 22;
   localparam MODE_BJ_ENABLE = 24;
+  localparam [MODE_W-1:0] MODE_MASK = 25'h13fffff;
 
   // CH_STATUS fields
   localparam STATUS_CODE_LOCK = 4;
@@ -112,14 +117,14 @@ module dm_regs_page (
   reg [31:0] pend_loop_reg[0:LOOP_WORDS-1];
   reg [15:0] pend_bj_reg;
   reg pend_bj_enable_reg;
-  reg [1:0] pend_coh_reg;
+  reg [1:0] pend_pilot_reg;
   reg [1:0] pend_sec_reg;
   reg apply_pending_reg;
   reg apply_pending_next;
   reg [31:0] act_loop_reg[0:LOOP_WORDS-1];
   reg [15:0] act_bj_reg;
   reg act_bj_enable_reg;
-  reg [1:0] act_coh_reg;
+  reg [1:0] act_pilot_reg;
   reg [1:0] act_sec_reg;
 
   reg [GUARD_W-1:0] guard_reg;
@@ -176,7 +181,7 @@ module dm_regs_page (
       slew_chips_reg <= 32'd0;
     end else if (wr_en) begin
       case (wr_offset)
-        OFF_MODE: mode_reg <= wr_data[MODE_W-1:0];
+        OFF_MODE: mode_reg <= wr_data[MODE_W-1:0] & MODE_MASK;
         OFF_SPACING: spacing_reg <= wr_data;
         OFF_BJ: bj_reg <= wr_data[15:0];
         OFF_START_LO: start_index_reg[31:0] <= wr_data;
@@ -234,7 +239,7 @@ module dm_regs_page (
     if (apply) begin
       pend_bj_reg <= bj_reg;
       pend_bj_enable_reg <= mode_reg[MODE_BJ_ENABLE];
-      pend_coh_reg <= mode_reg[MODE_COH_LSB+:2];
+      pend_pilot_reg <= mode_reg[MODE_PILOT_LSB+:2];
       pend_sec_reg <= mode_reg[MODE_SEC_LSB+:2];
     end
   end
@@ -243,17 +248,17 @@ module dm_regs_page (
     if (!rst_n) begin
       act_bj_reg <= 16'd0;
       act_bj_enable_reg <= 1'b0;
-      act_coh_reg <= 2'd0;
+      act_pilot_reg <= 2'd0;
       act_sec_reg <= 2'd0;
     end else if (start) begin
       act_bj_reg <= bj_reg;
       act_bj_enable_reg <= mode_reg[MODE_BJ_ENABLE];
-      act_coh_reg <= mode_reg[MODE_COH_LSB+:2];
+      act_pilot_reg <= mode_reg[MODE_PILOT_LSB+:2];
       act_sec_reg <= mode_reg[MODE_SEC_LSB+:2];
     end else if (take_pending) begin
       act_bj_reg <= pend_bj_reg;
       act_bj_enable_reg <= pend_bj_enable_reg;
-      act_coh_reg <= pend_coh_reg;
+      act_pilot_reg <= pend_pilot_reg;
       act_sec_reg <= pend_sec_reg;
     end
   end
@@ -304,6 +309,8 @@ module dm_regs_page (
       OFF_CNO: rd_data[TRK_CN0_W-1:0] = trk_status[TRK_CN0_W-1:0];
       OFF_TRK: rd_data[15:0] = trk_status;
       OFF_LATE: rd_data[LATE_W-1:0] = late_count;
+      OFF_BJ_STATUS: rd_data[15:0] = bj_status;
+      OFF_SYNC_STATUS: rd_data[15:0] = sync_status;
       default: begin
         for (loop_word = 0; loop_word < LOOP_WORDS; loop_word = loop_word + 1) begin
           if ({27'd0, rd_offset} == LOOP_FIRST + loop_word) begin
@@ -325,7 +332,7 @@ module dm_regs_page (
 
   assign bj_cfg = act_bj_reg;
   assign bj_enable = act_bj_enable_reg;
-  assign coh_len = act_coh_reg;
+  assign pilot_replica = act_pilot_reg;
   assign sec_sel = act_sec_reg;
 
 endmodule

@@ -1,4 +1,6 @@
-module dm_regs_checker (
+module dm_regs_checker #(
+    parameter int ENGINES = 4
+) (
     input        clk,
     input        rst_n,
     input        s_axil_awvalid,
@@ -22,12 +24,28 @@ module dm_regs_checker (
     input [13:0] cm_addr,
     input [31:0] cm_wdata,
     input        cm_rvalid,
-    input        irq
+    input        irq,
+    input        sample_valid,
+    input [63:0] sample_index,
+    input        cmd_valid,
+    input [ 4:0] cmd_channel,
+    input [ 2:0] cmd_op,
+    input [63:0] cmd_index,
+    input [63:0] cmd_slew,
+    input        sync_slew_valid,
+    input        sync_slew_ready,
+    input [ 4:0] sync_slew_channel,
+    input [31:0] sync_slew_chips
 );
 
   localparam int CODE_WORDS = 13824;
   localparam int REGISTER_READ_CYCLES = 3;
   localparam int REGISTER_WRITE_CYCLES = 2;
+  localparam int CHANNELS = 8 * ENGINES;
+  localparam logic [2:0] OP_SLEW = 3'd3;
+
+  // a sync slew goes out in cycle t0(c) + 9 of a sample c with no firmware command
+  localparam int WINDOW_LAST = 9;
 
   wire aw_fire = s_axil_awvalid && s_axil_awready;
   wire w_fire = s_axil_wvalid && s_axil_wready;
@@ -148,6 +166,54 @@ module dm_regs_checker (
 
   a_cm_response :
   assert property (@(posedge clk) disable iff (!rst_n) cm_rvalid |-> cm_reads > 0);
+
+  // sync slew
+  a_sync_slew_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sync_slew_valid && !sync_slew_ready |=> sync_slew_valid && $stable(
+      sync_slew_channel
+  ) && $stable(
+      sync_slew_chips
+  ));
+
+  a_sync_slew_window :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready |-> $past(
+      sample_valid, WINDOW_LAST
+  ) && $past(
+      rst_n, WINDOW_LAST
+  ));
+
+  a_sync_slew_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready |-> !$past(
+      cmd_valid, 1
+  ) && !$past(
+      cmd_valid, 2
+  ) && !$past(
+      cmd_valid, 3
+  ) && !$past(
+      cmd_valid, 4
+  ) && !$past(
+      cmd_valid, 5
+  ) && !$past(
+      cmd_valid, 6
+  ) && !$past(
+      cmd_valid, 7
+  ));
+
+  a_sync_slew_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sync_slew_ready && sync_slew_valid && int'(sync_slew_channel) < CHANNELS |->
+      cmd_valid && cmd_op == OP_SLEW && cmd_channel == sync_slew_channel &&
+      cmd_slew == {sync_slew_chips, 32'd0} && cmd_index == $past(
+      sample_index, WINDOW_LAST
+  ));
+
+  a_sync_slew_absent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sync_slew_ready && int'(sync_slew_channel) >= CHANNELS |-> !cmd_valid);
+
+  c_sync_slew :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_slew_valid && sync_slew_ready);
 
   c_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) ar_fire && write_paired);

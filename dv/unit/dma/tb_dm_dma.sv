@@ -1,6 +1,6 @@
 module tb_dm_dma;
 
-  localparam int PORTS = 5;
+  localparam int PORTS = 6;
   localparam int RINGS = 4;
   localparam int BURST_BEATS = 8;
   localparam int HISTORY = 6;
@@ -114,6 +114,10 @@ module tb_dm_dma;
       .s_time_evt_ready(src_ready[4]),
       .s_time_evt_data (src_data[4]),
       .s_time_evt_last (src_last[4]),
+      .s_chan_evt_valid(src_valid[5]),
+      .s_chan_evt_ready(src_ready[5]),
+      .s_chan_evt_data (src_data[5]),
+      .s_chan_evt_last (src_last[5]),
       .ring_base       (ring_base),
       .ring_size       (ring_size),
       .ring_enable     (ring_enable),
@@ -178,7 +182,7 @@ module tb_dm_dma;
   endfunction
 
   function automatic int port_ring(input int port);
-    return port == 4 ? 3 : port;
+    return port >= 3 ? 3 : port;
   endfunction
 
   function automatic int slot_bytes(input int ring);
@@ -201,6 +205,7 @@ module tb_dm_dma;
   logic [63:0] sent[PORTS][$];
   int          sent_records  [PORTS];
   int          resolved      [PORTS];
+  longint      written       [PORTS];
   int          src_beat      [PORTS];
   bit          src_active    [PORTS];
   int          src_burst_left[PORTS];
@@ -214,7 +219,7 @@ module tb_dm_dma;
     for (int w = 0; w < beats; w++) begin
       word = {$urandom(), $urandom()};
       if (w == 0) begin
-        word[3:0]   = (port >= 3) ? 4'd4 : 4'(port + 1);
+        word[3:0]   = (port == 5) ? 4'd5 : (port >= 3) ? 4'd4 : 4'(port + 1);
         word[7:4]   = 4'd0;
         word[8]     = 1'b0;
         word[31:16] = number[15:0];
@@ -522,6 +527,7 @@ module tb_dm_dma;
       resolved[port] = number + 1;
       bus_record_port = port;
       bus_record_number = number;
+      written[port]++;
       if (beats[0][8] !== bus_record.drop)
         fail($sformatf("ring %0d record %0d: DROP %0b, model %0b", r, bus_record.index,
                        beats[0][8], bus_record.drop));
@@ -915,7 +921,7 @@ module tb_dm_dma;
         w_ready_pct = 80;
         b_latency_max = 150;
         consume_pct = 20;
-        start_pm = '{5, 5, 1, 5, 2};
+        start_pm = '{5, 5, 1, 5, 2, 5};
         burst_period = 12000;
         for (int r = 0; r < RINGS; r++) begin
           cfg_thresh[r] = 4;
@@ -944,7 +950,7 @@ module tb_dm_dma;
         beat_gap_pct = 0;
         first_access = 0;
         stall_until = 3000;
-        src_burst_left = '{32, 32, 4, 64, 8};
+        src_burst_left = '{32, 32, 4, 64, 8, 64};
         traffic_cycles = 4000;
       end
       // full rings, errors, restarts, disables and coalescing
@@ -954,7 +960,7 @@ module tb_dm_dma;
         w_ready_pct = 70;
         b_latency_max = 60;
         consume_pct = 5;
-        start_pm = '{30, 20, 10, 30, 30};
+        start_pm = '{30, 20, 10, 30, 30, 30};
         random_enable = 1;
         random_coal = 1;
         for (int r = 0; r < RINGS; r++) begin
@@ -1006,6 +1012,8 @@ module tb_dm_dma;
                halts[r], coal_sets[r]);
     end
     $display("bursts %0d, error responses %0d, resets %0d", bursts_done, errors_sent, resets_done);
+    for (int p = 0; p < PORTS; p++)
+      $display("port %0d: %0d records sent, %0d written", p, sent_records[p], written[p]);
 
     if (mode == "smooth" || mode == "stall") begin
       for (int r = 0; r < RINGS; r++)
@@ -1018,6 +1026,10 @@ module tb_dm_dma;
                last_w_cycle - first_w_cycle + 1, rate);
       if (w_beats != 512) fail("throughput run did not write 32 dump records");
       if (rate < 0.95) fail("below one beat per cycle");
+    end
+    if (mode == "random" || mode == "reset" || mode == "smooth") begin
+      for (int p = 0; p < PORTS; p++)
+        if (written[p] == 0) fail($sformatf("port %0d: no record written", p));
     end
     if (mode == "random" || mode == "reset") begin
       longint total_halts;

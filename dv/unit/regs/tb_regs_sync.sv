@@ -1,0 +1,778 @@
+module tb_regs_sync;
+
+  localparam int ENGINES = 2;
+  localparam int CHANNELS = 8 * ENGINES;
+  localparam int PAGES = 32;
+  localparam int SAMPLE_CYCLES = 8;
+  localparam int WATCHDOG = 200000;
+  localparam logic [63:0] SAMPLE_BASE = 64'h0000_0001_ffff_fff0;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // page offsets
+  localparam int OFF_CMD = 'h00;
+  localparam int OFF_MODE = 'h08;
+  localparam int OFF_SPACING = 'h0C;
+  localparam int OFF_START_LO = 'h3C;
+  localparam int OFF_START_HI = 'h40;
+  localparam int OFF_START_FRAC = 'h44;
+  localparam int OFF_START_POS = 'h48;
+  localparam int OFF_START_SEC = 'h4C;
+  localparam int OFF_START_CARR = 'h50;
+  localparam int OFF_CODE_RATE = 'h54;
+  localparam int OFF_CARR_RATE = 'h58;
+  localparam int OFF_SLEW_FRAC = 'h5C;
+  localparam int OFF_SLEW_CHIPS = 'h60;
+  localparam int OFF_BJ_STATUS = 'h70;
+  localparam int OFF_SYNC_STATUS = 'h74;
+  localparam int OPERAND_OFFSETS[12] = '{
+      OFF_MODE,
+      OFF_SPACING,
+      OFF_START_LO,
+      OFF_START_HI,
+      OFF_START_FRAC,
+      OFF_START_POS,
+      OFF_START_SEC,
+      OFF_START_CARR,
+      OFF_CODE_RATE,
+      OFF_CARR_RATE,
+      OFF_SLEW_FRAC,
+      OFF_SLEW_CHIPS
+  };
+
+  // global addresses
+  localparam int ADDR_IRQ_STATUS = 'h10010;
+  localparam int ADDR_IRQ_ENABLE = 'h10014;
+  localparam int ADDR_SYNC_CFG = 'h10034;
+  localparam int ADDR_TM_STATUS = 'h10240;
+  localparam int ADDR_PPS_PERIOD_FRAC = 'h10250;
+  localparam int PAGE_BASE = 'h11000;
+  localparam int PAGE_STRIDE = 'h80;
+
+  string mode;
+  int    accesses;
+  int    request_pct;
+  int    gap_max;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic sample_valid;
+  logic [63:0] sample_index;
+
+  logic awvalid;
+  wire awready;
+  logic [16:0] awaddr;
+  logic wvalid;
+  wire wready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  wire bvalid;
+  logic bready;
+  wire [1:0] bresp;
+  logic arvalid;
+  wire arready;
+  logic [16:0] araddr;
+  wire rvalid;
+  logic rready;
+  wire [31:0] rdata;
+  wire [1:0] rresp;
+
+  wire cmd_valid;
+  wire [4:0] cmd_channel;
+  wire [2:0] cmd_op;
+  wire [63:0] cmd_index;
+  wire [63:0] cmd_start_index;
+  wire [64:0] cmd_code_phase;
+  wire [31:0] cmd_carr_phase;
+  wire [31:0] cmd_code_rate;
+  wire [31:0] cmd_carr_rate;
+  wire [63:0] cmd_slew;
+  wire [63:0] cmd_mode;
+  wire [63:0] ch_pilot_replica;
+  wire [31:0] sync_cfg;
+  wire [31:0] pps_period_frac;
+  wire irq;
+
+  logic [511:0] bj_status;
+  logic [511:0] sync_status;
+  logic bj_irq_jump;
+  logic bj_irq_fail;
+  logic sync_irq;
+  logic [7:0] tm_missed;
+  logic sync_slew_valid;
+  wire sync_slew_ready;
+  logic [4:0] sync_slew_channel;
+  logic [31:0] sync_slew_chips;
+
+  always #1 clk = ~clk;
+
+  dm_regs #(
+      .ENGINES   (ENGINES),
+      .FFT_POINTS(4096),
+      .DWELLS    (1)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axil_awvalid      (awvalid),
+      .s_axil_awready      (awready),
+      .s_axil_awaddr       (awaddr),
+      .s_axil_awprot       (3'd0),
+      .s_axil_wvalid       (wvalid),
+      .s_axil_wready       (wready),
+      .s_axil_wdata        (wdata),
+      .s_axil_wstrb        (wstrb),
+      .s_axil_bvalid       (bvalid),
+      .s_axil_bready       (bready),
+      .s_axil_bresp        (bresp),
+      .s_axil_arvalid      (arvalid),
+      .s_axil_arready      (arready),
+      .s_axil_araddr       (araddr),
+      .s_axil_arprot       (3'd0),
+      .s_axil_rvalid       (rvalid),
+      .s_axil_rready       (rready),
+      .s_axil_rdata        (rdata),
+      .s_axil_rresp        (rresp),
+      .sample_valid        (sample_valid),
+      .sample_index        (sample_index),
+      .fe_phase            (),
+      .fe_realign          (),
+      .fe_dc_enable        (),
+      .fe_dc_freeze        (),
+      .fe_dc_shift         (),
+      .fe_agc_window       (),
+      .fe_agc_threshold    (),
+      .fe_agc_target       (),
+      .fe_agc_hysteresis   (),
+      .fe_agc_gain_min     (),
+      .fe_agc_gain_max     (),
+      .fe_agc_freeze       (),
+      .fe_agc_manual       (),
+      .fe_agc_manual_gain  (),
+      .fe_aligned          (1'b0),
+      .fe_change_position  (3'd0),
+      .fe_agc_count        (22'd0),
+      .fe_dc_i             (6'd0),
+      .fe_dc_q             (6'd0),
+      .fe_agc_gain         (6'd0),
+      .fe_aligned_event    (1'b0),
+      .fe_agc_window_event (1'b0),
+      .cm_valid            (),
+      .cm_ready            (1'b1),
+      .cm_write            (),
+      .cm_addr             (),
+      .cm_wdata            (),
+      .cm_rvalid           (1'b0),
+      .cm_rdata            (32'd0),
+      .cmd_valid           (cmd_valid),
+      .cmd_channel         (cmd_channel),
+      .cmd_op              (cmd_op),
+      .cmd_index           (cmd_index),
+      .cmd_start_index     (cmd_start_index),
+      .cmd_code_phase      (cmd_code_phase),
+      .cmd_carr_phase      (cmd_carr_phase),
+      .cmd_code_rate       (cmd_code_rate),
+      .cmd_carr_rate       (cmd_carr_rate),
+      .cmd_slew            (cmd_slew),
+      .cmd_mode            (cmd_mode),
+      .ch_state            ('0),
+      .ch_late_count       ('0),
+      .mode_applied_valid  ('0),
+      .mode_applied_channel('0),
+      .start_late_valid    ('0),
+      .start_late_channel  ('0),
+      .ev_valid            ('0),
+      .ev_channel          ('0),
+      .ev_code             ('0),
+      .trk_status          ('0),
+      .trk_dump_overrun    ('0),
+      .trk_evt_overrun     ('0),
+      .ch_loop_cfg         (),
+      .ch_bj_cfg           (),
+      .ch_bj_enable        (),
+      .ch_pilot_replica    (ch_pilot_replica),
+      .ch_sec_sel          (),
+      .sec_code            (),
+      .bj_status           (bj_status),
+      .sync_status         (sync_status),
+      .bj_irq_jump         (bj_irq_jump),
+      .bj_irq_fail         (bj_irq_fail),
+      .sync_irq            (sync_irq),
+      .sync_cfg            (sync_cfg),
+      .sync_slew_valid     (sync_slew_valid),
+      .sync_slew_ready     (sync_slew_ready),
+      .sync_slew_channel   (sync_slew_channel),
+      .sync_slew_chips     (sync_slew_chips),
+      .meas_start          (),
+      .meas_stop           (),
+      .meas_origin         (),
+      .meas_index          (),
+      .global_pending      (),
+      .global_period       (),
+      .global_applied      (1'b0),
+      .meas_running        (1'b0),
+      .meas_busy           (1'b0),
+      .meas_epoch          (1'b0),
+      .meas_epoch_number   (32'd0),
+      .meas_dropped_count  (16'd0),
+      .meas_late           (1'b0),
+      .meas_dropped        (1'b0),
+      .pps_mode            (),
+      .pps_time            (),
+      .pps_arm             (),
+      .pps_period          (),
+      .pps_period_frac     (pps_period_frac),
+      .pps_width           (),
+      .pps_armed           (1'b0),
+      .pps_fired           (1'b0),
+      .pps_skipped         (1'b0),
+      .pps_qerr            (32'd0),
+      .tm_valid            (1'b0),
+      .tm_time             (96'd0),
+      .tm_missed           (tm_missed),
+      .capture_start       (),
+      .capture_index       (),
+      .capture_dwells      (),
+      .search_start        (),
+      .search_slot_a       (),
+      .search_slot_b       (),
+      .search_two_codes    (),
+      .search_bpsk         (),
+      .search_centre       (),
+      .acq_cmd_index       (),
+      .acq_half_span       (),
+      .acq_dwells          (),
+      .twiddle_ready       (1'b0),
+      .capture_busy        (1'b0),
+      .search_busy         (1'b0),
+      .capture_done        (1'b0),
+      .search_done         (1'b0),
+      .cmd_refused         (1'b0),
+      .capture_late        (1'b0),
+      .ring_base           (),
+      .ring_size           (),
+      .ring_enable         (),
+      .ring_restart        (),
+      .ring_cons           (),
+      .coal_count          (),
+      .coal_time           (),
+      .coal_clear          (),
+      .ring_prod           ('0),
+      .ring_alloc          ('0),
+      .ring_drops          ('0),
+      .ring_halted         ('0),
+      .ring_stopped        ('0),
+      .ring_fail           ('0),
+      .ring_resp           ('0),
+      .irq_coal_set        ('0),
+      .irq_halt_set        ('0),
+      .irq                 (irq)
+  );
+
+  longint cycle;
+  int failures;
+  bit finished;
+
+  task automatic fail(input string reason);
+    failures++;
+    if (!finished) begin
+      finished = 1;
+      $display("TEST FAILED: cycle %0d: %s", cycle, reason);
+      $fatal(1, "%s", reason);
+    end
+  endtask
+
+  function automatic bit chance(input int percent);
+    return int'($urandom_range(99, 0)) < percent;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // model of the channel pages, written from registers.rst
+  typedef struct packed {
+    logic        valid;
+    logic [4:0]  channel;
+    logic [2:0]  op;
+    logic [63:0] index;
+    logic [63:0] start_index;
+    logic [64:0] code_phase;
+    logic [31:0] carr_phase;
+    logic [31:0] code_rate;
+    logic [31:0] carr_rate;
+    logic [63:0] slew;
+    logic [63:0] mode;
+  } command_t;
+
+  logic [31:0] page[PAGES][int];
+  logic [1:0] pilot_active[PAGES];
+  command_t expected_cmd[longint];
+  bit expected_ready[longint];
+  bit fw_command_in[longint];
+  longint fw_commands;
+  longint sync_sent;
+  longint sync_absent;
+  longint sync_deferred;
+  longint sync_same_sample;
+
+  function automatic logic [31:0] page_word(input int channel, input int offset);
+    return page[channel].exists(offset) ? page[channel][offset] : 32'd0;
+  endfunction
+
+  function automatic command_t page_command(input int channel);
+    command_t command;
+    command.valid = 1;
+    command.channel = 5'(channel);
+    command.start_index = {page_word(channel, OFF_START_HI), page_word(channel, OFF_START_LO)};
+    command.code_phase = {
+      page_word(channel, OFF_START_SEC) [15:0],
+      page_word(channel, OFF_START_POS) [16:0],
+      page_word(channel, OFF_START_FRAC)
+    };
+    command.carr_phase = page_word(channel, OFF_START_CARR);
+    command.code_rate = page_word(channel, OFF_CODE_RATE);
+    command.carr_rate = page_word(channel, OFF_CARR_RATE);
+    command.slew = {page_word(channel, OFF_SLEW_CHIPS), page_word(channel, OFF_SLEW_FRAC)};
+    command.mode = {12'd0, page_word(channel, OFF_SPACING), page_word(channel, OFF_MODE) [19:0]};
+    return command;
+  endfunction
+
+  function automatic logic [31:0] stored(input int offset, input logic [31:0] data);
+    case (offset)
+      OFF_MODE: return data & 32'h013fffff;
+      OFF_START_POS: return data & 32'h0001ffff;
+      OFF_START_SEC: return data & 32'h0000ffff;
+      default: return data;
+    endcase
+  endfunction
+
+  // ------------------------------------------------------------------
+  // write monitor: the handshake cycle is the later of the two handshakes
+  bit aw_seen;
+  bit w_seen;
+  logic [16:0] aw_seen_addr;
+  logic [31:0] w_seen_data;
+  logic [3:0] w_seen_strb;
+  bit pending_write;
+  int pending_channel;
+  int pending_offset;
+  logic [31:0] pending_data;
+  longint sample_now;
+
+  task automatic write_handshake(input logic [16:0] address, input logic [31:0] data,
+                                 input logic [3:0] strobe);
+    int channel;
+    int offset;
+    logic [3:0] bits;
+    command_t command;
+    if (strobe != 4'hf || address < PAGE_BASE || address >= PAGE_BASE + PAGES * PAGE_STRIDE) return;
+    channel = (int'(address) - PAGE_BASE) / PAGE_STRIDE;
+    offset  = (int'(address) - PAGE_BASE) % PAGE_STRIDE;
+    if (channel >= CHANNELS) return;
+    if (offset == OFF_CMD) begin
+      bits = data[3:0];
+      if (bits == 4'd0 || (bits & (bits - 4'd1)) != 4'd0) return;
+      command = page_command(channel);
+      command.op = bits[0] ? 3'd1 : bits[1] ? 3'd2 : bits[2] ? 3'd3 : 3'd4;
+      command.index = sample_index;
+      expected_cmd[cycle+2] = command;
+      fw_command_in[sample_now] = 1;
+      fw_commands++;
+      if (bits[0]) pilot_active[channel] = page_word(channel, OFF_MODE) [1:0];
+    end else begin
+      pending_write = 1;
+      pending_channel = channel;
+      pending_offset = offset;
+      pending_data = stored(offset, data);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // sync slew source
+  longint reset_end;
+  bit request_up;
+  longint request_since;
+
+  task automatic sync_decision();
+    command_t command;
+    longint   sample;
+    // cycle t0(c) + 8 of a sample c that began after reset
+    if (cycle % SAMPLE_CYCLES != 0 || reset_end < 0 || cycle - SAMPLE_CYCLES < reset_end) return;
+    sample = sample_now - 1;
+    if (!sync_slew_valid) return;
+    if (fw_command_in.exists(sample)) begin
+      sync_deferred++;
+      return;
+    end
+    expected_ready[cycle+1] = 1;
+    if (request_since <= cycle - SAMPLE_CYCLES) sync_same_sample++;
+    if (int'(sync_slew_channel) >= CHANNELS) begin
+      sync_absent++;
+      return;
+    end
+    command = page_command(int'(sync_slew_channel));
+    command.op = 3'd3;
+    command.index = SAMPLE_BASE + 64'(sample);
+    command.slew = {sync_slew_chips, 32'd0};
+    if (expected_cmd.exists(cycle + 1)) fail("model: two commands in one cycle");
+    expected_cmd[cycle+1] = command;
+    sync_sent++;
+  endtask
+
+  task automatic check_outputs();
+    command_t want;
+    bit ready_want;
+    ready_want = expected_ready.exists(cycle);
+    if (sync_slew_ready !== ready_want)
+      fail($sformatf("sync_slew_ready %0b, model %0b", sync_slew_ready, ready_want));
+    if (sync_slew_ready && !sync_slew_valid) fail("ready without a request");
+    if (!expected_cmd.exists(cycle)) begin
+      if (cmd_valid !== 1'b0) fail($sformatf("command on channel %0d with none due", cmd_channel));
+      return;
+    end
+    want = expected_cmd[cycle];
+    if (cmd_valid !== 1'b1) begin
+      fail($sformatf("command %0d on channel %0d missing", want.op, want.channel));
+      return;
+    end
+    if (cmd_channel !== want.channel || cmd_op !== want.op || cmd_index !== want.index)
+      fail($sformatf(
+           "command channel %0d op %0d index %0d, model %0d %0d %0d",
+           cmd_channel,
+           cmd_op,
+           cmd_index,
+           want.channel,
+           want.op,
+           want.index
+           ));
+    if (cmd_start_index !== want.start_index || cmd_code_phase !== want.code_phase ||
+        cmd_carr_phase !== want.carr_phase || cmd_code_rate !== want.code_rate ||
+        cmd_carr_rate !== want.carr_rate || cmd_mode !== want.mode)
+      fail($sformatf("command on channel %0d: operands differ from the page", want.channel));
+    if (cmd_slew !== want.slew)
+      fail($sformatf("command on channel %0d: slew %h, model %h", want.channel, cmd_slew, want.slew
+           ));
+  endtask
+
+  // ------------------------------------------------------------------
+  // the clocked model
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      aw_seen = 0;
+      w_seen  = 0;
+    end else begin
+      if (reset_end < 0) reset_end = cycle;
+      // outputs in the cycle that just ended
+      check_outputs();
+      expected_cmd.delete(cycle);
+      expected_ready.delete(cycle);
+      if (cmd_valid === 1'b1 && cmd_op == 3'd1)
+        if (ch_pilot_replica[2*cmd_channel+:2] !== pilot_active[cmd_channel])
+          fail($sformatf(
+               "channel %0d: pilot replica %0d, model %0d",
+               cmd_channel,
+               ch_pilot_replica[2*cmd_channel+:2],
+               pilot_active[cmd_channel]
+               ));
+
+      // decisions of this cycle, before the write performed at its end
+      sync_decision();
+      if (sync_slew_valid && sync_slew_ready) begin
+        request_up = 0;
+        sync_slew_valid <= 1'b0;
+      end
+      begin
+        bit aw_now;
+        bit w_now;
+        aw_now = awvalid && awready;
+        w_now  = wvalid && wready;
+        if (aw_now) aw_seen_addr = awaddr;
+        if (w_now) begin
+          w_seen_data = wdata;
+          w_seen_strb = wstrb;
+        end
+        if ((aw_now || aw_seen) && (w_now || w_seen)) begin
+          if (pending_write) begin
+            page[pending_channel][pending_offset] = pending_data;
+            pending_write = 0;
+          end
+          write_handshake(aw_seen_addr, w_seen_data, w_seen_strb);
+          aw_seen = 0;
+          w_seen  = 0;
+        end else begin
+          if (pending_write) begin
+            page[pending_channel][pending_offset] = pending_data;
+            pending_write = 0;
+          end
+          aw_seen = aw_seen || aw_now;
+          w_seen  = w_seen || w_now;
+        end
+      end
+
+      // a new request, held until it is taken
+      if (!request_up && chance(request_pct)) begin
+        request_up = 1;
+        request_since = cycle + 1;
+        sync_slew_valid <= 1'b1;
+        sync_slew_channel <= chance(80) ? 5'($urandom_range(CHANNELS - 1, 0)) : 5'($urandom());
+        sync_slew_chips <= chance(
+            50
+        ) ? 32'($urandom_range(
+            8, 1
+        ) * 4092) : -32'($urandom_range(
+            8, 1
+        ) * 1023);
+      end
+    end
+
+    // sample bus, eight cycles a sample
+    if ((cycle + 1) % SAMPLE_CYCLES == 0) begin
+      sample_valid <= 1'b1;
+      sample_index <= SAMPLE_BASE + 64'((cycle + 1) / SAMPLE_CYCLES);
+      sample_now = (cycle + 1) / SAMPLE_CYCLES;
+    end else begin
+      sample_valid <= 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // host
+  task automatic host_write(input int address, input logic [31:0] data, input logic [3:0] strobe,
+                            output logic [1:0] response);
+    @(posedge clk);
+    awvalid <= 1'b1;
+    awaddr  <= 17'(address);
+    wvalid  <= 1'b1;
+    wdata   <= data;
+    wstrb   <= strobe;
+    do begin
+      @(posedge clk);
+      if (awvalid && awready) awvalid <= 1'b0;
+      if (wvalid && wready) wvalid <= 1'b0;
+    end while ((awvalid && !awready) || (wvalid && !wready));
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    response = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic host_read(input int address, output logic [31:0] data,
+                           output logic [1:0] response);
+    @(posedge clk);
+    arvalid <= 1'b1;
+    araddr  <= 17'(address);
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    response = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic expect_read(input int address, input logic [31:0] want, input string name);
+    logic [31:0] data;
+    logic [ 1:0] response;
+    host_read(address, data, response);
+    if (response !== RESP_OKAY) fail($sformatf("%s: response %0d", name, response));
+    if (data !== want) fail($sformatf("%s: read %h, model %h", name, data, want));
+  endtask
+
+  task automatic gap();
+    repeat ($urandom_range(gap_max, 0)) @(posedge clk);
+  endtask
+
+  // random page writes and commands on every channel, with sync requests
+  task automatic command_traffic();
+    logic [1:0] response;
+    logic [31:0] data;
+    int channel;
+    int address;
+    for (int n = 0; n < accesses; n++) begin
+      channel = $urandom_range(PAGES - 1, 0);
+      if (chance(35)) begin
+        address = PAGE_BASE + PAGE_STRIDE * channel + OFF_CMD;
+        case ($urandom_range(
+            9, 0
+        ))
+          0: data = 32'd0;
+          1: data = 32'h5;
+          2: data = 32'hc;
+          default: data = 32'd1 << $urandom_range(3, 0);
+        endcase
+      end else begin
+        address = PAGE_BASE + PAGE_STRIDE * channel + OPERAND_OFFSETS[$urandom_range(11, 0)];
+        data = $urandom();
+      end
+      host_write(address, data, 4'hf, response);
+      gap();
+    end
+  endtask
+
+  // the new global, time and channel status registers
+  task automatic register_checks();
+    logic [1:0] response;
+    logic [31:0] data;
+    int channel;
+
+    data = $urandom();
+    host_write(ADDR_SYNC_CFG, data, 4'hf, response);
+    expect_read(ADDR_SYNC_CFG, data, "SYNC_CFG");
+    if (sync_cfg !== data) fail("sync_cfg output");
+
+    data = $urandom();
+    host_write(ADDR_PPS_PERIOD_FRAC, data, 4'hf, response);
+    expect_read(ADDR_PPS_PERIOD_FRAC, data, "PPS_PERIOD_FRAC");
+    if (pps_period_frac !== data) fail("pps_period_frac output");
+
+    tm_missed <= 8'($urandom_range(255, 1));
+    repeat (2) @(posedge clk);
+    expect_read(ADDR_TM_STATUS, {8'd0, tm_missed, 16'd0}, "TM_STATUS");
+
+    for (int k = 0; k < 8; k++) begin
+      bj_status <= {
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      };
+      sync_status <= {
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      };
+      repeat (2) @(posedge clk);
+      channel = $urandom_range(PAGES - 1, 0);
+      expect_read(PAGE_BASE + PAGE_STRIDE * channel + OFF_BJ_STATUS,
+                  channel < CHANNELS ? {16'd0, bj_status[16*channel+:16]} : 32'd0, $sformatf(
+                  "CH_BJ_STATUS %0d", channel));
+      expect_read(PAGE_BASE + PAGE_STRIDE * channel + OFF_SYNC_STATUS,
+                  channel < CHANNELS ? {16'd0, sync_status[16*channel+:16]} : 32'd0, $sformatf(
+                  "CH_SYNC_STATUS %0d", channel));
+    end
+    for (int k = 0; k < 4; k++) begin
+      channel = $urandom_range(CHANNELS - 1, 0);
+      data = $urandom();
+      host_write(PAGE_BASE + PAGE_STRIDE * channel + OFF_MODE, data, 4'hf, response);
+      expect_read(PAGE_BASE + PAGE_STRIDE * channel + OFF_MODE, data & 32'h013fffff, $sformatf(
+                  "CH_MODE %0d", channel));
+    end
+
+    // interrupt bits 18 to 20
+    host_write(ADDR_IRQ_ENABLE, 32'hffffffff, 4'hf, response);
+    expect_read(ADDR_IRQ_ENABLE, 32'h001fffff, "IRQ_ENABLE");
+    for (int bit_number = 18; bit_number <= 20; bit_number++) begin
+      @(posedge clk);
+      bj_irq_jump <= bit_number == 18;
+      bj_irq_fail <= bit_number == 19;
+      sync_irq <= bit_number == 20;
+      @(posedge clk);
+      bj_irq_jump <= 1'b0;
+      bj_irq_fail <= 1'b0;
+      sync_irq <= 1'b0;
+      repeat (3) @(posedge clk);
+      if (irq !== 1'b1) fail($sformatf("irq low with IRQ_STATUS bit %0d set", bit_number));
+      expect_read(ADDR_IRQ_STATUS, 32'd1 << bit_number, $sformatf("IRQ_STATUS %0d", bit_number));
+      host_write(ADDR_IRQ_STATUS, 32'd1 << bit_number, 4'hf, response);
+      expect_read(ADDR_IRQ_STATUS, 32'd0, "IRQ_STATUS cleared");
+    end
+    host_write(ADDR_IRQ_ENABLE, 32'd0, 4'hf, response);
+  endtask
+
+  initial begin
+    mode = "random";
+    void'($value$plusargs("mode=%s", mode));
+    accesses = 3000;
+    void'($value$plusargs("accesses=%d", accesses));
+    cycle = 0;
+    failures = 0;
+    finished = 0;
+    reset_end = -1;
+    sample_now = 0;
+    request_up = 0;
+    pending_write = 0;
+    rst_n = 1'b0;
+    sample_valid = 1'b0;
+    sample_index = '0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    awaddr = '0;
+    wdata = '0;
+    wstrb = '0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    araddr = '0;
+    rready = 1'b0;
+    bj_status = '0;
+    sync_status = '0;
+    bj_irq_jump = 1'b0;
+    bj_irq_fail = 1'b0;
+    sync_irq = 1'b0;
+    tm_missed = 8'd0;
+    sync_slew_valid = 1'b0;
+    sync_slew_channel = '0;
+    sync_slew_chips = '0;
+    for (int c = 0; c < PAGES; c++) pilot_active[c] = 2'd0;
+
+    case (mode)
+      // firmware commands in most samples, so requests often wait
+      "busy": begin
+        request_pct = 20;
+        gap_max = 2;
+      end
+      // sparse firmware traffic
+      "random": begin
+        request_pct = 5;
+        gap_max = 12;
+      end
+      default: fail({"unknown mode ", mode});
+    endcase
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    register_checks();
+    command_traffic();
+
+    // let the last request go out
+    request_pct = 0;
+    while (request_up) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG * 10) fail("watchdog: a sync request was never taken");
+    end
+    repeat (20) @(posedge clk);
+
+    $display("firmware commands %0d, sync slews sent %0d, to absent pages %0d", fw_commands,
+             sync_sent, sync_absent);
+    $display("sync requests deferred by a firmware command %0d times, %0d held over a sample",
+             sync_deferred, sync_same_sample);
+    if (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0)
+      fail("a sync slew case was not reached");
+    if (failures == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
