@@ -7,9 +7,8 @@ latch banks, and writes one measurement record per channel from the bank to
 ``dm_dma``. A bank is filled at an epoch and freed when its last record has
 been accepted, so the writer drains one bank while the other can take the
 next epoch. An epoch that finds both banks in use is dropped, counted, and
-flagged in the next record written. PPS steering and time-mark capture will
-join this unit later. Their event records will use the event port, which is
-idle now.
+flagged in the next record written. The same unit steers the PPS output and
+stamps time marks, and writes their event records on its event port.
 
 Conventions
 -----------
@@ -191,6 +190,201 @@ Beat *w* carries word *w*. Fields not listed are 0.
      - [63:0]
      - 0
 
+PPS steering
+------------
+
+The PPS logic works in positions. The position *Q(t)* of cycle *t* is 8
+``sample_index`` + ``slot`` as the sample bus shows them in that cycle, a
+67-bit count of eighths of a sample. The bus lags the capture edge by two
+cycles (``fe.rst``), so cycle *t* begins at the clock edge of sample time
+(*Q(t)* + 2)/8, and *Q* advances by one every cycle once the front end has
+aligned. Positions and their sums wrap at 2^67.
+
+A PPS time *T* is held as the 96-bit integer *T'* = 2^32 *T* ({HI, LO, FRAC}
+on ``pps_time``). Its firing edge *X*, in eighths of a sample, and its
+quantization error *q* are
+
+   *X* = (*T'* + 2^28) >> 29, 67 bits,
+
+   *q* = *T'* [28:0] read as a signed 29-bit value and sign-extended to 32
+   bits.
+
+*X* is round(8 *T*) with ties up, and *q* = *T'* - 2^29 *X*, from -2^28 to
+2^28 - 1. Edge *X* is the edge *X* mod 8 cycles after the capture edge of
+sample *X* >> 3. The PPS fires in the cycle *f* with *Q(f)* = *X* - 2, which is
+the cycle that begins at edge *X*.
+
+Edge pipeline
+~~~~~~~~~~~~~
+
+Every edge has a start cycle *a*, in which its time and the reference *R* =
+*Q(a)* are taken. The edge is late when *X* < *R* + 16, compared as unsigned
+67-bit values. The check works on 32-bit pieces, one add per stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - *a*
+     - *T'*, *R* and, for a series, the period taken
+   * - *a* + 1
+     - *X*, *X* - 5 and *R* + 16, bits [31:0]
+   * - *a* + 2
+     - the same, bits [63:32]; borrow of *X* - (*R* + 16), bits [31:0]
+   * - *a* + 3
+     - the same, bits [66:64]; borrow, bits [63:32]
+   * - *a* + 4
+     - borrow, bits [66:64], which is the late decision
+   * - *a* + 5
+     - ``pps_skipped`` high for a late edge; otherwise the edge is armed
+
+An armed edge is found by comparing the bus with *X* - 5. The edge is due
+one cycle later, two cycles before ``pps`` rises:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Position
+     - Step
+   * - *c*
+     - *X* - 5
+     - {``sample_index`` [28:0], ``slot``} and ``sample_index`` [63:29]
+       compared with *X* - 5
+   * - *c* + 1
+     - *X* - 4
+     - due cycle: the edge is due if both halves matched and it is armed
+   * - *c* + 2
+     - *X* - 3
+     - ``pps`` and the width count loaded
+   * - *f* = *c* + 3
+     - *X* - 2
+     - ``pps`` high, ``pps_fired`` high, ``pps_qerr`` = *q*
+
+An edge that is not late has *X* - 5 >= *R* + 11, so its compare cycle comes
+at least 11 cycles after its start and well after it is armed. A late edge
+never reaches the compare. Nothing is fired later than its edge, because an
+edge is only ever fired from an exact position match.
+
+``pps`` is high from cycle *f* for 8 *W* cycles, where *W* is ``pps_width``
+in cycle *f* - 1, or 1 if that is 0. An edge that fires while ``pps`` is still
+high keeps it high and starts its own width count in its cycle *f*.
+
+Steered mode
+~~~~~~~~~~~~
+
+With ``pps_mode`` 2, a cycle *a* with ``pps_arm`` high starts a command with
+*T'* = ``pps_time``. ``dm_regs`` raises ``pps_arm`` two cycles after the
+handshake cycle of the PPS_TIME_HI write, so *R* is the edge that begins the
+handshake cycle and the late rule is the minimum lead of K = 16 cycles. A
+command fires once. ``pps_armed`` is high from cycle *a* + 1 to the cycle
+before its ``pps_fired`` or ``pps_skipped``.
+
+A ``pps_arm`` in cycle *a'* replaces the command. An edge whose check is
+still running (started in *a'* - 4 to *a'* - 1) and an armed edge whose due
+cycle comes after *a'* are dropped without an event. An armed edge whose due
+cycle is *a'* or earlier still fires with its record, but it no longer
+belongs to a series and leaves ``pps_armed`` as the new command sets it.
+
+Free-running mode
+~~~~~~~~~~~~~~~~~
+
+With ``pps_mode`` 1, a cycle *a* with ``pps_arm`` high starts a series. Its
+period *P'* in 2^-32 sample is {``pps_period``, ``pps_period_frac``} taken in
+cycle *a*, or exactly 16 samples when ``pps_period`` is below 16. Edge *k* has
+the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added in three 32-bit stages, and
+is checked and fired as above with its own *X* and *q*. If ``pps_fired`` or
+``pps_skipped`` of edge *k* is high in cycle *p*, edge *k* + 1 starts in cycle
+*p* + 3 with *R* = *Q(p* + 3). A fired edge therefore never makes the next
+one late, and a late first edge is followed by the check of *T* + *P* eight
+cycles after its own start. ``pps_armed`` stays low in free-running mode. A
+new ``pps_arm`` replaces the series as in steered mode.
+
+Mode changes
+~~~~~~~~~~~~
+
+``pps_mode`` is compared with its value in the cycle before. A change in
+cycle *t* drops every edge, armed, in its check or in a series, without an
+event. From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and no
+``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
+cycle *t* is taken under the new mode. ``pps_arm`` is ignored in modes 0 and
+3, so ``pps`` stays low in time-mark capture mode.
+
+Time-mark capture
+-----------------
+
+``time_mark_sync`` is the ``time_mark`` pin after the ``dm_sync2`` wrapper. A
+rise is a cycle *r* in which ``time_mark_sync`` is high, it was low in cycle
+*r* - 1, and ``pps_mode`` is 3. Its stamp is the position *S* = *Q(r* + 1),
+and ``tm_valid`` is high in cycle *r* + 2 with
+
+   ``tm_time`` = {*S* >> 3, *S* [2:0], 29 zero bits},
+
+a 64.32 sample time whose fraction is a multiple of 1/8. ``tm_time`` holds
+until the next mark. A pin edge at time *t* that is clear of the setup window
+is taken by the first flop at the first edge *e* at or after *t*, the
+wrapper output rises in cycle *e* + 1 = *r*, and *Q(r* + 1) is edge *e*.
+Taking the stamp from cycle *r* + 1 removes the synchronizer latency, so the
+stamp meets 0 <= *S* - *t* < 1/8 sample. A pin edge inside the setup window
+can be stamped one edge later. The pin must stay high for at least two cycles
+and low for at least two cycles between marks to be seen.
+
+A rise less than 16 cycles after the rise of the previous stored mark is not
+stored. It gives no ``tm_valid`` and no record, and ``tm_missed`` counts it in
+cycle *r* + 1, saturating at 255. With an aligned bus the rise spacing equals
+the stamp spacing. After reset there is no previous stored mark. Rises
+outside mode 3 are ignored and are not stored marks.
+
+Event records
+-------------
+
+PPS and time-mark events leave on the event port as one-unit event records
+(type 4). Beat *w* carries word *w*. Word 0 holds 4 in [3:0] and the event
+code in [23:16], and its other bits are 0, because ``dm_dma`` fills in DROP and
+the sequence number. Words 5 to 7 are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - PPS fired (0x20)
+     - PPS skipped (0x21)
+     - Time mark (0x22)
+   * - 1
+     - *X* >> 3
+     - ``sample_index`` in the cycle of ``pps_skipped``
+     - *S* >> 3
+   * - 2
+     - *T'* [95:32]
+     - *T'* [95:32]
+     - *S* >> 3
+   * - 3
+     - [31:0] *T'* [31:0], [63:32] *q*
+     - [31:0] *T'* [31:0]
+     - [31:0] {*S* [2:0], 29 zero bits}
+   * - 4
+     - [2:0] *X* [2:0]
+     - 0
+     - 0
+
+For a series, *T'* is the edge's own time *T'(k)*.
+
+A record enters a holding register at the end of the cycle in which its pulse
+(``pps_fired``, ``pps_skipped`` or ``tm_valid``) is high. There is one
+holding register for PPS records and one for time-mark records. Beat 0 of a
+record is shown in cycle *t* + 1 when, in cycle *t*, its holding register is
+full, no record is in progress, and no beat is shown or the shown beat is
+accepted. The PPS record goes first when both registers are full. Each
+further beat is shown in the cycle after the previous one is accepted. The
+holding register is free from the cycle in which beat 7 is shown, so records
+leave back to back, eight cycles each, while ``m_evt_ready`` is high.
+
+A record whose pulse comes while its holding register is not free is not
+written, although the pulse and the status it sets are given. That needs PPS
+events less than about ten cycles apart, from arming writes that close
+together or from a series whose time lies more than a period in the past.
+
 Reset
 -----
 
@@ -200,6 +394,12 @@ counts, the drop flag and the pulses clear, and the period in force returns
 to 56,250,000. A record in mid-transfer is cut off, which is safe only
 because ``dm_dma`` is reset with the block. The bank contents are not reset
 and are always written before they are read.
+
+``pps`` is low from the first edge of reset. Every command, series and check
+is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
+``tm_time`` and ``tm_missed`` clear, both holding registers empty, the event
+writer idles with ``m_evt_valid`` low, and no stored mark is remembered. A
+``pps_arm`` in the first cycle after reset starts a command.
 
 Ports
 -----
@@ -259,7 +459,40 @@ Ports
    * - ``m_evt_valid``, ``m_evt_ready``, ``m_evt_data``, ``m_evt_last``
      - out, in, out, out
      - 1, 1, 64, 1
-     - event records, held idle (valid, data and last 0)
+     - PPS and time-mark event records to ``dm_dma``
+   * - ``pps_mode``
+     - in
+     - 2
+     - active PPS mode: 0 off, 1 free-running, 2 steered, 3 time-mark capture
+   * - ``pps_time``, ``pps_arm``
+     - in
+     - 96, 1
+     - commanded time {HI, LO, FRAC} and its arming pulse
+   * - ``pps_period``, ``pps_period_frac``, ``pps_width``
+     - in
+     - 32 each
+     - free-running period in samples and in 2^-32 sample, pulse width in
+       samples
+   * - ``time_mark_sync``
+     - in
+     - 1
+     - time-mark level from the ``dm_sync2`` wrapper
+   * - ``pps``
+     - out
+     - 1
+     - PPS output, registered
+   * - ``pps_armed``
+     - out
+     - 1
+     - a steered command is armed or in its check
+   * - ``pps_fired``, ``pps_skipped``, ``pps_qerr``
+     - out
+     - 1, 1, 32
+     - pulses, and the quantization error of the last fired edge
+   * - ``tm_valid``, ``tm_time``, ``tm_missed``
+     - out
+     - 1, 96, 8
+     - pulse, the last stored stamp, the missed-mark count
    * - ``meas_epoch``, ``meas_dropped``, ``meas_late``
      - out
      - 1 each
@@ -289,5 +522,29 @@ index crosses 2^32, a global apply, a restart and a stop in a decision cycle,
 a stop in the cycle after one, and a reset in mid-record followed by a start.
 A build with ``+define+TB_ENGINES=1`` runs the same test on the one-engine
 layout configuration.
+``dv/unit/pps/tb_pps.sv`` (test ``pps_unit``) drives a sample bus that starts
+512 samples below the 2^32 carry of the sample index, the ``dm_sync2``
+wrapper in front of ``time_mark_sync``, and a reference model of the PPS and
+time-mark rules that predicts every pulse, level, status value and event
+record word. The model rounds with its own 128-bit arithmetic and places each
+edge by its position, not by the pipeline. The run covers an arm in the first
+cycle after reset, leads of 15, 16 and 17 cycles, random steered commands on
+both sides of the carry with a quarter of them exactly between two cycles,
+commands written after their time, replacements during the check, one cycle
+before the due cycle and in it, 300 random commands in both PPS modes with
+mode changes, free-running series with fractional periods over more than 150
+edges, pulses longer than the period, a late first edge of a series, a period
+below the minimum, a mode change in mid-pulse and one that drops an armed
+command, time marks at random offsets with their stamps in each of the eight
+slots and each checked against the mark's true time, pairs of marks 8 to 17
+cycles apart, marks outside time-mark mode, random backpressure on the event
+port, and a reset during a pulse followed by an arm in the first cycle after
+it.
+
 ``dv/checkers/dm_time_checker.sv`` asserts the strobe timing, the latch
-records, the record stream rules and the idle event port.
+records and the record stream rules. For the PPS it asserts that ``pps`` rises
+only with ``pps_fired``, that a pulse comes only from a live command, that a
+steered command is decided once, that fired and skipped are exclusive, that an
+edge fires two cycles before the bus shows its position, and that ``pps``
+stays low in time-mark mode. It also asserts the spacing and fraction of time
+marks, the missed count, and the framing and hold rules of event records.

@@ -28,10 +28,7 @@ module dm_time #(
     output reg [           63:0] m_rec_data,
     output reg                   m_rec_last,
     output                       m_evt_valid,
-    // the event port stays idle until the PPS and time-mark logic joins
-    // verilator lint_off UNUSEDSIGNAL
     input                        m_evt_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output     [           63:0] m_evt_data,
     output                       m_evt_last,
     output reg                   meas_epoch,
@@ -40,7 +37,22 @@ module dm_time #(
     output reg [           31:0] meas_epoch_number,
     output reg [           15:0] meas_dropped_count,
     output                       meas_running,
-    output                       meas_busy
+    output                       meas_busy,
+    input      [            1:0] pps_mode,
+    input      [           95:0] pps_time,
+    input                        pps_arm,
+    input      [           31:0] pps_period,
+    input      [           31:0] pps_period_frac,
+    input      [           31:0] pps_width,
+    input                        time_mark_sync,
+    output                       pps,
+    output                       pps_armed,
+    output                       pps_fired,
+    output                       pps_skipped,
+    output     [           31:0] pps_qerr,
+    output                       tm_valid,
+    output     [           95:0] tm_time,
+    output     [            7:0] tm_missed
 );
 
   `include "dm_defs.vh"
@@ -462,9 +474,61 @@ module dm_time #(
     endcase
   end
 
-  assign m_evt_valid = 1'b0;
-  assign m_evt_data = 64'd0;
-  assign m_evt_last = 1'b0;
+  // pps steering, time marks and their event records
+  wire [95:0] pps_record_time;
+  wire [63:0] pps_record_index;
+  wire [ 2:0] pps_record_slot;
+
+  dm_time_pps u_pps (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sample_index   (sample_index),
+      .slot           (slot),
+      .pps_mode       (pps_mode),
+      .pps_time       (pps_time),
+      .pps_arm        (pps_arm),
+      .pps_period     (pps_period),
+      .pps_period_frac(pps_period_frac),
+      .pps_width      (pps_width),
+      .pps            (pps),
+      .pps_armed      (pps_armed),
+      .pps_fired      (pps_fired),
+      .pps_skipped    (pps_skipped),
+      .pps_qerr       (pps_qerr),
+      .record_time    (pps_record_time),
+      .record_index   (pps_record_index),
+      .record_slot    (pps_record_slot)
+  );
+
+  dm_time_mark u_mark (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sample_index  (sample_index),
+      .slot          (slot),
+      .pps_mode      (pps_mode),
+      .time_mark_sync(time_mark_sync),
+      .tm_valid      (tm_valid),
+      .tm_time       (tm_time),
+      .tm_missed     (tm_missed)
+  );
+
+  dm_time_evt u_evt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sample_index    (sample_index),
+      .pps_fired       (pps_fired),
+      .pps_skipped     (pps_skipped),
+      .pps_qerr        (pps_qerr),
+      .pps_record_time (pps_record_time),
+      .pps_record_index(pps_record_index),
+      .pps_record_slot (pps_record_slot),
+      .tm_valid        (tm_valid),
+      .tm_time         (tm_time),
+      .m_evt_valid     (m_evt_valid),
+      .m_evt_ready     (m_evt_ready),
+      .m_evt_data      (m_evt_data),
+      .m_evt_last      (m_evt_last)
+  );
 
   assign meas_running = running_reg;
   assign meas_busy = running_reg || (start_stage_reg != 5'd0) ||

@@ -14,10 +14,25 @@ module dm_time_checker #(
     input logic [          63:0] m_rec_data,
     input logic                  m_rec_last,
     input logic                  m_evt_valid,
+    input logic                  m_evt_ready,
+    input logic [          63:0] m_evt_data,
+    input logic                  m_evt_last,
     input logic                  meas_epoch,
     input logic                  meas_dropped,
     input logic                  meas_running,
-    input logic [          63:0] latched_index
+    input logic [          63:0] latched_index,
+    input logic [           2:0] slot,
+    input logic [           1:0] pps_mode,
+    input logic                  pps_arm,
+    input logic                  pps,
+    input logic                  pps_armed,
+    input logic                  pps_fired,
+    input logic                  pps_skipped,
+    input logic [          63:0] pps_record_index,
+    input logic [           2:0] pps_record_slot,
+    input logic                  tm_valid,
+    input logic [          95:0] tm_time,
+    input logic [           7:0] tm_missed
 );
 
   localparam CHANNELS = 8 * ENGINES;
@@ -121,7 +136,111 @@ module dm_time_checker #(
   a_record_tail :
   assert property (disable iff (!rst_n) m_rec_valid && beat == 3'd7 |-> m_rec_data == 64'd0);
 
-  a_event_idle :
-  assert property (!m_evt_valid);
+  // pps commands
+  localparam logic [1:0] MODE_FREE = 2'd1;
+  localparam logic [1:0] MODE_STEERED = 2'd2;
+  localparam logic [1:0] MODE_MARK = 2'd3;
+  localparam REPLACE_WINDOW = 3;
+
+  logic [1:0] mode_before;
+  logic command_live;
+  logic command_steered;
+  logic command_decided;
+  logic [1:0] arm_age;
+  logic mark_seen;
+  logic [66:0] mark_before;
+
+  wire accepted_arm = pps_arm && (pps_mode == MODE_FREE || pps_mode == MODE_STEERED);
+  wire mode_changed = pps_mode != mode_before;
+  wire pps_decision = pps_fired || pps_skipped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_before <= 2'd0;
+      command_live <= 1'b0;
+      command_steered <= 1'b0;
+      command_decided <= 1'b0;
+      arm_age <= 2'd3;
+      mark_seen <= 1'b0;
+    end else begin
+      mode_before <= pps_mode;
+      if (arm_age != 2'd3) arm_age <= arm_age + 2'd1;
+      if (pps_decision && arm_age >= REPLACE_WINDOW) begin
+        command_decided <= 1'b1;
+        if (command_steered) command_live <= 1'b0;
+      end
+      if (mode_changed) command_live <= 1'b0;
+      if (accepted_arm) begin
+        command_live <= 1'b1;
+        command_steered <= (pps_mode == MODE_STEERED);
+        command_decided <= 1'b0;
+        arm_age <= 2'd1;
+      end
+      if (tm_valid) begin
+        mark_seen   <= 1'b1;
+        mark_before <= tm_time[95:29];
+      end
+    end
+  end
+
+  a_pps_rise_fired :
+  assert property (disable iff (!rst_n) $rose(pps) |-> pps_fired);
+
+  // a decision within two cycles of an arm belongs to the replaced command
+  a_pps_needs_command :
+  assert property (disable iff (!rst_n) pps_decision && arm_age >= REPLACE_WINDOW |-> command_live);
+
+  a_pps_one_decision :
+  assert property (disable iff (!rst_n)
+    pps_decision && arm_age >= REPLACE_WINDOW && command_steered |-> !command_decided);
+
+  a_pps_exclusive :
+  assert property (disable iff (!rst_n) !(pps_fired && pps_skipped));
+
+  a_pps_on_edge :
+  assert property (disable iff (!rst_n)
+    pps_fired |-> {sample_index, slot} + 67'd2 == {pps_record_index, pps_record_slot});
+
+  a_pps_low_in_mark_mode :
+  assert property (disable iff (!rst_n) pps_mode == MODE_MARK && !mode_changed |-> !pps);
+
+  a_pps_armed_steered :
+  assert property (disable iff (!rst_n) pps_armed |-> command_steered);
+
+  // time marks
+  a_mark_spacing :
+  assert property (disable iff (!rst_n) tm_valid && mark_seen |-> tm_time[95:29] - mark_before >= 67'd16);
+
+  a_mark_fraction :
+  assert property (disable iff (!rst_n) tm_valid |-> tm_time[28:0] == 29'd0);
+
+  a_missed_count :
+  assert property (disable iff (!rst_n) tm_missed >= $past(tm_missed) || $past(!rst_n));
+
+  // event records
+  logic [2:0] event_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) event_beat <= 3'd0;
+    else if (m_evt_valid && m_evt_ready) event_beat <= event_beat + 3'd1;
+  end
+
+  a_event_held :
+  assert property (disable iff (!rst_n) m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
+      m_evt_data
+  ) && $stable(
+      m_evt_last
+  ));
+
+  a_event_last :
+  assert property (disable iff (!rst_n) m_evt_valid |-> m_evt_last == (event_beat == 3'd7));
+
+  a_event_header :
+  assert property (disable iff (!rst_n)
+    m_evt_valid && event_beat == 3'd0 |-> m_evt_data[15:0] == 16'd4 && m_evt_data[63:24] == 40'd0 &&
+                                          m_evt_data[23:16] inside {8'h20, 8'h21, 8'h22});
+
+  a_event_tail :
+  assert property (disable iff (!rst_n) m_evt_valid && event_beat >= 3'd5 |-> m_evt_data == 64'd0);
 
 endmodule

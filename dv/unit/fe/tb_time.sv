@@ -44,6 +44,14 @@ module tb_time;
   logic [15:0] meas_dropped_count;
   logic meas_running;
   logic meas_busy;
+  logic pps;
+  logic pps_armed;
+  logic pps_fired;
+  logic pps_skipped;
+  logic [31:0] pps_qerr;
+  logic tm_valid;
+  logic [95:0] tm_time;
+  logic [7:0] tm_missed;
 
   dm_time #(
       .ENGINES(ENGINES)
@@ -80,7 +88,22 @@ module tb_time;
       .meas_epoch_number (meas_epoch_number),
       .meas_dropped_count(meas_dropped_count),
       .meas_running      (meas_running),
-      .meas_busy         (meas_busy)
+      .meas_busy         (meas_busy),
+      .pps_mode          (2'd0),
+      .pps_time          (96'd0),
+      .pps_arm           (1'b0),
+      .pps_period        (32'd0),
+      .pps_period_frac   (32'd0),
+      .pps_width         (32'd0),
+      .time_mark_sync    (1'b0),
+      .pps               (pps),
+      .pps_armed         (pps_armed),
+      .pps_fired         (pps_fired),
+      .pps_skipped       (pps_skipped),
+      .pps_qerr          (pps_qerr),
+      .tm_valid          (tm_valid),
+      .tm_time           (tm_time),
+      .tm_missed         (tm_missed)
   );
 
   always #1 clk = ~clk;

@@ -1,7 +1,10 @@
 +incdir+rtl
 rtl/dm_ram_model.v
 rtl/dm_ram_sp.v
--f rtl/fe.f
+rtl/dm_time_pps.v
+rtl/dm_time_mark.v
+rtl/dm_time_evt.v
+rtl/dm_time.v
 dv/checkers/dm_time_checker.sv
 dv/checkers/dm_time_bind.sv
 dv/unit/fe/tb_time.sv

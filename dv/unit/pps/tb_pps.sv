@@ -1,0 +1,715 @@
+module tb_pps;
+
+  localparam int HALF_PERIOD = 1000;
+  localparam int GUARD = 60;
+  localparam longint LEAD = 16;
+  localparam int MARK_GAP = 16;
+  localparam logic [1:0] MODE_OFF = 2'd0;
+  localparam logic [1:0] MODE_FREE = 2'd1;
+  localparam logic [1:0] MODE_STEERED = 2'd2;
+  localparam logic [1:0] MODE_MARK = 2'd3;
+  localparam int KIND_FIRE = 0;
+  localparam int KIND_SKIP = 1;
+  localparam longint WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic sample_valid = 1'b0;
+  logic [63:0] sample_index = 64'd0;
+  logic [2:0] slot = 3'd0;
+  logic global_applied;
+  logic latch_now;
+  logic m_rec_valid;
+  logic [63:0] m_rec_data;
+  logic m_rec_last;
+  logic m_evt_valid;
+  logic m_evt_ready = 1'b1;
+  logic [63:0] m_evt_data;
+  logic m_evt_last;
+  logic meas_epoch;
+  logic meas_dropped;
+  logic meas_late;
+  logic [31:0] meas_epoch_number;
+  logic [15:0] meas_dropped_count;
+  logic meas_running;
+  logic meas_busy;
+  logic [1:0] pps_mode = 2'd0;
+  logic [95:0] pps_time = 96'd0;
+  logic pps_arm = 1'b0;
+  logic [31:0] pps_period = 32'd0;
+  logic [31:0] pps_period_frac = 32'd0;
+  logic [31:0] pps_width = 32'd0;
+  logic time_mark = 1'b0;
+  logic time_mark_sync;
+  logic pps;
+  logic pps_armed;
+  logic pps_fired;
+  logic pps_skipped;
+  logic [31:0] pps_qerr;
+  logic tm_valid;
+  logic [95:0] tm_time;
+  logic [7:0] tm_missed;
+
+  dm_sync2 u_time_mark_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (time_mark),
+      .q    (time_mark_sync)
+  );
+
+  dm_time #(
+      .ENGINES(1)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sample_valid      (sample_valid),
+      .sample_index      (sample_index),
+      .slot              (slot),
+      .meas_start        (1'b0),
+      .meas_origin       (64'd0),
+      .meas_index        (64'd0),
+      .meas_stop         (1'b0),
+      .global_pending    (1'b0),
+      .global_period     (32'd0),
+      .global_applied    (global_applied),
+      .latch_now         (latch_now),
+      .latch_valid       (1'b0),
+      .latch_channel     (5'd0),
+      .latch_sample_index(64'd0),
+      .latch_data        (256'd0),
+      .trk_status        (128'd0),
+      .m_rec_valid       (m_rec_valid),
+      .m_rec_ready       (1'b1),
+      .m_rec_data        (m_rec_data),
+      .m_rec_last        (m_rec_last),
+      .m_evt_valid       (m_evt_valid),
+      .m_evt_ready       (m_evt_ready),
+      .m_evt_data        (m_evt_data),
+      .m_evt_last        (m_evt_last),
+      .meas_epoch        (meas_epoch),
+      .meas_dropped      (meas_dropped),
+      .meas_late         (meas_late),
+      .meas_epoch_number (meas_epoch_number),
+      .meas_dropped_count(meas_dropped_count),
+      .meas_running      (meas_running),
+      .meas_busy         (meas_busy),
+      .pps_mode          (pps_mode),
+      .pps_time          (pps_time),
+      .pps_arm           (pps_arm),
+      .pps_period        (pps_period),
+      .pps_period_frac   (pps_period_frac),
+      .pps_width         (pps_width),
+      .time_mark_sync    (time_mark_sync),
+      .pps               (pps),
+      .pps_armed         (pps_armed),
+      .pps_fired         (pps_fired),
+      .pps_skipped       (pps_skipped),
+      .pps_qerr          (pps_qerr),
+      .tm_valid          (tm_valid),
+      .tm_time           (tm_time),
+      .tm_missed         (tm_missed)
+  );
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // reference model of the interface and unit rules
+  typedef struct {
+    int kind;
+    longint cycle;
+    longint due;
+    longint start;
+    logic [95:0] time_value;
+    logic [66:0] edge_position;
+    logic [31:0] qerr;
+    int owner;
+    bit series;
+  } edge_t;
+
+  typedef struct {
+    logic [63:0] words[8];
+    string what;
+  } record_t;
+
+  typedef struct {
+    longint pin_cycle;
+    real true_time;
+    logic [66:0] position;
+  } mark_t;
+
+  edge_t edges[$];
+  record_t records[$];
+  mark_t marks[$];
+
+  longint cycle = 0;
+  int errors = 0;
+  logic [66:0] bus_position = 67'd0;
+  logic [66:0] position_of_cycle;
+  bit ready_random = 0;
+
+  logic [1:0] mode_before = 2'd0;
+  int owner = 0;
+  bit owner_steered = 0;
+  bit series_active = 0;
+  logic [95:0] series_time;
+  logic [95:0] series_period;
+  longint restart_cycle = -1;
+  longint pps_until = 0;
+  logic [31:0] width_before = 32'd0;
+  bit armed_expected = 0;
+  logic [31:0] qerr_expected = 32'd0;
+  logic [95:0] stamp_expected = 96'd0;
+  int missed_expected = 0;
+  longint stored_rise = -1;
+  longint mark_valid_cycle[$];
+  logic [95:0] mark_valid_stamp[$];
+
+  // coverage of the cases the stimulus must reach
+  int fired_count = 0;
+  int skipped_count = 0;
+  int tie_fired = 0;
+  int lead_fired[3];
+  int lead_skipped[3];
+  int past_skipped = 0;
+  int replaced_count = 0;
+  int kept_at_replace = 0;
+  int series_fired = 0;
+  int stamped_slot[8];
+  int marks_missed = 0;
+  int records_checked = 0;
+  int carry_fired = 0;
+  int before_carry = 0;
+  real worst_stamp_error = 0.0;
+
+  // event record collection
+  logic [63:0] beats[8];
+  int beat_count = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors < 30) $display("tb_pps: FAIL cycle %0d %s", cycle, text);
+  endtask
+
+  // firing edge in eighths, round(8 T) with ties up, and T - edge / 8 in 2^-32 sample
+  function automatic logic [66:0] edge_of(logic [95:0] time_value);
+    logic [127:0] scaled;
+    scaled = ({32'd0, time_value} << 3) + (128'd1 << 31);
+    return scaled[98:32];
+  endfunction
+
+  function automatic logic [31:0] qerr_of(logic [95:0] time_value);
+    logic [127:0] difference;
+    difference = {32'd0, time_value} - ({61'd0, edge_of(time_value)} << 29);
+    return difference[31:0];
+  endfunction
+
+  function automatic logic [95:0] period_of(logic [31:0] period, logic [31:0] fraction);
+    if (period < 32'd16) return {32'd0, 32'd16, 32'd0};
+    return {32'd0, period, fraction};
+  endfunction
+
+  // an edge starts its check in cycle a with the position of that cycle
+  task automatic start_edge(longint start, logic [66:0] reference, logic [95:0] time_value,
+                            bit series);
+    edge_t item;
+    item.start = start;
+    item.time_value = time_value;
+    item.edge_position = edge_of(time_value);
+    item.qerr = qerr_of(time_value);
+    item.owner = owner;
+    item.series = series;
+    if (item.edge_position < reference + LEAD) begin
+      item.kind  = KIND_SKIP;
+      item.cycle = start + 5;
+      item.due   = item.cycle;
+    end else begin
+      item.kind  = KIND_FIRE;
+      item.cycle = start + longint'(item.edge_position - 67'd2 - reference);
+      item.due   = item.cycle - 2;
+    end
+    edges.push_back(item);
+  endtask
+
+  function automatic record_t pps_record(edge_t item, logic [63:0] skip_index);
+    record_t record;
+    for (int w = 0; w < 8; w++) record.words[w] = 64'd0;
+    record.words[0][3:0] = 4'd4;
+    record.words[0][23:16] = (item.kind == KIND_FIRE) ? 8'h20 : 8'h21;
+    record.words[1] = (item.kind == KIND_FIRE) ? item.edge_position[66:3] : skip_index;
+    record.words[2] = item.time_value[95:32];
+    record.words[3][31:0] = item.time_value[31:0];
+    if (item.kind == KIND_FIRE) begin
+      record.words[3][63:32] = item.qerr;
+      record.words[4][2:0]   = item.edge_position[2:0];
+    end
+    record.what = (item.kind == KIND_FIRE) ? "fired" : "skipped";
+    return record;
+  endfunction
+
+  // checks of cycle t's outputs, then cycle t's inputs into the model
+  always @(posedge clk) begin
+    bit want_fired;
+    bit want_skipped;
+    bit want_mark;
+    bit mode_change;
+    bit arm;
+    position_of_cycle = {sample_index, slot};
+
+    if (!rst_n) begin
+      edges.delete();
+      records.delete();
+      mark_valid_cycle.delete();
+      mark_valid_stamp.delete();
+      beat_count = 0;
+      mode_before = 2'd0;
+      series_active = 0;
+      restart_cycle = -1;
+      if (pps_until > cycle + 1) pps_until = cycle + 1;
+      armed_expected = 0;
+      qerr_expected = 32'd0;
+      stamp_expected = 96'd0;
+      missed_expected = 0;
+      stored_rise = -1;
+    end else begin
+      want_fired   = 0;
+      want_skipped = 0;
+      for (int k = edges.size() - 1; k >= 0; k--) begin
+        if (edges[k].cycle == cycle) begin
+          edge_t item;
+          item = edges[k];
+          edges.delete(k);
+          if (item.kind == KIND_FIRE) begin
+            want_fired = 1;
+            qerr_expected = item.qerr;
+            pps_until = cycle + 8 * ((width_before == 0) ? 1 : longint'(width_before));
+            fired_count++;
+            if (item.qerr == 32'hf000_0000) tie_fired++;
+            if (item.edge_position[66:35] == 32'd1) carry_fired++;
+            else before_carry++;
+          end else begin
+            want_skipped = 1;
+            skipped_count++;
+          end
+          records.push_back(pps_record(item, sample_index));
+          if (item.owner == owner) begin
+            armed_expected = 0;
+            if (item.series && series_active) begin
+              restart_cycle = cycle + 3;
+              if (item.kind == KIND_FIRE) series_fired++;
+            end
+          end
+        end
+      end
+
+      if (pps_fired !== want_fired)
+        fail($sformatf("pps_fired %b wanted %b", pps_fired, want_fired));
+      if (pps_skipped !== want_skipped)
+        fail($sformatf("pps_skipped %b wanted %b", pps_skipped, want_skipped));
+      if (pps !== (cycle < pps_until)) fail($sformatf("pps %b wanted %b", pps, cycle < pps_until));
+      if (pps_qerr !== qerr_expected)
+        fail($sformatf("pps_qerr %h wanted %h", pps_qerr, qerr_expected));
+      if (pps_armed !== armed_expected)
+        fail($sformatf("pps_armed %b wanted %b", pps_armed, armed_expected));
+
+      want_mark = 0;
+      if (mark_valid_cycle.size() != 0 && mark_valid_cycle[0] == cycle) begin
+        record_t record;
+        want_mark = 1;
+        stamp_expected = mark_valid_stamp[0];
+        void'(mark_valid_cycle.pop_front());
+        void'(mark_valid_stamp.pop_front());
+        for (int w = 0; w < 8; w++) record.words[w] = 64'd0;
+        record.words[0][3:0] = 4'd4;
+        record.words[0][23:16] = 8'h22;
+        record.words[1] = stamp_expected[95:32];
+        record.words[2] = stamp_expected[95:32];
+        record.words[3][31:0] = stamp_expected[31:0];
+        record.what = "time mark";
+        records.push_back(record);
+      end
+      if (tm_valid !== want_mark) fail($sformatf("tm_valid %b wanted %b", tm_valid, want_mark));
+      if (tm_time !== stamp_expected)
+        fail($sformatf("tm_time %h wanted %h", tm_time, stamp_expected));
+      if (tm_missed !== 8'(missed_expected))
+        fail($sformatf("tm_missed %0d wanted %0d", tm_missed, missed_expected));
+
+      // event records, compared whole
+      if (m_evt_valid && m_evt_ready) begin
+        beats[beat_count] = m_evt_data;
+        beat_count++;
+        if (beat_count == 8) begin
+          beat_count = 0;
+          if (records.size() == 0) begin
+            fail("event record with none expected");
+          end else begin
+            record_t record;
+            record = records.pop_front();
+            records_checked++;
+            for (int w = 0; w < 8; w++) begin
+              if (beats[w] !== record.words[w])
+                fail($sformatf(
+                     "%s record word %0d %h wanted %h", record.what, w, beats[w], record.words[w]));
+            end
+          end
+        end
+      end
+
+      // inputs of this cycle
+      mode_change = (pps_mode != mode_before);
+      arm = pps_arm && (pps_mode == MODE_FREE || pps_mode == MODE_STEERED);
+      if (mode_change) begin
+        edges.delete();
+        series_active  = 0;
+        restart_cycle  = -1;
+        armed_expected = 0;
+        if (pps_until > cycle + 1) pps_until = cycle + 1;
+      end
+      if (arm) begin
+        for (int k = edges.size() - 1; k >= 0; k--) begin
+          if (edges[k].kind == KIND_SKIP || edges[k].due > cycle) begin
+            edges.delete(k);
+            replaced_count++;
+          end else begin
+            kept_at_replace++;
+          end
+        end
+        owner++;
+        owner_steered = (pps_mode == MODE_STEERED);
+        armed_expected = owner_steered;
+        series_active = (pps_mode == MODE_FREE);
+        series_time = pps_time;
+        series_period = period_of(pps_period, pps_period_frac);
+        restart_cycle = -1;
+        start_edge(cycle, position_of_cycle, pps_time, series_active);
+      end else if (restart_cycle == cycle && !mode_change) begin
+        series_time = series_time + series_period;
+        start_edge(cycle, position_of_cycle, series_time, 1);
+      end
+      mode_before  = pps_mode;
+      width_before = pps_width;
+
+      // time marks seen by the synchronizer in this cycle
+      if (marks.size() != 0 && marks[0].pin_cycle + 2 == cycle) begin
+        mark_t mark;
+        mark = marks.pop_front();
+        if (pps_mode == MODE_MARK) begin
+          if (stored_rise < 0 || cycle - stored_rise >= MARK_GAP) begin
+            logic [66:0] stamp;
+            real error;
+            stored_rise = cycle;
+            // first clock edge at or after the mark
+            stamp = mark.position + 67'd3;
+            error = real'(stamp) / 8.0 - mark.true_time;
+            if (error < 0.0 || error >= 0.125)
+              fail($sformatf("stamp %0d is %f samples from the mark", stamp, error));
+            if (error > worst_stamp_error) worst_stamp_error = error;
+            stamped_slot[stamp[2:0]]++;
+            mark_valid_cycle.push_back(cycle + 2);
+            mark_valid_stamp.push_back({stamp, 29'd0});
+          end else begin
+            marks_missed++;
+            if (missed_expected != 255) missed_expected++;
+          end
+        end
+      end
+    end
+
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("tb_pps: FAIL watchdog at cycle %0d", cycle);
+      $error("tb_pps watchdog");
+      $finish;
+    end
+  end
+
+  // sample bus, advanced one slot per cycle
+  always @(negedge clk) begin
+    {sample_index, slot} = bus_position;
+    sample_valid = (slot == 3'd0);
+    bus_position = bus_position + 67'd1;
+  end
+
+  // random backpressure on the event port
+  always @(negedge clk) begin
+    if (ready_random) m_evt_ready = ($urandom_range(0, 3) != 0);
+  end
+
+  // stimulus is driven after the falling edge, so it belongs to that cycle
+  task automatic next_cycle();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) next_cycle();
+    pps_arm = 1'b0;
+  endtask
+
+  // arm with a time whose edge is lead eighths after the handshake edge
+  task automatic arm_at_lead(longint lead, logic [28:0] fraction);
+    logic [66:0] target;
+    next_cycle();
+    target   = {sample_index, slot} + 67'(lead);
+    pps_time = {target, 29'd0} + {67'd0, fraction} - 96'h1000_0000;
+    if (fraction == 29'd0) pps_time = {target, 29'd0};
+    pps_arm = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+  endtask
+
+  task automatic arm_time(logic [95:0] time_value);
+    next_cycle();
+    pps_time = time_value;
+    pps_arm  = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+  endtask
+
+  task automatic set_mode(logic [1:0] mode);
+    next_cycle();
+    pps_mode = mode;
+  endtask
+
+  function automatic logic [28:0] random_fraction();
+    return 29'($urandom);
+  endfunction
+
+  // the pin rises offset time units into cycle pin_cycle
+  task automatic mark_pulse(longint pin_cycle, int offset, int high_cycles);
+    mark_t mark;
+    while (cycle < pin_cycle - 1) next_cycle();
+    mark.position = {sample_index, slot} + 67'd1;
+    @(posedge clk);
+    #(offset);
+    time_mark = 1'b1;
+    mark.pin_cycle = pin_cycle;
+    mark.true_time = (real'(mark.position) + 2.0 + real'(offset) / real'(2 * HALF_PERIOD)) / 8.0;
+    marks.push_back(mark);
+    repeat (high_cycles) @(posedge clk);
+    #(GUARD);
+    time_mark = 1'b0;
+  endtask
+
+  task automatic drain();
+    wait_cycles(200);
+    if (records.size() != 0 || beat_count != 0)
+      fail($sformatf("%0d event records not written", records.size()));
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // time base just below the 2^32 carry of the sample index
+    bus_position = {64'h0000_0000_ffff_fe00, 3'd0};
+    pps_mode = MODE_STEERED;
+    pps_width = 32'd2;
+    wait_cycles(4);
+
+    // an arm in the first cycle after reset, under the mode seen in that cycle
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    pps_time = {{sample_index, slot} + 67'd40, 29'h0123_4567};
+    pps_arm  = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+    wait_cycles(80);
+
+    // leads of K - 1, K and K + 1 from the handshake edge
+    for (int round = 0; round < 6; round++) begin
+      for (int lead = 15; lead <= 17; lead++) begin
+        int fired_before;
+        fired_before = fired_count;
+        arm_at_lead(lead, (round % 2 == 0) ? 29'd0 : random_fraction());
+        wait_cycles(40);
+        if (fired_count != fired_before) lead_fired[lead-15]++;
+        else lead_skipped[lead-15]++;
+      end
+    end
+
+    // random steered commands across the carry, ties among them
+    for (int k = 0; k < 40; k++) begin
+      logic [66:0] target;
+      logic [28:0] fraction;
+      int lead;
+      pps_width = $urandom_range(0, 3);
+      lead = $urandom_range(18, 600);
+      target = {sample_index, slot} + 67'(lead);
+      fraction = (k % 4 == 0) ? 29'h1000_0000 : random_fraction();
+      arm_time({target - 67'd1, 29'd0} + {67'd0, fraction});
+      wait_cycles(lead + $urandom_range(5, 80));
+    end
+    wait_cycles(700);
+
+    // commands whose time has passed
+    for (int k = 0; k < 4; k++) begin
+      int skipped_before;
+      skipped_before = skipped_count;
+      arm_time({{sample_index, slot} - 67'($urandom_range(1, 5000)), 29'($urandom)});
+      wait_cycles(30);
+      if (skipped_count != skipped_before) past_skipped++;
+    end
+
+    // replacement in the check, before the due cycle, and at it
+    arm_at_lead(300, random_fraction());
+    wait_cycles(2);
+    arm_at_lead(200, random_fraction());
+    wait_cycles(100);
+    arm_at_lead(120, random_fraction());
+    wait_cycles(30);
+    for (int late_by = 0; late_by < 2; late_by++) begin
+      logic [66:0] first_edge;
+      next_cycle();
+      first_edge = {sample_index, slot} + 67'd60;
+      pps_time = {first_edge, 29'd0};
+      pps_arm = 1'b1;
+      next_cycle();
+      pps_arm = 1'b0;
+      while ({sample_index, slot} != first_edge - 67'd4 - 67'(late_by)) next_cycle();
+      pps_time = {first_edge + 67'd400, 29'h0abc_0000};
+      pps_arm  = 1'b1;
+      next_cycle();
+      pps_arm = 1'b0;
+      wait_cycles(500);
+    end
+    drain();
+
+    // random commands in both PPS modes, with mode changes and replacements
+    for (int k = 0; k < 300; k++) begin
+      int choice;
+      longint lead;
+      bit fire_soon;
+      if ($urandom_range(0, 9) == 0) set_mode($urandom_range(0, 1) ? MODE_FREE : MODE_STEERED);
+      pps_width = $urandom_range(0, 4);
+      pps_period = $urandom_range(14, 40);
+      pps_period_frac = $urandom;
+      choice = $urandom_range(0, 19);
+      if (choice < 4) lead = LEAD - 1 + $urandom_range(0, 2);
+      else if (choice < 7) lead = longint'($urandom_range(0, 30)) - 15;
+      else lead = $urandom_range(16, 400);
+      // a skip right behind a kept edge would find the holding register full
+      fire_soon = 0;
+      foreach (edges[i]) if (edges[i].cycle < cycle + 14) fire_soon = 1;
+      if (lead < LEAD && fire_soon) lead = 40;
+      if (lead < 0) arm_at_lead(0, random_fraction());
+      else arm_at_lead(lead, ($urandom_range(0, 9) == 0) ? 29'd0 : random_fraction());
+      wait_cycles($urandom_range(12, 300));
+    end
+    set_mode(MODE_STEERED);
+    wait_cycles(40);
+    drain();
+
+    // free-running with a fractional period, pulses longer than the period at the end
+    set_mode(MODE_FREE);
+    pps_period = 32'd23;
+    pps_period_frac = $urandom;
+    pps_width = 32'd1;
+    arm_at_lead(100, random_fraction());
+    wait_cycles(150 * 23 * 8);
+    pps_width = 32'd40;
+    wait_cycles(10 * 23 * 8);
+    pps_width = 32'd0;
+
+    // a late first edge, then the series from T + P
+    pps_period = 32'd17;
+    pps_period_frac = 32'hfedc_ba98;
+    arm_at_lead(10, random_fraction());
+    wait_cycles(40 * 17 * 8);
+
+    // a period below the minimum, then a mode change in mid-pulse
+    pps_period = 32'd3;
+    pps_width  = 32'd6;
+    arm_at_lead(64, random_fraction());
+    wait_cycles(30 * 16 * 8);
+    while (!pps) next_cycle();
+    wait_cycles(5);
+    set_mode(MODE_STEERED);
+    wait_cycles(40);
+    pps_width = 32'd1;
+
+    // a steered command dropped by a change to time-mark mode
+    arm_at_lead(500, random_fraction());
+    wait_cycles(100);
+    set_mode(MODE_MARK);
+    wait_cycles(600);
+    drain();
+
+    // time marks in every slot at random offsets, under backpressure
+    for (int k = 0; k < 48; k++) begin
+      longint at;
+      logic [66:0] stamp;
+      logic [2:0] shift;
+      next_cycle();
+      ready_random = (k >= 24);
+      at = cycle + ((k >= 24) ? 45 : 25);
+      stamp = {sample_index, slot} + 67'(at - cycle) + 67'd3;
+      shift = 3'(k) - stamp[2:0];
+      at = at + longint'(shift);
+      mark_pulse(at, $urandom_range(GUARD, 2 * HALF_PERIOD - GUARD), $urandom_range(2, 6));
+    end
+    ready_random = 0;
+    m_evt_ready  = 1'b1;
+    wait_cycles(100);
+
+    // marks closer than the minimum spacing, and exactly at it
+    for (int gap = 8; gap <= 17; gap++) begin
+      longint first;
+      first = cycle + 30;
+      mark_pulse(first, $urandom_range(GUARD, 2 * HALF_PERIOD - GUARD), 2);
+      mark_pulse(first + gap, $urandom_range(GUARD, 2 * HALF_PERIOD - GUARD), 2);
+      wait_cycles(40);
+    end
+
+    // marks are ignored outside time-mark mode
+    set_mode(MODE_OFF);
+    mark_pulse(cycle + 20, 500, 3);
+    wait_cycles(40);
+    drain();
+
+    // reset during a pulse, an arm in the first cycle after it
+    set_mode(MODE_STEERED);
+    pps_width = 32'd8;
+    arm_at_lead(40, random_fraction());
+    while (!pps) next_cycle();
+    wait_cycles(10);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    pps_time = {{sample_index, slot} + 67'd16, 29'd0};
+    pps_arm = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+    wait_cycles(100);
+    drain();
+
+    $display(
+        "tb_pps: %0d fired (%0d ties, %0d before and %0d after the carry, %0d in series), %0d skipped",
+        fired_count, tie_fired, before_carry, carry_fired, series_fired, skipped_count);
+    $display("tb_pps: leads K-1/K/K+1 fired %0d/%0d/%0d skipped %0d/%0d/%0d", lead_fired[0],
+             lead_fired[1], lead_fired[2], lead_skipped[0], lead_skipped[1], lead_skipped[2]);
+    $display("tb_pps: %0d replaced, %0d kept at a replacement, %0d past commands skipped",
+             replaced_count, kept_at_replace, past_skipped);
+    $display("tb_pps: stamps per slot %0d %0d %0d %0d %0d %0d %0d %0d, worst error %f sample",
+             stamped_slot[0], stamped_slot[1], stamped_slot[2], stamped_slot[3], stamped_slot[4],
+             stamped_slot[5], stamped_slot[6], stamped_slot[7], worst_stamp_error);
+    $display("tb_pps: %0d marks missed, %0d records checked, %0d errors", marks_missed,
+             records_checked, errors);
+
+    if (lead_fired[0] != 0 || lead_skipped[0] != 6 || lead_fired[1] != 6 || lead_fired[2] != 6)
+      fail("lead cases");
+    if (past_skipped != 4) fail("commands after their time were not all skipped");
+    if (tie_fired < 5 || carry_fired < 5 || before_carry < 5 || series_fired < 150 || replaced_count < 3 ||
+        kept_at_replace < 1)
+      fail("too few steered, tie, carry, series or replacement cases");
+    for (int s = 0; s < 8; s++) begin
+      if (stamped_slot[s] < 2) fail($sformatf("few stamps in slot %0d", s));
+    end
+    if (marks_missed < 8 || records_checked < 200) fail("too few missed marks or records");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $error("tb_pps failed");
+    $finish;
+  end
+
+endmodule

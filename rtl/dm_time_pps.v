@@ -1,0 +1,277 @@
+module dm_time_pps (
+    input             clk,
+    input             rst_n,
+    input      [63:0] sample_index,
+    input      [ 2:0] slot,
+    input      [ 1:0] pps_mode,
+    input      [95:0] pps_time,
+    input             pps_arm,
+    input      [31:0] pps_period,
+    input      [31:0] pps_period_frac,
+    input      [31:0] pps_width,
+    output reg        pps,
+    output reg        pps_armed,
+    output reg        pps_fired,
+    output reg        pps_skipped,
+    output reg [31:0] pps_qerr,
+    output reg [95:0] record_time,
+    output reg [63:0] record_index,
+    output reg [ 2:0] record_slot
+);
+
+  localparam HALF_W = 32;
+  localparam TOP_W = 3;
+  localparam TIME_W = 96;
+  localparam POSITION_W = 67;
+  localparam ROUND_BIT = 28;
+  localparam QERR_W = 32;
+  localparam STAGES = 4;
+  localparam ADVANCE_STEPS = 4;
+
+  localparam [1:0] MODE_FREE = 2'd1;
+  localparam [1:0] MODE_STEERED = 2'd2;
+
+  localparam [HALF_W-1:0] PERIOD_MIN = 32'd16;
+  localparam [HALF_W-1:0] LEAD = 32'd16;
+  localparam [HALF_W-1:0] COMPARE_AHEAD = 32'd5;
+
+  // command and series
+  reg [1:0] mode_reg;
+  reg [TIME_W-1:0] time_reg;
+  reg series_reg;
+  reg [HALF_W-1:0] period_int_reg;
+  reg [HALF_W-1:0] period_frac_reg;
+  reg [ADVANCE_STEPS-1:0] advance_reg;
+  reg advance_carry_reg;
+
+  // check pipeline
+  reg [STAGES-1:0] stage_reg;
+  reg [POSITION_W-1:0] reference_reg;
+  reg [HALF_W-1:0] edge_low_reg;
+  reg [HALF_W-1:0] edge_mid_reg;
+  reg [TOP_W-1:0] edge_top_reg;
+  reg edge_carry_reg;
+  reg [HALF_W-1:0] target_low_reg;
+  reg [HALF_W-1:0] target_mid_reg;
+  reg [TOP_W-1:0] target_top_reg;
+  reg target_carry_reg;
+  reg [HALF_W-1:0] limit_low_reg;
+  reg [HALF_W-1:0] limit_mid_reg;
+  reg [TOP_W-1:0] limit_top_reg;
+  reg limit_carry_reg;
+  reg borrow_reg;
+
+  // compare and firing
+  reg armed_reg;
+  reg match_low_reg;
+  reg match_high_reg;
+  reg due_reg;
+  reg current_reg;
+  reg [QERR_W-1:0] fire_qerr_reg;
+  reg [2:0] width_phase_reg;
+  reg [HALF_W-1:0] width_left_reg;
+
+  wire mode_change = (pps_mode != mode_reg);
+  wire mode_active = (pps_mode == MODE_FREE) || (pps_mode == MODE_STEERED);
+  wire arm = pps_arm && mode_active;
+  wire restart = advance_reg[ADVANCE_STEPS-1] && !mode_change && !arm;
+  wire start = arm || restart;
+  wire decide = stage_reg[STAGES-1] && !mode_change && !arm;
+  wire [TOP_W:0] late_difference = {1'b0, edge_top_reg} - {1'b0, limit_top_reg} -
+                                   {{TOP_W{1'b0}}, borrow_reg};
+  wire late = late_difference[TOP_W];
+  wire due = match_low_reg && match_high_reg && armed_reg && !mode_change;
+  wire fire = due_reg && !mode_change;
+  wire [POSITION_W-1:0] position = {sample_index, slot};
+  wire [POSITION_W-1:0] time_edge = time_reg[TIME_W-1:ROUND_BIT+1];
+  wire round_up = time_reg[ROUND_BIT];
+  wire [QERR_W-1:0] time_qerr = {
+    {(QERR_W - ROUND_BIT - 1) {time_reg[ROUND_BIT]}}, time_reg[ROUND_BIT:0]
+  };
+  wire [HALF_W-1:0] target_offset = round_up ? (~COMPARE_AHEAD + 32'd2) : (~COMPARE_AHEAD + 32'd1);
+  wire [HALF_W-1:0] width_samples = (pps_width == {HALF_W{1'b0}}) ? 32'd1 : pps_width;
+
+  // mode, command capture and series advance
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_reg <= 2'd0;
+      series_reg <= 1'b0;
+      advance_reg <= {ADVANCE_STEPS{1'b0}};
+    end else begin
+      mode_reg <= pps_mode;
+      advance_reg <= {advance_reg[ADVANCE_STEPS-2:0], 1'b0};
+      if (series_reg && ((decide && late) || (fire && current_reg))) begin
+        advance_reg[0] <= 1'b1;
+      end
+      if (mode_change) begin
+        series_reg  <= 1'b0;
+        advance_reg <= {ADVANCE_STEPS{1'b0}};
+      end
+      if (arm) begin
+        series_reg  <= (pps_mode == MODE_FREE);
+        advance_reg <= {ADVANCE_STEPS{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arm) begin
+      time_reg <= pps_time;
+      if (pps_period < PERIOD_MIN) begin
+        period_int_reg  <= PERIOD_MIN;
+        period_frac_reg <= {HALF_W{1'b0}};
+      end else begin
+        period_int_reg  <= pps_period;
+        period_frac_reg <= pps_period_frac;
+      end
+    end else begin
+      if (advance_reg[0]) begin
+        {advance_carry_reg, time_reg[HALF_W-1:0]} <= {1'b0, time_reg[HALF_W-1:0]} +
+                                                     {1'b0, period_frac_reg};
+      end
+      if (advance_reg[1]) begin
+        {advance_carry_reg, time_reg[2*HALF_W-1:HALF_W]} <=
+            {1'b0, time_reg[2*HALF_W-1:HALF_W]} + {1'b0, period_int_reg} +
+            {{HALF_W{1'b0}}, advance_carry_reg};
+      end
+      if (advance_reg[2]) begin
+        time_reg[TIME_W-1:2*HALF_W] <= time_reg[TIME_W-1:2*HALF_W] +
+                                       {{(HALF_W - 1) {1'b0}}, advance_carry_reg};
+      end
+    end
+  end
+
+  // late check, one 32-bit piece per stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_reg <= {STAGES{1'b0}};
+    end else begin
+      stage_reg <= {stage_reg[STAGES-2:0], 1'b0};
+      if (mode_change) begin
+        stage_reg <= {STAGES{1'b0}};
+      end
+      if (start) begin
+        stage_reg <= {{(STAGES - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      reference_reg <= position;
+    end
+    if (stage_reg[0]) begin
+      {edge_carry_reg, edge_low_reg} <= {1'b0, time_edge[HALF_W-1:0]} + {{HALF_W{1'b0}}, round_up};
+      {target_carry_reg, target_low_reg} <= {1'b0, time_edge[HALF_W-1:0]} + {1'b0, target_offset};
+      {limit_carry_reg, limit_low_reg} <= {1'b0, reference_reg[HALF_W-1:0]} + {1'b0, LEAD};
+    end
+    if (stage_reg[1]) begin
+      {edge_carry_reg, edge_mid_reg} <= {1'b0, time_edge[2*HALF_W-1:HALF_W]} +
+                                        {{HALF_W{1'b0}}, edge_carry_reg};
+      {target_carry_reg, target_mid_reg} <= {1'b0, time_edge[2*HALF_W-1:HALF_W]} +
+                                            {1'b0, {HALF_W{1'b1}}} +
+                                            {{HALF_W{1'b0}}, target_carry_reg};
+      {limit_carry_reg, limit_mid_reg} <= {1'b0, reference_reg[2*HALF_W-1:HALF_W]} +
+                                          {{HALF_W{1'b0}}, limit_carry_reg};
+      borrow_reg <= (edge_low_reg < limit_low_reg);
+    end
+    if (stage_reg[2]) begin
+      edge_top_reg <= time_edge[POSITION_W-1:2*HALF_W] + {{(TOP_W - 1) {1'b0}}, edge_carry_reg};
+      target_top_reg <= time_edge[POSITION_W-1:2*HALF_W] + {TOP_W{1'b1}} +
+                        {{(TOP_W - 1) {1'b0}}, target_carry_reg};
+      limit_top_reg <= reference_reg[POSITION_W-1:2*HALF_W] +
+                       {{(TOP_W - 1) {1'b0}}, limit_carry_reg};
+      borrow_reg <= (edge_mid_reg < limit_mid_reg) ||
+                    ((edge_mid_reg == limit_mid_reg) && borrow_reg);
+    end
+  end
+
+  // position compare, two cycles ahead of the due decision
+  always @(posedge clk) begin
+    match_low_reg  <= (position[HALF_W-1:0] == target_low_reg);
+    match_high_reg <= (position[POSITION_W-1:HALF_W] == {target_top_reg, target_mid_reg});
+  end
+
+  // arming, due and fire
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg <= 1'b0;
+      due_reg <= 1'b0;
+      current_reg <= 1'b0;
+      pps_armed <= 1'b0;
+      pps_fired <= 1'b0;
+      pps_skipped <= 1'b0;
+      pps_qerr <= {QERR_W{1'b0}};
+    end else begin
+      pps_fired   <= 1'b0;
+      pps_skipped <= 1'b0;
+      due_reg     <= due;
+      if (due) begin
+        armed_reg   <= 1'b0;
+        current_reg <= 1'b1;
+      end
+      if (decide) begin
+        if (late) begin
+          pps_skipped <= 1'b1;
+          pps_armed   <= 1'b0;
+        end else begin
+          armed_reg <= 1'b1;
+        end
+      end
+      if (fire) begin
+        pps_fired <= 1'b1;
+        pps_qerr  <= fire_qerr_reg;
+        if (current_reg) begin
+          pps_armed <= 1'b0;
+        end
+      end
+      if (mode_change) begin
+        armed_reg <= 1'b0;
+        pps_armed <= 1'b0;
+      end
+      if (arm) begin
+        armed_reg   <= 1'b0;
+        current_reg <= 1'b0;
+        pps_armed   <= (pps_mode == MODE_STEERED);
+      end
+    end
+  end
+
+  // edge record, taken at the due cycle or the late decision
+  always @(posedge clk) begin
+    if (due || decide) begin
+      record_time   <= time_reg;
+      record_index  <= {edge_top_reg, edge_mid_reg, edge_low_reg[HALF_W-1:3]};
+      record_slot   <= edge_low_reg[2:0];
+      fire_qerr_reg <= time_qerr;
+    end
+  end
+
+  // pulse width in samples of eight cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pps <= 1'b0;
+      width_phase_reg <= 3'd0;
+      width_left_reg <= {HALF_W{1'b0}};
+    end else begin
+      if (pps) begin
+        width_phase_reg <= width_phase_reg + 1'b1;
+        if (width_phase_reg == 3'd7) begin
+          width_left_reg <= width_left_reg - 1'b1;
+          if (width_left_reg == 32'd1) begin
+            pps <= 1'b0;
+          end
+        end
+      end
+      if (fire) begin
+        pps <= 1'b1;
+        width_phase_reg <= 3'd0;
+        width_left_reg <= width_samples;
+      end
+      if (mode_change) begin
+        pps <= 1'b0;
+      end
+    end
+  end
+
+endmodule
