@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/dm_ram_model.v
+rtl/dm_ram_sp.v
+-f rtl/trk.f
+-f rtl/sync.f
+dv/checkers/dm_trk_checker.sv
+dv/checkers/dm_sync_checker.sv
+dv/checkers/dm_sync_bind.sv
+dv/unit/sync/sync_loop_dut.sv
+dv/unit/sync/tb_sync_loop.sv
