@@ -108,7 +108,17 @@ cycle in which that engine's RAM is being written) and handed to the
 sequencer, and the pointer advances. The read data is registered and reaches
 the sequencer two cycles after the read. Otherwise the pointer advances by one.
 Every channel with a waiting dump is therefore reached within 32 cycles of the
-sequencer becoming idle, and the service is round-robin.
+sequencer becoming idle, and the service is round-robin. Two reads are at
+least 16 cycles apart. A read that would come sooner waits, with the pointer
+held, which only delays back-to-back partial dumps because every full run
+takes longer than that.
+
+The dump feed (``feed_*``) is a register output that carries each entry that
+is read, full or partial, for one cycle, in the cycle after the entry reaches
+the sequencer. The fields are those of the dump as it arrived from the engine.
+Feed beats follow the reads, so they are at least 16 cycles apart, a dropped
+dump never appears, and the dumps of one channel appear in the order of their
+arrival.
 
 The dump flags are those of the engine (``DM_DUMP_PARTIAL`` to
 ``DM_DUMP_GPS`` in ``dm_defs.vh``). A partial dump takes the record path
@@ -221,6 +231,11 @@ The sum is complete when the count reaches N, and the count is then cleared.
 N is stored with the count so a change of COH or of ``sync_done`` restarts
 the sum.
 
+A GPS channel (dump flag ``DM_DUMP_GPS``) is never wiped, because a 1,023-chip
+code has no secondary code here. COH therefore has no effect on it, and every
+run of a GPS channel closes the loops on its own 1 ms dump with the Costas
+discriminators, whatever COH and ``sync_done`` hold.
+
 Block normalization
 ~~~~~~~~~~~~~~~~~~~
 
@@ -319,9 +334,15 @@ next one and sets the previous-prompt valid bit.
 
 At high SNR ``E[u^2] = 1 / (4 SNR)`` with ``SNR`` the per-prompt coherent
 SNR. For E1 the whole-signal C/N0 is ``2 SNR / T`` and for GPS ``SNR / T``,
-with T the nominal dump length (4 ms and 1 ms). The estimator is biased high
-in R (low in C/N0) below about 30 dB-Hz at 4 ms, and the model reproduces the
-bias bit for bit.
+with T the nominal dump length (4 ms and 1 ms). At low SNR ``u^2`` falls below
+``1 / (4 SNR)``, so R is biased low and C/N0 reads high. For an E1 channel at
+4 ms the envelope statistics give about +1.2 dB at 30 dB-Hz and less than
+0.3 dB from 33 dB-Hz up, and a GPS channel at 1 ms has the same bias 6 dB
+higher (about +3 dB at 30 dB-Hz). The model reproduces the bias bit for bit.
+
+With AVG of 4 or more, the mean C/N0 that an E1 channel reports with 4 ms
+dumps must be within 2 dB of the true C/N0 from 30 to 35 dB-Hz and within
+0.5 dB from 36 to 45 dB-Hz. No tolerance is stated for GPS channels.
 
 Conversion to dB-Hz:
 
@@ -355,15 +376,24 @@ Code lock has three states: PULL_IN (after initialization), LOCKED and LOST.
 A run is above the code threshold when ``CN0 >= 4 * CN0_LOCK``.
 
 * PULL_IN or LOST: a run above the threshold increments the code counter,
-  one below clears it. When the counter is then at least CODE_ON the state becomes
-  LOCKED, the counter is cleared and a code-lock-gained event
-  (``DM_EVT_CODE_LOCK``, 0x10) is sent.
+  one below clears it. When the counter would then be at least CODE_ON and
+  the channel is verified, the state becomes LOCKED, the counter is cleared
+  and a code-lock-gained event (``DM_EVT_CODE_LOCK``, 0x10) is sent. When the
+  channel is not verified, such a run leaves the counter unchanged, so the
+  first verified run above the threshold gains code lock.
 * LOCKED: a run below the threshold increments the counter, one above clears
   it. When the counter is then at least CODE_OFF the state becomes LOST, the counter
   is cleared and a code-lock-lost event (``DM_EVT_CODE_UNLOCK``, 0x11) is
   sent.
 
-Phase lock is evaluated only on runs that end with code lock. A run is above
+A channel is verified when ``bj_verified[ch]`` is 1. The bit is sampled in
+the cycle the dump is dispatched, with ``sync_done``. It only gates the gain
+of code lock, and a LOCKED channel stays LOCKED when the bit falls.
+
+Phase lock is evaluated only on runs that end with code lock and start with
+the PLL closed (carrier mode FLL_PLL or PLL). In FLL mode the carrier phase is
+not tracked, and a phase that only drifts slowly would otherwise be reported
+as phase lock. A run is above
 the phase threshold when ``LM >= PHASE_LOCK << 15``. Gain after PHASE_ON runs
 above and loss after PHASE_OFF runs below work like code lock, with events
 ``DM_EVT_PHASE_LOCK`` (0x12) and ``DM_EVT_PHASE_UNLOCK`` (0x13). When code
@@ -382,10 +412,12 @@ Carrier mode and FLL handover
 
 The carrier loop has three modes: FLL (frequency pull-in), FLL_PLL (PLL with
 FLL assist) and PLL. The filters of a run use the mode and the code-lock
-state held at the start of the run. The transitions below are evaluated at the
-end of the run one after the other, each starting from the mode left by the
-one before. A single run can therefore go from FLL through FLL_PLL to PLL when
-the FLL counter reaches FLL_COUNT while phase lock is set and PLL_ONLY is 1.
+state held at the start of the run. At the end of the run, only the
+transition of the starting mode (items 1 to 3 below) is evaluated, with the
+lock state left by the lock detectors of the run, and item 4 takes precedence
+over it. A run therefore changes the mode by at most one step, and a channel
+spends at least one run in FLL_PLL on its way from FLL to PLL, even when phase
+lock is already set.
 
 1. FLL: a run with a complete sum increments the FLL counter when f is valid
    and ``|f| <= FLL_THR << 4`` and clears it otherwise. ``|f|`` is taken
@@ -426,12 +458,19 @@ On a run with a complete sum, with ``pll_on = (mode != FLL)``,
 * ``phi_e = (pll_on and not coast) ? phi : 0``
 * ``f_e = (fll_on and not coast) ? f : 0``
 * ``e_e = coast ? 0 : e``
-* third order only: ``ACC = ACC + term(PLL_K3, phi_e)``
+* ``ACC = 0`` when the mode is not PLL
+* ``phi_a = (mode = PLL) ? phi_e : 0``
+* third order only: ``ACC = ACC + term(PLL_K3, phi_a)``
 * ``VEL = VEL + (third order ? ACC : 0) + term(PLL_K2, phi_e) + term(FLL_K1, f_e)``
 * second-order DLL only: ``CODE_INT = CODE_INT + term(DLL_K2, e_e)``
 * ``phi_last = phi_e``, ``e_last = e_e``
 
-Additions are in this order, each 48 bits and wrapping. On a run without a
+Additions are in this order, each 48 bits and wrapping. ACC integrates only
+in PLL mode and is cleared in the other modes, so a third-order PLL runs as a
+second-order loop while the FLL assists it. Otherwise ACC would wind up on the
+large phase errors of FLL_PLL pull-in and drive a slow transient after the
+handover that can drop phase lock, or keep a stale ramp after phase lock is
+lost. On a run without a
 complete sum, ACC, VEL and CODE_INT are unchanged (except for a carrier step)
 and phi_last and e_last keep their values, so the proportional terms of the
 last complete interval stay in force for the whole coherent interval.
@@ -453,7 +492,24 @@ On every full run:
 CARR_RES and CODE_RES are unsigned, so the rates sent are the 48-bit values
 with the truncation error of each run carried into the next. Over many runs
 the mean NCO rate equals the mean 48-bit rate, and a narrow DLL sees no bias
-from the 3.8 m/s code-rate step.
+from the 3.8 m/s code-rate step (one LSB, 2^-32 chip per sample).
+
+Because CODE_RES stays below 2^16, the code phase that the NCO accumulates
+differs from the phase of the 48-bit rates by less than one LSB of rate held
+for one dump. The bias that the 32-bit code rate leaves in the code loop
+is therefore below ``L x 2^-32`` chip for dumps of L samples, that is
+5.24 x 10^-5 chip (0.05 ns) for 4 ms E1 dumps, at any DLL bandwidth and for
+an aided code rate anywhere between two NCO steps.
+
+The carry does not remove two other offsets of a narrow DLL. A first-order
+DLL has no integrator, so an offset between ``CODE_INT + AID`` and the true
+code rate stays as a bias of the offset divided by 4 Bn. Initialization takes
+the 32-bit code rate in force, whose rounding by firmware (up to half an LSB)
+alone gives up to 1.6 x 10^-2 chip at 0.1 Hz. A second-order DLL removes that
+offset, but ``term`` rounds toward minus infinity, so CODE_INT holds while
+``0 <= e * K2 < 1`` (K2 the real value of DLL_K2). The DLL can then rest with e
+anywhere below ``1 / K2``, which for a 0.1 Hz loop with CBOC(-) at d = 0.1 chip
+is up to 1.4 x 10^-3 chip.
 
 AID during initialization uses ``VEL = sext48(carr_rate) << 16``, so
 ``CODE_INT + AID`` reproduces the code rate in force.
@@ -502,7 +558,8 @@ Bits    Field      Meaning
 0       DLL_ORDER  0 first order, 1 second order
 1       PLL_ORDER  0 second order, 1 third order
 3:2     COH        coherent length after sync: 0 one dump (4 ms), 1 five
-                   dumps (20 ms), 2 and 3 twenty-five dumps (100 ms)
+                   dumps (20 ms), 2 and 3 twenty-five dumps (100 ms), no
+                   effect on GPS channels
 4       OVERRIDE   update carries the override rates
 5       COAST      hold the loop filters while code lock is lost
 6       PLL_ONLY   leave FLL assist once phase lock is set
@@ -569,6 +626,11 @@ keeps ``M < 65536`` and rounds M.
 The update is applied one dump later than the end of the dump it comes from,
 so these continuous-time formulas hold for ``Bn Tu`` up to about 0.05. Above
 that, firmware must use a discrete design that includes the one-dump delay.
+
+The loop states carry over a change of coefficients. ACC of a wide
+third-order PLL holds a noisy frequency ramp that a narrow loop removes only
+slowly, so a narrow PLL (for example one for 100 ms coherent integration)
+should be second order, or be entered through FLL_PLL, which clears ACC.
 
 Records
 -------
@@ -690,6 +752,7 @@ ch_bj_cfg               in    16 x 32        not used
 bj_valid                in    1              bump-jump request
 bj_channel              in    5              channel
 bj_dir                  in    2              1 +0.5 chip, 2 -0.5 chip
+bj_verified             in    32             handoff verified per channel
 sync_done               in    32             secondary-code sync per channel
 sync_polarity           in    32             pilot polarity per channel
 sync_step_valid         in    1              carrier step request
@@ -713,6 +776,16 @@ m_evt_last              out   1
 trk_status              out   512            status words
 trk_dump_overrun        out   ENGINES        a dump was dropped (pulse)
 trk_evt_overrun         out   ENGINES        an engine event was dropped (pulse)
+feed_valid              out   1              dump feed beat
+feed_channel            out   5              global channel
+feed_flags              out   8              engine dump flags
+feed_sums               out   384            sums in the order of ``dump_sums``
+feed_first_index        out   64             first sample index
+feed_length             out   18             samples
+feed_epoch              out   5              code count in the secondary period
+feed_second             out   16             secondary-period count
+feed_jumps              out   8              jump count
+feed_slews              out   8              slew count
 ======================= ===== ============== ==================================
 
 ``sec_codes`` and ``ch_sec_sel`` come from dm_regs (its ``sec_code`` and

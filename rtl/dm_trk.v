@@ -27,6 +27,7 @@ module dm_trk #(
     input                    bj_valid,
     input  [            4:0] bj_channel,
     input  [            1:0] bj_dir,
+    input  [           31:0] bj_verified,
     input  [           31:0] sync_done,
     input  [           31:0] sync_polarity,
     input                    sync_step_valid,
@@ -48,7 +49,17 @@ module dm_trk #(
     output                   m_evt_last,
     output [      32*16-1:0] trk_status,
     output [    ENGINES-1:0] trk_dump_overrun,
-    output [    ENGINES-1:0] trk_evt_overrun
+    output [    ENGINES-1:0] trk_evt_overrun,
+    output                   feed_valid,
+    output [            4:0] feed_channel,
+    output [            7:0] feed_flags,
+    output [          383:0] feed_sums,
+    output [           63:0] feed_first_index,
+    output [           17:0] feed_length,
+    output [            4:0] feed_epoch,
+    output [           15:0] feed_second,
+    output [            7:0] feed_jumps,
+    output [            7:0] feed_slews
 );
 
   localparam EW = 619;
@@ -108,6 +119,7 @@ module dm_trk #(
   wire                 sec_chip_reg;
   wire                 sync_done_reg;
   wire                 sync_polarity_reg;
+  wire                 verified_reg;
 
   // arithmetic units
   wire [         35:0] mul_p;
@@ -144,7 +156,7 @@ module dm_trk #(
   wire [         15:0] phi_reg;
   wire [         15:0] f_reg;
   wire [         15:0] e_reg;
-  wire [         15:0] phi_effective;
+  wire [         15:0] phi_integrated;
   wire [         15:0] f_effective;
   wire [         47:0] carr48_reg;
   wire [         47:0] code48_reg;
@@ -188,6 +200,40 @@ module dm_trk #(
       .overrun_channel(overrun_channel)
   );
 
+  // dump feed to dm_bj and dm_sync
+  reg         feed_valid_reg;
+  reg [  4:0] feed_channel_reg;
+  reg [383:0] feed_sums_reg;
+  reg [ 81:0] feed_span_reg;
+  reg [ 36:0] feed_counts_reg;
+  reg [  7:0] feed_flags_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      feed_valid_reg <= 1'b0;
+    end else begin
+      feed_valid_reg <= disp_valid;
+    end
+    if (disp_valid) begin
+      feed_channel_reg <= disp_channel;
+      feed_sums_reg    <= disp_entry[383:0];
+      feed_span_reg    <= disp_entry[465:384];
+      feed_counts_reg  <= disp_entry[546:510];
+      feed_flags_reg   <= disp_entry[618:611];
+    end
+  end
+
+  assign feed_valid       = feed_valid_reg;
+  assign feed_channel     = feed_channel_reg;
+  assign feed_sums        = feed_sums_reg;
+  assign feed_first_index = feed_span_reg[63:0];
+  assign feed_length      = feed_span_reg[81:64];
+  assign feed_epoch       = feed_counts_reg[4:0];
+  assign feed_second      = feed_counts_reg[20:5];
+  assign feed_jumps       = feed_counts_reg[28:21];
+  assign feed_slews       = feed_counts_reg[36:29];
+  assign feed_flags       = feed_flags_reg;
+
   dm_trk_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -200,6 +246,7 @@ module dm_trk #(
       .ch_sec_sel       (ch_sec_sel),
       .sync_done        (sync_done),
       .sync_polarity    (sync_polarity),
+      .bj_verified      (bj_verified),
       .init_filter      (init_filter_reg),
       .step_take        (step_take_reg),
       .complete         (complete_reg),
@@ -225,43 +272,44 @@ module dm_trk #(
       .cfg_reg          (cfg_reg),
       .sec_chip_reg     (sec_chip_reg),
       .sync_done_reg    (sync_done_reg),
-      .sync_polarity_reg(sync_polarity_reg)
+      .sync_polarity_reg(sync_polarity_reg),
+      .verified_reg     (verified_reg)
   );
 
   dm_trk_alu u_alu (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .step_reg     (step_reg),
-      .step_go      (step_go),
-      .cfg_reg      (cfg_reg),
-      .sums_reg     (sums_reg),
-      .code_in_reg  (code_in_reg),
-      .coh_reg      (coh_reg),
-      .other_raw    (other_raw),
-      .loop_norm_reg(loop_norm_reg),
-      .cn0_norm_reg (cn0_norm_reg),
-      .wiped_reg    (wiped_reg),
-      .step_dir_reg (step_dir_reg),
-      .phi_effective(phi_effective),
-      .f_effective  (f_effective),
-      .phi_last_reg (phi_last_reg),
-      .e_last_reg   (e_last_reg),
-      .code_int_reg (code_int_reg),
-      .vel_reg      (vel_reg),
-      .acc_reg      (acc_reg),
-      .code_res_reg (code_res_reg),
-      .carr_res_reg (carr_res_reg),
-      .carr48_reg   (carr48_reg),
-      .code48_reg   (code48_reg),
-      .mag_pilot_reg(mag_pilot_reg),
-      .log_x_reg    (log_x_reg),
-      .mul_p        (mul_p),
-      .norm_n       (norm_n),
-      .norm_zero    (norm_zero),
-      .add_sum_reg  (add_sum_reg),
-      .nd_q_reg     (nd_q_reg),
-      .vec_angle_reg(vec_angle_reg),
-      .vec_mag_reg  (vec_mag_reg)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .step_reg      (step_reg),
+      .step_go       (step_go),
+      .cfg_reg       (cfg_reg),
+      .sums_reg      (sums_reg),
+      .code_in_reg   (code_in_reg),
+      .coh_reg       (coh_reg),
+      .other_raw     (other_raw),
+      .loop_norm_reg (loop_norm_reg),
+      .cn0_norm_reg  (cn0_norm_reg),
+      .wiped_reg     (wiped_reg),
+      .step_dir_reg  (step_dir_reg),
+      .phi_integrated(phi_integrated),
+      .f_effective   (f_effective),
+      .phi_last_reg  (phi_last_reg),
+      .e_last_reg    (e_last_reg),
+      .code_int_reg  (code_int_reg),
+      .vel_reg       (vel_reg),
+      .acc_reg       (acc_reg),
+      .code_res_reg  (code_res_reg),
+      .carr_res_reg  (carr_res_reg),
+      .carr48_reg    (carr48_reg),
+      .code48_reg    (code48_reg),
+      .mag_pilot_reg (mag_pilot_reg),
+      .log_x_reg     (log_x_reg),
+      .mul_p         (mul_p),
+      .norm_n        (norm_n),
+      .norm_zero     (norm_zero),
+      .add_sum_reg   (add_sum_reg),
+      .nd_q_reg      (nd_q_reg),
+      .vec_angle_reg (vec_angle_reg),
+      .vec_mag_reg   (vec_mag_reg)
   );
 
   dm_trk_loop u_loop (
@@ -320,7 +368,7 @@ module dm_trk #(
       .phi_reg            (phi_reg),
       .f_reg              (f_reg),
       .e_reg              (e_reg),
-      .phi_effective      (phi_effective),
+      .phi_integrated     (phi_integrated),
       .f_effective        (f_effective),
       .carr48_reg         (carr48_reg),
       .code48_reg         (code48_reg),
@@ -341,6 +389,7 @@ module dm_trk #(
       .statistic_valid_reg(statistic_valid_reg),
       .complete_reg       (complete_reg),
       .f_valid_reg        (f_valid_reg),
+      .verified_reg       (verified_reg),
       .f_reg              (f_reg),
       .mul_p              (mul_p),
       .nd_q_reg           (nd_q_reg),

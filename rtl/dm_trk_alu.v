@@ -12,7 +12,7 @@ module dm_trk_alu (
     input         [ 71:0] cn0_norm_reg,
     input                 wiped_reg,
     input                 step_dir_reg,
-    input         [ 15:0] phi_effective,
+    input         [ 15:0] phi_integrated,
     input         [ 15:0] f_effective,
     input         [ 15:0] phi_last_reg,
     input         [ 15:0] e_last_reg,
@@ -281,7 +281,7 @@ module dm_trk_alu (
           // loop filter terms and sums
           S_F_ACC: begin
             if (pll_third) begin
-              term_x_reg <= phi_effective;
+              term_x_reg <= phi_integrated;
               term_k_reg <= pll_k3_word[20:0];
             end
           end

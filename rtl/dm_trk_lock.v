@@ -11,6 +11,7 @@ module dm_trk_lock (
     input                 statistic_valid_reg,
     input                 complete_reg,
     input                 f_valid_reg,
+    input                 verified_reg,
     input         [ 15:0] f_reg,
     input  signed [ 35:0] mul_p,
     input         [ 15:0] nd_q_reg,
@@ -143,7 +144,7 @@ module dm_trk_lock (
   wire signed [16:0] f_plus_limit = $signed({f_reg[15], f_reg}) + $signed(fll_limit);
   wire fll_quiet = f_reg[15] ? f_plus_limit >= 17'sd0 : f_reg <= fll_limit[15:0];
 
-  // carrier-mode steps, applied in turn within one run
+  // carrier-mode step, at most one per run
   reg [4:0] fll_count_next;
   reg [1:0] mode_next;
   always @(*) begin
@@ -159,10 +160,10 @@ module dm_trk_lock (
         fll_count_next = fll_count_reg + 5'd1;
       end
     end
-    if (mode_next == MODE_FLL_PLL && phase_lock_reg && pll_only) begin
+    if (carrier_mode_reg == MODE_FLL_PLL && phase_lock_reg && pll_only) begin
       mode_next = MODE_PLL;
     end
-    if (mode_next == MODE_PLL && !phase_lock_reg) begin
+    if (carrier_mode_reg == MODE_PLL && !phase_lock_reg) begin
       mode_next = MODE_FLL_PLL;
     end
   end
@@ -275,18 +276,20 @@ module dm_trk_lock (
               if (!code_above) begin
                 code_count_reg <= 5'd0;
               end else if (code_count_reg + 5'd1 >= code_on_target) begin
-                code_count_reg             <= 5'd0;
-                code_state_reg             <= CODE_LOCKED;
-                events_reg[EV_CODE_GAINED] <= 1'b1;
+                if (verified_reg) begin
+                  code_count_reg             <= 5'd0;
+                  code_state_reg             <= CODE_LOCKED;
+                  events_reg[EV_CODE_GAINED] <= 1'b1;
+                end
               end else begin
                 code_count_reg <= code_count_reg + 5'd1;
               end
             end
           end
 
-          // phase lock
+          // phase lock, with the pll closed
           S_LOCK2: begin
-            if (code_state_reg == CODE_LOCKED) begin
+            if (code_state_reg == CODE_LOCKED && carrier_mode_reg != MODE_FLL) begin
               if (phase_lock_reg) begin
                 if (phase_above) begin
                   phase_count_reg <= 5'd0;

@@ -54,7 +54,7 @@ module dm_trk_loop (
     output reg [ 15:0] phi_reg,
     output reg [ 15:0] f_reg,
     output reg [ 15:0] e_reg,
-    output     [ 15:0] phi_effective,
+    output     [ 15:0] phi_integrated,
     output     [ 15:0] f_effective,
     output reg [ 47:0] carr48_reg,
     output reg [ 47:0] code48_reg,
@@ -163,8 +163,8 @@ module dm_trk_loop (
   wire pll_on = mode_start_reg != MODE_FLL;
   wire fll_on = mode_start_reg != MODE_PLL;
   wire [15:0] e_effective = coast_reg ? 16'd0 : e_reg;
-  assign phi_effective = (pll_on && !coast_reg) ? phi_reg : 16'd0;
-  assign f_effective   = (fll_on && !coast_reg) ? f_reg : 16'd0;
+  wire [15:0] phi_effective = (pll_on && !coast_reg) ? phi_reg : 16'd0;
+  assign f_effective = (fll_on && !coast_reg) ? f_reg : 16'd0;
 
   wire [15:0] angle_step = vec_angle_reg - theta_prev_reg;
   wire f_usable = prev_valid_reg && prev_wiped_reg == wiped_reg;
@@ -329,6 +329,9 @@ module dm_trk_loop (
           S_F_ACC: begin
             phi_last_reg <= phi_effective;
             e_last_reg   <= e_effective;
+            if (mode_start_reg != MODE_PLL) begin
+              acc_reg <= 48'd0;
+            end
           end
 
           S_F_ACC3: acc_reg <= add_sum_reg;
@@ -380,6 +383,11 @@ module dm_trk_loop (
       end
     end
   end
+
+  // The third-order integrator runs in PLL mode only, and S_F_ACC clears it in
+  // the other modes. While the FLL still assists, the PLL is second order, so
+  // ACC cannot wind up during pull-in or carry a stale ramp into FLL_PLL.
+  assign phi_integrated = (mode_start_reg == MODE_PLL) ? phi_effective : 16'd0;
 
   // fields used by the other parts of the run
   /* verilator lint_off UNUSEDSIGNAL */

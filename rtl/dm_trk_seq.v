@@ -10,6 +10,7 @@ module dm_trk_seq (
     input      [   63:0] ch_sec_sel,
     input      [   31:0] sync_done,
     input      [   31:0] sync_polarity,
+    input      [   31:0] bj_verified,
     input                init_filter,
     input                step_take,
     input                complete,
@@ -35,7 +36,8 @@ module dm_trk_seq (
     output reg [  319:0] cfg_reg,
     output reg           sec_chip_reg,
     output reg           sync_done_reg,
-    output reg           sync_polarity_reg
+    output reg           sync_polarity_reg,
+    output reg           verified_reg
 );
 
   `include "dm_defs.vh"
@@ -81,6 +83,7 @@ module dm_trk_seq (
       sec_chip_reg      <= sec_chip(sec_code, disp_entry[E_EPOCH+:5]);
       sync_done_reg     <= sync_done[disp_channel];
       sync_polarity_reg <= sync_polarity[disp_channel];
+      verified_reg      <= bj_verified[disp_channel];
     end
   end
 

@@ -17,6 +17,7 @@ module dm_trk_slots #(
   localparam NCH = 8 * ENGINES;
   localparam EW = 619;
   localparam CHW = (ENGINES == 1) ? 3 : 5;
+  localparam [3:0] READ_GAP = 4'd15;
 
   // dump input registers
   reg [ENGINES-1:0] in_valid_reg;
@@ -33,6 +34,7 @@ module dm_trk_slots #(
   reg wait_core_reg;
   reg read_pending_reg;
   reg [1:0] read_engine_reg;
+  reg [3:0] gap_reg;
   reg [NCH-1:0] occ0_next;
   reg [NCH-1:0] occ1_next;
   reg [NCH-1:0] older_next;
@@ -62,7 +64,11 @@ module dm_trk_slots #(
       end
     end
   end
-  wire read_go = core_ready & ~wait_core_reg & ~read_pending_reg & pointer_ready & ~engine_busy;
+  // Reads are at least 16 cycles apart, so the dump feed never carries two
+  // dumps closer than that, even for back-to-back partial dumps.
+  wire gap_done = gap_reg == 4'd0;
+  wire read_go = core_ready & ~wait_core_reg & ~read_pending_reg & pointer_ready & ~engine_busy &
+                 gap_done;
   wire scan_go = core_ready & ~wait_core_reg & ~read_pending_reg & ~pointer_ready;
 
   // input capture
@@ -147,6 +153,7 @@ module dm_trk_slots #(
       wait_core_reg    <= 1'b0;
       read_pending_reg <= 1'b0;
       read_engine_reg  <= 2'd0;
+      gap_reg          <= 4'd0;
       disp_valid       <= 1'b0;
       disp_channel     <= 5'd0;
       overrun          <= {ENGINES{1'b0}};
@@ -161,6 +168,11 @@ module dm_trk_slots #(
         pointer_reg <= (pointer_reg == NCH - 1) ? 5'd0 : pointer_reg + 5'd1;
       end
       read_pending_reg <= read_go;
+      if (read_go) begin
+        gap_reg <= READ_GAP;
+      end else if (!gap_done) begin
+        gap_reg <= gap_reg - 4'd1;
+      end
       if (read_go) begin
         read_engine_reg <= pointer_engine;
         disp_channel    <= pointer_channel;

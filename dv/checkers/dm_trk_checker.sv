@@ -20,7 +20,8 @@ module dm_trk_checker #(
     input                   rec_busy,
     input                   lock_push,
     input [            7:0] lock_code,
-    input                   lock_room
+    input                   lock_room,
+    input                   feed_valid
 );
 
   int rec_beat;
@@ -75,12 +76,19 @@ module dm_trk_checker #(
   a_lock_code: assert property (@(posedge clk) disable iff (!rst_n)
       lock_push |-> lock_code >= 8'h10 && lock_code <= 8'h13);
 
+  // dump feed, one beat per dispatch and at least 16 cycles between beats
+  a_feed_dispatch: assert property (@(posedge clk) disable iff (!rst_n)
+      feed_valid == $past(disp_valid));
+  a_feed_gap: assert property (@(posedge clk) disable iff (!rst_n)
+      feed_valid |=> !feed_valid [* 15]);
+
   // no unknowns on control outputs
   a_known: assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({upd_valid, m_rec_valid, m_evt_valid}));
+      !$isunknown({upd_valid, m_rec_valid, m_evt_valid, feed_valid}));
 
   c_rec_stall: cover property (@(posedge clk) disable iff (!rst_n) m_rec_valid && !m_rec_ready);
   c_lock_event: cover property (@(posedge clk) disable iff (!rst_n) lock_push);
+  c_feed_gap: cover property (@(posedge clk) disable iff (!rst_n) feed_valid ##16 feed_valid);
 
 endmodule
 
@@ -106,5 +114,6 @@ bind dm_trk dm_trk_checker #(
     .rec_busy   (rec_busy),
     .lock_push  (lock_push),
     .lock_code  (lock_code),
-    .lock_room  (lock_room)
+    .lock_room  (lock_room),
+    .feed_valid (feed_valid)
 );

@@ -174,6 +174,8 @@ void trk_loop_step(trk_loop_t *loop, int dir) {
 
 void trk_loop_overrun(trk_loop_t *loop) { loop->break_flag = 1; }
 
+void trk_loop_verify(trk_loop_t *loop, int verified) { loop->unverified = !verified; }
+
 uint16_t trk_loop_status(const trk_loop_t *loop) { return loop->status; }
 
 void trk_loop_partial(trk_loop_t *loop, const trk_dump_t *dump) {
@@ -393,8 +395,11 @@ void trk_loop_run(trk_loop_t *loop, const trk_dump_t *dump, const uint32_t cfg[T
   start_code_state = loop->code_state;
   start_mode = loop->mode;
   if (loop->code_state != TRK_LOCKED) {
-    loop->code_counter = (int)cn0 >= code_threshold ? loop->code_counter + 1 : 0;
-    if (loop->code_counter >= code_on) {
+    if ((int)cn0 < code_threshold) {
+      loop->code_counter = 0;
+    } else if (loop->code_counter + 1 < code_on) {
+      loop->code_counter++;
+    } else if (!loop->unverified) {
       loop->code_state = TRK_LOCKED;
       loop->code_counter = 0;
       code_gained = 1;
@@ -412,7 +417,7 @@ void trk_loop_run(trk_loop_t *loop, const trk_dump_t *dump, const uint32_t cfg[T
     if (loop->phase_lock) phase_lost = 1;
     loop->phase_lock = 0;
     loop->phase_counter = 0;
-  } else if (loop->code_state == TRK_LOCKED) {
+  } else if (loop->code_state == TRK_LOCKED && start_mode != TRK_MODE_FLL) {
     int above = loop->lm >= phase_threshold;
     if (!loop->phase_lock) {
       loop->phase_counter = above ? loop->phase_counter + 1 : 0;
@@ -445,8 +450,8 @@ void trk_loop_run(trk_loop_t *loop, const trk_dump_t *dump, const uint32_t cfg[T
       loop->fll_counter = 0;
     }
   }
-  if (loop->mode == TRK_MODE_FLL_PLL && loop->phase_lock && pll_only) loop->mode = TRK_MODE_PLL;
-  if (loop->mode == TRK_MODE_PLL && !loop->phase_lock) loop->mode = TRK_MODE_FLL_PLL;
+  if (start_mode == TRK_MODE_FLL_PLL && loop->phase_lock && pll_only) loop->mode = TRK_MODE_PLL;
+  if (start_mode == TRK_MODE_PLL && !loop->phase_lock) loop->mode = TRK_MODE_FLL_PLL;
   if (code_lost) {
     loop->mode = TRK_MODE_FLL;
     loop->fll_counter = 0;
@@ -460,8 +465,10 @@ void trk_loop_run(trk_loop_t *loop, const trk_dump_t *dump, const uint32_t cfg[T
     int32_t phi_e = (pll_on && !coast) ? phi : 0;
     int32_t f_e = (fll_on && !coast) ? f : 0;
     int32_t e_e = coast ? 0 : e;
+    int32_t phi_a = start_mode == TRK_MODE_PLL ? phi_e : 0;
 
-    if (pll_third) loop->acc = w48(loop->acc + trk_term(cfg[TRK_CFG_PLL_K3], phi_e));
+    if (start_mode != TRK_MODE_PLL) loop->acc = 0;
+    if (pll_third) loop->acc = w48(loop->acc + trk_term(cfg[TRK_CFG_PLL_K3], phi_a));
     loop->vel = w48(loop->vel + (pll_third ? loop->acc : 0));
     loop->vel = w48(loop->vel + trk_term(cfg[TRK_CFG_PLL_K2], phi_e));
     loop->vel = w48(loop->vel + trk_term(cfg[TRK_CFG_FLL_K1], f_e));

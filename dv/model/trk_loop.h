@@ -119,6 +119,7 @@ typedef struct {
   int step_pending;
   int step_dir;
   int jump_pending;
+  int unverified;
 } trk_loop_t;
 
 /* channel state */
@@ -126,6 +127,8 @@ void trk_loop_reset(trk_loop_t *loop);
 void trk_loop_bump(trk_loop_t *loop, int dir);
 void trk_loop_step(trk_loop_t *loop, int dir);
 void trk_loop_overrun(trk_loop_t *loop);
+/* bj_verified bit of the channel at dispatch; a reset channel reads as verified */
+void trk_loop_verify(trk_loop_t *loop, int verified);
 uint16_t trk_loop_status(const trk_loop_t *loop);
 
 /* dumps: a partial dump takes the record path only, a full dump runs the loops */

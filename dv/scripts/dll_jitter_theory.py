@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Thermal-noise code jitter of the dm_trk DLL for the trk_jitter test.
+"""Thermal-noise code jitter of the dm_trk DLL for the trk_jitter and trk_coh tests.
 
 The formula is the noncoherent early-minus-late power result of J. W. Betz
 and K. R. Kolodziejski, "Generalized Theory of Code Tracking with an
@@ -20,6 +20,10 @@ The discriminator is normalized by E^2 + L^2, whose mean holds a noise term
 of 4 sigma^2 beside the signal power. Firmware scales the DLL gain with the
 noise-free slope, so the loop runs at Bl = g Bn with
 g = 1 / (1 + 1 / (T C a^2)), and the formula is evaluated at that bandwidth.
+
+After secondary-code sync, T is the coherent length (5 or 25 dumps of 4 ms)
+and C is still the pilot's half of the power. A GPS channel is never wiped,
+so its T is one 1 ms dump whatever COH holds, and C is the whole C/N0.
 """
 
 import argparse
@@ -40,6 +44,17 @@ CASES = (
     ("cboc_minus", "cboc_minus", 0.15),
     ("boc11", "cboc_minus", 0.10),
     ("boc11", "cboc_minus", 0.30),
+)
+
+# coherent cases: replica, signal, spacing (chip), COH field, loop update (s), power share, GPS flag
+COH_BANDWIDTH = 0.5
+COH_CASES = (
+    ("cboc_minus", "cboc_minus", 0.10, 1, 0.020, 0.5, 0),
+    ("cboc_minus", "cboc_minus", 0.10, 2, 0.100, 0.5, 0),
+    ("boc11", "cboc_minus", 0.30, 1, 0.020, 0.5, 0),
+    ("boc11", "cboc_minus", 0.30, 2, 0.100, 0.5, 0),
+    ("bpsk", "bpsk", 0.50, 1, 0.001, 1.0, 1),
+    ("bpsk", "bpsk", 0.50, 2, 0.001, 1.0, 1),
 )
 
 
@@ -83,6 +98,29 @@ def main():
                                      DUMP_SECONDS, pilot_cn0)
         lines.append(f"  {{{trk_acf.REPLICAS.index(replica)}, {trk_acf.SIGNALS.index(signal)}, {spacing:.4f}, "
                      f"{jitter:.6e}, {gain:.6f}, {slope:.6f}}}, /* {replica} on {signal} */")
+    lines.append("};")
+    lines.append("")
+    lines.append(f"#define TRK_COH_BANDWIDTH {COH_BANDWIDTH:.3f}")
+    lines.append(f"#define TRK_COH_CASES {len(COH_CASES)}")
+    lines.append("")
+    lines.append("/* replica, signal, spacing (chip), COH, coherent time (s), GPS, jitter (chip rms), normalizer gain, "
+                 "Gd (per chip) */")
+    lines.append("static const struct {")
+    lines.append("  int replica;")
+    lines.append("  int signal;")
+    lines.append("  double spacing;")
+    lines.append("  int coh;")
+    lines.append("  double seconds;")
+    lines.append("  int gps;")
+    lines.append("  double jitter;")
+    lines.append("  double gain;")
+    lines.append("  double slope;")
+    lines.append("} trk_coh_cases[TRK_COH_CASES] = {")
+    for replica, signal, spacing, coh, seconds, share, gps in COH_CASES:
+        cn0 = 10 ** (CN0_DBHZ / 10) * share
+        jitter, gain, slope = theory(cross[(replica, signal)], auto[replica], spacing, COH_BANDWIDTH, seconds, cn0)
+        lines.append(f"  {{{trk_acf.REPLICAS.index(replica)}, {trk_acf.SIGNALS.index(signal)}, {spacing:.4f}, {coh}, "
+                     f"{seconds:.4f}, {gps}, {jitter:.6e}, {gain:.6f}, {slope:.6f}}}, /* {replica} on {signal} */")
     lines.append("};")
     args.out.write_text("\n".join(lines) + "\n")
 

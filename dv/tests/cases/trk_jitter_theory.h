@@ -19,3 +19,26 @@ static const struct {
   {1, 2, 0.1000, 2.431768e-03, 0.926752, 7.950786}, /* boc11 on cboc_minus */
   {1, 2, 0.3000, 5.046716e-03, 0.843630, 9.853595}, /* boc11 on cboc_minus */
 };
+
+#define TRK_COH_BANDWIDTH 0.500
+#define TRK_COH_CASES 6
+
+/* replica, signal, spacing (chip), COH, coherent time (s), GPS, jitter (chip rms), normalizer gain, Gd (per chip) */
+static const struct {
+  int replica;
+  int signal;
+  double spacing;
+  int coh;
+  double seconds;
+  int gps;
+  double jitter;
+  double gain;
+  double slope;
+} trk_coh_cases[TRK_COH_CASES] = {
+  {3, 2, 0.1000, 1, 0.0200, 0, 8.751347e-04, 0.981339, 15.152536}, /* cboc_minus on cboc_minus */
+  {3, 2, 0.1000, 2, 0.1000, 0, 8.678045e-04, 0.996211, 15.152536}, /* cboc_minus on cboc_minus */
+  {1, 2, 0.3000, 1, 0.0200, 0, 2.594097e-03, 0.964254, 9.853595}, /* boc11 on cboc_minus */
+  {1, 2, 0.3000, 2, 0.1000, 0, 2.584520e-03, 0.992640, 9.853595}, /* boc11 on cboc_minus */
+  {0, 0, 0.5000, 1, 0.0010, 1, 3.467816e-03, 0.849057, 2.666667}, /* bpsk on bpsk */
+  {0, 0, 0.5000, 2, 0.0010, 1, 3.467816e-03, 0.849057, 2.666667}, /* bpsk on bpsk */
+};

@@ -16,7 +16,8 @@ module tb_trk;
                                       output int carr_rate, output int flags);
   import "DPI-C" function int tb_cfg_changed();
   import "DPI-C" function int tb_cfg_word(input int channel, input int word);
-  import "DPI-C" function void tb_sync(output int done, output int polarity, output int sec_code);
+  import "DPI-C" function void tb_sync(output int done, output int polarity, output int sec_code,
+                                       output int verified);
   import "DPI-C" function void tb_requests(output int bj_valid, output int bj_channel, output int bj_dir,
                                            output int step_valid, output int step_channel,
                                            output int step_dir);
@@ -29,6 +30,9 @@ module tb_trk;
   import "DPI-C" function void tb_event_beat(input longint data, input int last);
   import "DPI-C" function void tb_overrun(input int dump_mask, input int event_mask);
   import "DPI-C" function void tb_status(input bit [511:0] status);
+  import "DPI-C" function void tb_feed(input int channel, input int flags, input bit [383:0] sums,
+                                       input longint first_index, input int length, input int epoch,
+                                       input int second, input int jumps, input int slews);
   import "DPI-C" function int tb_finish();
   import "DPI-C" function string tb_reason();
 
@@ -59,6 +63,7 @@ module tb_trk;
   logic                      bj_valid;
   logic [               4:0] bj_channel;
   logic [               1:0] bj_dir;
+  logic [              31:0] bj_verified;
   logic [              31:0] sync_done;
   logic [              31:0] sync_polarity;
   logic                      sync_step_valid;
@@ -82,6 +87,16 @@ module tb_trk;
   logic [         32*16-1:0] trk_status;
   logic [       ENGINES-1:0] trk_dump_overrun;
   logic [       ENGINES-1:0] trk_evt_overrun;
+  logic                      feed_valid;
+  logic [               4:0] feed_channel;
+  logic [               7:0] feed_flags;
+  logic [             383:0] feed_sums;
+  logic [              63:0] feed_first_index;
+  logic [              17:0] feed_length;
+  logic [               4:0] feed_epoch;
+  logic [              15:0] feed_second;
+  logic [               7:0] feed_jumps;
+  logic [               7:0] feed_slews;
 
   dm_trk #(
       .ENGINES(ENGINES)
@@ -112,6 +127,7 @@ module tb_trk;
       .bj_valid         (bj_valid),
       .bj_channel       (bj_channel),
       .bj_dir           (bj_dir),
+      .bj_verified      (bj_verified),
       .sync_done        (sync_done),
       .sync_polarity    (sync_polarity),
       .sync_step_valid  (sync_step_valid),
@@ -133,7 +149,17 @@ module tb_trk;
       .m_evt_last       (m_evt_last),
       .trk_status       (trk_status),
       .trk_dump_overrun (trk_dump_overrun),
-      .trk_evt_overrun  (trk_evt_overrun)
+      .trk_evt_overrun  (trk_evt_overrun),
+      .feed_valid       (feed_valid),
+      .feed_channel     (feed_channel),
+      .feed_flags       (feed_flags),
+      .feed_sums        (feed_sums),
+      .feed_first_index (feed_first_index),
+      .feed_length      (feed_length),
+      .feed_epoch       (feed_epoch),
+      .feed_second      (feed_second),
+      .feed_jumps       (feed_jumps),
+      .feed_slews       (feed_slews)
   );
 
   always #1 clk = ~clk;
@@ -165,6 +191,7 @@ module tb_trk;
     bj_valid = 1'b0;
     bj_channel = '0;
     bj_dir = '0;
+    bj_verified = '1;
     sync_done = '0;
     sync_polarity = '0;
     sync_step_valid = 1'b0;
@@ -199,7 +226,7 @@ module tb_trk;
       longint code_phase;
       longint index;
       int length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code;
-      int done, polarity, secondary;
+      int done, polarity, secondary, verified;
       int rec_ready, evt_ready;
       int bj_v, bj_c, bj_d, step_v, step_c, step_d;
 
@@ -215,6 +242,9 @@ module tb_trk;
         if (|trk_dump_overrun || |trk_evt_overrun)
           tb_overrun(int'(trk_dump_overrun), int'(trk_evt_overrun));
         tb_status(trk_status);
+        if (feed_valid)
+          tb_feed(int'(feed_channel), int'(feed_flags), feed_sums, feed_first_index, int'(feed_length),
+                  int'(feed_epoch), int'(feed_second), int'(feed_jumps), int'(feed_slews));
       end
 
       result = tb_cycle(cycle);
@@ -262,9 +292,10 @@ module tb_trk;
         for (int c = 0; c < CHANNELS; c++)
           for (int w = 0; w < 10; w++) ch_loop_cfg[320*c+32*w+:32] <= tb_cfg_word(c, w);
 
-      tb_sync(done, polarity, secondary);
+      tb_sync(done, polarity, secondary, verified);
       sync_done <= done;
       sync_polarity <= polarity;
+      bj_verified <= verified;
       sec_code <= secondary[24:0];
 
       tb_requests(bj_v, bj_c, bj_d, step_v, step_c, step_d);

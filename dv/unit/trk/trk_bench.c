@@ -20,6 +20,7 @@
 #define STALL_CYCLES 20000
 #define ROUND_LIMIT_CYCLES 100000
 #define SPEC_BOUND_CYCLES 13248
+#define FEED_GAP 16
 
 #define NOMINAL_CODE_RATE 78110891u
 #define JITTER_SETTLE 300
@@ -27,7 +28,7 @@
 #define JITTER_ROUNDS 2000
 #define JITTER_BLOCKS 16
 
-enum { TEST_EXACT = 1, TEST_PULLIN, TEST_WORST, TEST_JITTER };
+enum { TEST_EXACT = 1, TEST_PULLIN, TEST_WORST, TEST_JITTER, TEST_S4, TEST_COH, TEST_COH_GPS, TEST_CN0 };
 
 typedef struct {
   trk_dump_t dump;
@@ -35,6 +36,7 @@ typedef struct {
   int evaluated;
   int record_seen;
   int update_seen;
+  int feed_seen;
   trk_result_t result;
 } entry_t;
 
@@ -62,6 +64,16 @@ typedef struct {
   int started;
 
   signal_channel_t signal;
+  int active;
+  int case_index;
+  int stage;
+  int stage_at;
+  int true_polarity;
+  double error_sum;
+  int error_count;
+  double last_cn0;
+  double cn0_sum;
+  int cn0_count;
   int full_dumps;
   int code_lock_at;
   int phase_lock_at;
@@ -105,6 +117,9 @@ static struct {
   channel_t channels[CHANNELS];
   int sync_done[CHANNELS];
   int sync_polarity[CHANNELS];
+  int verified[CHANNELS];
+  signal_rng_t verify_rng;
+  int verify_held;
   uint32_t sec_code;
   int cfg_changed;
 
@@ -151,6 +166,11 @@ static struct {
   int phase_round;
   int update_order[64];
   int update_order_count;
+
+  uint64_t last_feed;
+  uint64_t feed_gap;
+  int feed_armed;
+  int feeds_seen;
 
   uint64_t worst_latency;
   uint64_t worst_latency_partial;
@@ -291,11 +311,17 @@ static void evaluate(int channel_index, int position) {
     trk_loop_partial(&channel->model, &entry->dump);
   } else {
     trk_sync_t sync = channel_sync(channel_index);
+    int state_before = channel->model.code_state;
+    int counter_before = channel->model.code_counter;
     if (getenv("TRK_TRACE"))
       printf("trace: cycle %llu channel %d run flags %02x status %04x lock %08x ctrl %08x\n",
              (unsigned long long)bench.cycle, channel_index, entry->dump.flags, channel->model.status,
              channel->cfg[TRK_CFG_LOCK], channel->cfg[TRK_CFG_CTRL]);
+    trk_loop_verify(&channel->model, bench.verified[channel_index]);
     trk_loop_run(&channel->model, &entry->dump, channel->cfg, &sync, &entry->result);
+    if (!bench.verified[channel_index] && state_before != TRK_LOCKED && counter_before > 0 &&
+        channel->model.code_counter == counter_before && !((entry->result.words[3] >> 48) & 1))
+      bench.verify_held++;
     for (int i = 0; i < entry->result.events; i++) {
       uint64_t words[TRK_EVENT_WORDS];
       trk_event_record(&entry->dump, &entry->result, entry->result.event_code[i], words);
@@ -316,6 +342,9 @@ static void retire(channel_t *channel) {
   while (channel->count > 0) {
     entry_t *entry = &channel->entries[channel->head];
     if (!entry->record_seen || (!entry->partial && !entry->update_seen)) break;
+    if (!entry->feed_seen)
+      fail("channel %d: dump at %llu left without a feed beat", entry->dump.channel,
+           (unsigned long long)entry->dump.first_index);
     channel->head = (channel->head + 1) % QUEUE;
     channel->count--;
   }
@@ -407,7 +436,7 @@ static void check_update(int engine, int channel_index, uint32_t code_rate, uint
 
   if (bench.hold_active && bench.hold_channel == channel_index) bench.hold_active = 0;
 
-  if (bench.test == TEST_PULLIN || bench.test == TEST_JITTER) {
+  if (bench.channels[channel_index].active) {
     trk_update_t seen;
     seen.code_rate = code_rate;
     seen.carr_rate = carr_rate;
@@ -451,6 +480,7 @@ static void check_record(const uint64_t *words) {
   }
   evaluate(channel_index, position);
   entry->record_seen = 1;
+  if (!entry->partial) channel->last_cn0 = (double)(words[14] & 0x3ff) / 16.0;
   trk_dump_record(&entry->dump, entry->partial ? NULL : &entry->result, expected);
   bench.checks++;
   {
@@ -658,11 +688,13 @@ static void random_dump(int c, int partial, int start, trk_dump_t *dump) {
 
 /* closed loop */
 
-static void setup_signal_channel(int c, int replica, int waveform, double spacing, double cn0) {
+static void setup_signal(int c, int replica, int waveform, double spacing, double cn0, int gps) {
   channel_t *channel = &bench.channels[c];
   signal_channel_t *signal = &channel->signal;
   memset(signal, 0, sizeof(*signal));
+  channel->active = 1;
   signal->channel = c;
+  signal->gps = gps;
   signal->pilot_replica = replica;
   signal->pilot_waveform = waveform;
   signal->data_replica = replica == REPLICA_BOC11 ? REPLICA_BOC11 : REPLICA_CBOC_PLUS;
@@ -679,6 +711,10 @@ static void setup_signal_channel(int c, int replica, int waveform, double spacin
   channel->code_loss_at = channel->phase_loss_at = -1;
 }
 
+static void setup_signal_channel(int c, int replica, int waveform, double spacing, double cn0) {
+  setup_signal(c, replica, waveform, spacing, cn0, 0);
+}
+
 static void start_signal_channel(int c, double code_error, double freq_hz, uint64_t release) {
   channel_t *channel = &bench.channels[c];
   signal_channel_t *signal = &channel->signal;
@@ -686,7 +722,7 @@ static void start_signal_channel(int c, double code_error, double freq_hz, uint6
   double true_freq = (signal_rng_uniform(&bench.rng) - 0.5) * 8000.0;
   double replica_freq = true_freq - freq_hz;
   double code_rate = signal_nominal_code_rate(0) + replica_freq / SIGNAL_FS / SIGNAL_CARRIER_RATIO;
-  uint64_t start_phase = ((uint64_t)below(4092) << 32) | random32();
+  uint64_t start_phase = ((uint64_t)below((int)signal->code_length) << 32) | random32();
 
   signal->carr_freq = true_freq / SIGNAL_FS;
   signal->carr_error = signal_rng_uniform(&bench.rng);
@@ -710,6 +746,7 @@ static void closed_loop_round(uint64_t release) {
     for (int e = 0; e < ENGINES; e++) {
       int c = 8 * e + slot;
       trk_dump_t dump;
+      if (!bench.channels[c].active) continue;
       signal_next(&bench.channels[c].signal, &dump);
       bench.channels[c].full_dumps++;
       schedule_dump(&dump, release + (uint64_t)slot, 0);
@@ -808,6 +845,10 @@ static int scenario_exact(uint64_t now) {
   }
   if (chance(5)) bench.sec_code = random32() & 0x1ffffff;
   bench.cfg_changed = 1;
+
+  /* handoff verification, from its own stream so the rest of the stimulus is unchanged */
+  for (int c = 0; c < CHANNELS; c++)
+    if (signal_rng_next(&bench.verify_rng) % 100 < 12) bench.verified[c] ^= 1;
 
   release += 4;
   for (int slot = 0; slot < 8; slot++)
@@ -1105,6 +1146,385 @@ static int finish_jitter(void) {
   return 0;
 }
 
+/* loop words for a given update interval */
+
+static void tracking_cfg_order(int c, double dll_bandwidth, double gain, int coh, double update_seconds,
+                               double pll_bandwidth, double fll_bandwidth, int pll_third) {
+  channel_t *channel = &bench.channels[c];
+  loop_design_t design;
+  design.dll_bandwidth = dll_bandwidth;
+  design.pll_bandwidth = pll_bandwidth;
+  design.fll_bandwidth = fll_bandwidth;
+  design.discriminator_gain = gain;
+  design.update_seconds = update_seconds;
+  design.dll_second = 0;
+  design.pll_third = pll_third;
+  memset(channel->cfg, 0, sizeof(channel->cfg));
+  design_loops(channel->cfg, &design);
+  channel->cfg[TRK_CFG_CTRL] = ctrl_word(0, pll_third, coh, 0, 0, 1, 4, 160, 8);
+  channel->cfg[TRK_CFG_LOCK] = lock_word(132, 8, 8, 179, 8, 8);
+  bench.cfg_changed = 1;
+}
+
+static void tracking_cfg(int c, double dll_bandwidth, double gain, int coh, double update_seconds,
+                         double pll_bandwidth, double fll_bandwidth) {
+  tracking_cfg_order(c, dll_bandwidth, gain, coh, update_seconds, pll_bandwidth, fll_bandwidth, 1);
+}
+
+/* code-rate remainder: a 0.1 Hz first-order DLL whose aided code rate lies just above an NCO step */
+
+#define S4_CN0 80.0
+#define S4_BANDWIDTH 0.1
+#define S4_SETTLE 2500
+#define S4_MEASURE 1000
+#define S4_CHANNELS 8
+
+static const int s4_steps[S4_CHANNELS] = {1, 3, 10, 30, 60, 100, 150, 190};
+
+static double s4_bound(void) {
+  double rate = signal_nominal_code_rate(0);
+  return 4092.0 / rate / 4294967296.0;
+}
+
+static void setup_s4(void) {
+  double gain = trk_jitter_cases[0].slope;
+  bench.sec_code = random32() & 0x1ffffff;
+  bench.rec_ready_percent = 100;
+  bench.evt_ready_percent = 100;
+  for (int k = 0; k < S4_CHANNELS; k++) {
+    int c = 4 * k + (k & 3);
+    bench.sync_done[c] = 1;
+    bench.sync_polarity[c] = chance(50);
+    tracking_cfg(c, S4_BANDWIDTH, gain, 0, 0.004, 10.0, 5.0);
+    setup_signal_channel(c, REPLICA_CBOC_MINUS, WAVEFORM_CBOC_MINUS, 0.1, S4_CN0);
+    bench.channels[c].case_index = k;
+  }
+}
+
+/* The replica starts on a carrier rate whose aided code rate is an exact NCO step
+   (to 1e-4 LSB), and the signal sits s4_steps carrier LSBs higher, so after
+   carrier pull-in the 48-bit aided code rate is that many 1540ths of an LSB above
+   the step. */
+static void start_s4_channel(int c, int step, uint64_t release) {
+  signal_channel_t *signal = &bench.channels[c].signal;
+  trk_dump_t dump;
+  double nominal = signal_nominal_code_rate(0) * 4294967296.0;
+  double scaled = 1540.0 * nominal;
+  double code_step = ceil(nominal);
+  int64_t carrier = (int64_t)(1540.0 * code_step - floor(scaled + 0.5));
+
+  signal->carr_freq = (double)(carrier + step) / 4294967296.0;
+  signal->carr_error = signal_rng_uniform(&bench.rng);
+  signal->code_error = 0.0;
+  signal_start(signal, random64() >> 8, ((uint64_t)below(4092) << 32) | random32(), (uint32_t)code_step,
+               (uint32_t)(int32_t)carrier, &dump);
+  schedule_dump(&dump, release, 0);
+}
+
+static int scenario_s4(uint64_t now) {
+  int round = bench.round++;
+  if (round > 0)
+    for (int c = 0; c < CHANNELS; c++) {
+      channel_t *channel = &bench.channels[c];
+      if (channel->active && channel->full_dumps > S4_SETTLE && channel->error_count < S4_MEASURE) {
+        channel->error_sum += channel->signal.last_code_error;
+        channel->error_count++;
+      }
+    }
+  if (round == 0) {
+    for (int c = 0; c < CHANNELS; c++)
+      if (bench.channels[c].active) start_s4_channel(c, s4_steps[bench.channels[c].case_index], now + 1 + (uint64_t)c);
+    return 0;
+  }
+  if (round > S4_SETTLE + S4_MEASURE) return 1;
+  closed_loop_round(now + 1);
+  return 0;
+}
+
+static int finish_s4(void) {
+  double bound = s4_bound();
+  double worst = 0;
+  printf("trk_s4: CBOC(-) d=0.10 chip, DLL first order %.1f Hz, %.0f dB-Hz, mean code error over dumps %d to %d\n",
+         S4_BANDWIDTH, S4_CN0, S4_SETTLE, S4_SETTLE + S4_MEASURE);
+  for (int c = 0; c < CHANNELS; c++) {
+    channel_t *channel = &bench.channels[c];
+    double bias;
+    if (!channel->active) continue;
+    if (channel->error_count < S4_MEASURE) {
+      fail("channel %d: %d of %d dumps measured", c, channel->error_count, S4_MEASURE);
+      continue;
+    }
+    bias = channel->error_sum / channel->error_count;
+    if (fabs(bias) > worst) worst = fabs(bias);
+    printf("trk_s4: channel %d: aided code rate %d/1540 LSB above an NCO step, bias %+.3e chip\n", c,
+           s4_steps[channel->case_index], bias);
+    if (fabs(bias) >= bound) fail("channel %d: bias %.3e chip, bound %.3e chip", c, bias, bound);
+  }
+  printf("trk_s4: worst bias %.3e chip (%.4f ns), bound %.3e chip\n", worst, worst / SIGNAL_CHIP_RATE * 1e9, bound);
+  return 0;
+}
+
+/* coherent integration after secondary-code sync */
+
+#define COH_NARROW_AFTER 50
+#define COH_SYNC_E1 250
+#define COH_SETTLE_E1 1000
+#define COH_MEASURE_E1 3000
+#define COH_BLOCK_E1 500
+#define COH_SYNC_GPS 250
+#define COH_SETTLE_GPS 2500
+#define COH_MEASURE_GPS 5000
+#define COH_BLOCK_GPS 1000
+#define COH_ROUND_LIMIT 12000
+#define COH_CASE_BLOCKS 64
+
+enum { COH_PULL_IN, COH_NARROW, COH_SYNCED };
+
+static struct {
+  int first_case;
+  int cases;
+  int sync_after;
+  int settle;
+  int measure;
+  int block;
+} coh;
+
+static double coh_block_sum[CHANNELS][COH_CASE_BLOCKS];
+static double coh_block_square[CHANNELS][COH_CASE_BLOCKS];
+
+static void setup_coh(int gps) {
+  coh.first_case = gps ? 4 : 0;
+  coh.cases = gps ? 2 : 4;
+  coh.sync_after = gps ? COH_SYNC_GPS : COH_SYNC_E1;
+  coh.settle = gps ? COH_SETTLE_GPS : COH_SETTLE_E1;
+  coh.measure = gps ? COH_MEASURE_GPS : COH_MEASURE_E1;
+  coh.block = gps ? COH_BLOCK_GPS : COH_BLOCK_E1;
+  bench.sec_code = random32() & 0x1ffffff;
+  bench.rec_ready_percent = 100;
+  bench.evt_ready_percent = 100;
+  for (int c = 0; c < CHANNELS; c++) {
+    int k = coh.first_case + c / (CHANNELS / coh.cases);
+    channel_t *channel = &bench.channels[c];
+    bench.sync_done[c] = 0;
+    bench.sync_polarity[c] = 0;
+    channel->true_polarity = chance(50);
+    tracking_cfg(c, 1.0, trk_coh_cases[k].slope, trk_coh_cases[k].coh, gps ? 0.001 : 0.004, 10.0, 5.0);
+    setup_signal(c, trk_coh_cases[k].replica, trk_coh_cases[k].signal, trk_coh_cases[k].spacing, TRK_JITTER_CN0_DBHZ,
+                 trk_coh_cases[k].gps);
+    channel->signal.polarity = channel->true_polarity;
+    channel->case_index = k;
+    channel->stage = COH_PULL_IN;
+  }
+}
+
+/* Firmware narrows the loops once the Costas PLL holds phase lock, to a
+   second-order PLL whose state carries over without an acceleration term. */
+static void coh_narrow(int c) {
+  channel_t *channel = &bench.channels[c];
+  int k = channel->case_index;
+  if (trk_coh_cases[k].gps)
+    tracking_cfg(c, TRK_COH_BANDWIDTH, trk_coh_cases[k].slope, trk_coh_cases[k].coh, 0.001, 10.0, 5.0);
+  else
+    tracking_cfg_order(c, TRK_COH_BANDWIDTH, trk_coh_cases[k].slope, trk_coh_cases[k].coh, 0.004, 2.0, 1.0, 0);
+}
+
+/* The bench plays the sync unit: it raises sync_done with the polarity that the
+   prompt signs show against the secondary code, which includes the half-cycle
+   ambiguity of the Costas loop, and firmware sets the loops for the coherent
+   length. */
+static void coh_sync(int c) {
+  channel_t *channel = &bench.channels[c];
+  int k = channel->case_index;
+  double update = trk_coh_cases[k].seconds;
+  double phase = channel->signal.carr_error - floor(channel->signal.carr_error);
+  int flipped = phase >= 0.25 && phase < 0.75;
+  bench.sync_done[c] = 1;
+  bench.sync_polarity[c] = channel->true_polarity ^ flipped;
+  if (!trk_coh_cases[k].gps)
+    tracking_cfg_order(c, TRK_COH_BANDWIDTH, trk_coh_cases[k].slope, trk_coh_cases[k].coh, update, 0.04 / update,
+                       0.05 / update, 0);
+}
+
+static int scenario_coh(uint64_t now) {
+  int round = bench.round++;
+  int done = 1;
+  if (round > 0)
+    for (int c = 0; c < CHANNELS; c++) {
+      channel_t *channel = &bench.channels[c];
+      int dumps = channel->full_dumps;
+      int locked = (bench.status[c] & 0xb800) == 0xa800;
+      if (channel->stage == COH_PULL_IN && dumps >= COH_NARROW_AFTER && locked) {
+        coh_narrow(c);
+        channel->stage = COH_NARROW;
+        channel->stage_at = dumps;
+      } else if (channel->stage == COH_NARROW && dumps >= channel->stage_at + coh.sync_after) {
+        coh_sync(c);
+        channel->stage = COH_SYNCED;
+        channel->stage_at = dumps;
+      } else if (channel->stage == COH_SYNCED && dumps > channel->stage_at + coh.settle &&
+                 channel->blocks < coh.measure / coh.block) {
+        double error = channel->signal.last_code_error;
+        coh_block_sum[c][channel->blocks] += error;
+        coh_block_square[c][channel->blocks] += error * error;
+        if (++channel->block_samples == coh.block) {
+          channel->blocks++;
+          channel->block_samples = 0;
+        }
+      }
+      if (channel->blocks < coh.measure / coh.block) done = 0;
+    }
+  if (round == 0) {
+    for (int c = 0; c < CHANNELS; c++) start_signal_channel(c, 0.0, 0.0, now + 1 + (uint64_t)c);
+    return 0;
+  }
+  if (done || round > COH_ROUND_LIMIT) return 1;
+  closed_loop_round(now + 1);
+  return 0;
+}
+
+static int finish_coh(void) {
+  const char *names[4] = {"BPSK(1)", "BOC(1,1)", "CBOC(+)", "CBOC(-)"};
+  int per_case = CHANNELS / coh.cases;
+  printf("%s: %.0f dB-Hz, DLL first order %.2f Hz, sync %d dumps after the loops narrow, measured over %d dumps "
+         "from %d dumps after sync, %d channels per case\n",
+         coh.first_case ? "trk_coh_gps" : "trk_coh", TRK_JITTER_CN0_DBHZ, TRK_COH_BANDWIDTH, coh.sync_after, coh.measure,
+         coh.settle, per_case);
+  for (int k = coh.first_case; k < coh.first_case + coh.cases; k++) {
+    double sum = 0, square = 0, bias = 0;
+    int blocks = 0, lost = 0;
+    double variance, spread, measured, theory, difference, uncertainty, correction;
+    for (int c = 0; c < CHANNELS; c++) {
+      channel_t *channel = &bench.channels[c];
+      double total = 0, mean;
+      if (channel->case_index != k) continue;
+      if (!(bench.status[c] & 0x800)) lost++;
+      if (channel->blocks < coh.measure / coh.block) fail("channel %d: %d of %d blocks measured", c, channel->blocks,
+                                                         coh.measure / coh.block);
+      if (channel->blocks == 0) continue;
+      for (int b = 0; b < channel->blocks; b++) total += coh_block_sum[c][b];
+      mean = total / (channel->blocks * coh.block);
+      bias += mean / per_case;
+      for (int b = 0; b < channel->blocks; b++) {
+        double square_mean = (coh_block_square[c][b] - 2 * mean * coh_block_sum[c][b]) / coh.block + mean * mean;
+        sum += square_mean;
+        square += square_mean * square_mean;
+        blocks++;
+      }
+    }
+    if (blocks < 2) {
+      fail("case %d: no jitter blocks", k);
+      continue;
+    }
+    /* Each channel's own mean is removed, because a first-order DLL keeps the
+       rounding of its initial code rate as a bias. That also removes the slow
+       part of the jitter, so the variance is scaled back by the expected loss
+       for the loop's exponential correlation over the measured span. */
+    {
+      double tau = 1.0 / (4.0 * trk_coh_cases[k].gain * TRK_COH_BANDWIDTH);
+      double span = coh.measure * (trk_coh_cases[k].gps ? 0.001 : 0.004);
+      correction = 1.0 - 2.0 * tau / span * (1.0 - tau / span * (1.0 - exp(-span / tau)));
+    }
+    variance = sum / blocks / correction;
+    spread = sqrt((square / blocks - sum / blocks * sum / blocks) / (blocks - 1)) / correction;
+    measured = sqrt(variance);
+    theory = trk_coh_cases[k].jitter;
+    difference = 20 * log10(measured / theory);
+    uncertainty = 10 * log10(1 + spread / variance);
+    printf("%s: %s d=%.2f chip COH=%d (%.0f ms coherent): measured %.5f chip, theory %.5f chip, %+.2f dB "
+           "(estimate +/-%.2f dB, mean removal %+.2f dB restored, %d blocks of %d dumps, mean error %+.5f chip, "
+           "%d channels without phase lock)\n",
+           coh.first_case ? "trk_coh_gps" : "trk_coh", names[trk_coh_cases[k].replica], trk_coh_cases[k].spacing,
+           trk_coh_cases[k].coh, trk_coh_cases[k].seconds * 1000, measured, theory, difference, uncertainty,
+           -10 * log10(correction), blocks, coh.block, bias, lost);
+    if (fabs(difference) > 1.5)
+      fail("%s COH=%d: jitter %+.2f dB from theory, limit 1.5 dB", names[trk_coh_cases[k].replica],
+           trk_coh_cases[k].coh, difference);
+    if (uncertainty > 0.5)
+      fail("%s COH=%d: estimate uncertainty %.2f dB, above 0.5 dB", names[trk_coh_cases[k].replica],
+           trk_coh_cases[k].coh, uncertainty);
+    if (lost) fail("%s COH=%d: %d channels without phase lock at the end", names[trk_coh_cases[k].replica],
+                   trk_coh_cases[k].coh, lost);
+  }
+  return 0;
+}
+
+/* c/n0 estimate against the signal's own c/n0 */
+
+#define CN0_LOW 30.0
+#define CN0_LEVELS 16
+#define CN0_SETTLE 250
+#define CN0_MEASURE 1000
+#define CN0_LOW_TOLERANCE 2.0
+#define CN0_HIGH_FROM 36.0
+#define CN0_HIGH_TOLERANCE 0.5
+
+static void setup_cn0(void) {
+  double gain = trk_jitter_cases[0].slope;
+  bench.sec_code = random32() & 0x1ffffff;
+  bench.rec_ready_percent = 100;
+  bench.evt_ready_percent = 100;
+  for (int c = 0; c < CHANNELS; c++) {
+    channel_t *channel = &bench.channels[c];
+    bench.sync_done[c] = 0;
+    bench.sync_polarity[c] = chance(50);
+    tracking_cfg(c, 1.0, gain, 0, 0.004, 10.0, 5.0);
+    /* code lock from 25 dB-Hz, so every level tracks with its loops closed */
+    channel->cfg[TRK_CFG_LOCK] = lock_word(100, 8, 8, 179, 8, 8);
+    channel->case_index = c % CN0_LEVELS;
+    setup_signal_channel(c, REPLICA_CBOC_MINUS, WAVEFORM_CBOC_MINUS, 0.1, CN0_LOW + channel->case_index);
+  }
+}
+
+static int scenario_cn0(uint64_t now) {
+  int round = bench.round++;
+  if (round > 0)
+    for (int c = 0; c < CHANNELS; c++) {
+      channel_t *channel = &bench.channels[c];
+      if (channel->full_dumps > CN0_SETTLE && channel->cn0_count < CN0_MEASURE) {
+        channel->cn0_sum += channel->last_cn0;
+        channel->cn0_count++;
+      }
+    }
+  if (round == 0) {
+    for (int c = 0; c < CHANNELS; c++) start_signal_channel(c, 0.0, 0.0, now + 1 + (uint64_t)c);
+    return 0;
+  }
+  if (round > CN0_SETTLE + CN0_MEASURE) return 1;
+  closed_loop_round(now + 1);
+  return 0;
+}
+
+static int finish_cn0(void) {
+  double worst_low = 0, worst_high = 0;
+  printf("trk_cn0: E1 CBOC(-), 4 ms dumps, AVG 4, mean reported C/N0 over dumps %d to %d, %d channels per level\n",
+         CN0_SETTLE, CN0_SETTLE + CN0_MEASURE, CHANNELS / CN0_LEVELS);
+  for (int level = 0; level < CN0_LEVELS; level++) {
+    double truth = CN0_LOW + level;
+    double total = 0;
+    int count = 0;
+    double error, tolerance = truth >= CN0_HIGH_FROM ? CN0_HIGH_TOLERANCE : CN0_LOW_TOLERANCE;
+    for (int c = 0; c < CHANNELS; c++) {
+      channel_t *channel = &bench.channels[c];
+      if (channel->case_index != level) continue;
+      total += channel->cn0_sum;
+      count += channel->cn0_count;
+    }
+    if (count < CN0_MEASURE) {
+      fail("%.0f dB-Hz: %d runs measured", truth, count);
+      continue;
+    }
+    error = total / count - truth;
+    printf("trk_cn0: %.0f dB-Hz: reported %.2f dB-Hz, error %+.2f dB (tolerance %.1f dB)\n", truth, total / count,
+           error, tolerance);
+    if (truth >= CN0_HIGH_FROM && fabs(error) > worst_high) worst_high = fabs(error);
+    if (truth < CN0_HIGH_FROM && fabs(error) > worst_low) worst_low = fabs(error);
+    if (fabs(error) > tolerance) fail("%.0f dB-Hz: C/N0 error %+.2f dB, tolerance %.1f dB", truth, error, tolerance);
+  }
+  printf("trk_cn0: worst error %.2f dB below %.0f dB-Hz, %.2f dB from %.0f dB-Hz\n", worst_low, CN0_HIGH_FROM,
+         worst_high, CN0_HIGH_FROM);
+  return 0;
+}
+
 /* dpi */
 
 #ifdef __cplusplus
@@ -1117,8 +1537,14 @@ int tb_init(const char *test, int seed) {
   else if (!strcmp(test, "trk_pullin")) bench.test = TEST_PULLIN;
   else if (!strcmp(test, "trk_worst")) bench.test = TEST_WORST;
   else if (!strcmp(test, "trk_jitter")) bench.test = TEST_JITTER;
+  else if (!strcmp(test, "trk_s4")) bench.test = TEST_S4;
+  else if (!strcmp(test, "trk_coh")) bench.test = TEST_COH;
+  else if (!strcmp(test, "trk_coh_gps")) bench.test = TEST_COH_GPS;
+  else if (!strcmp(test, "trk_cn0")) bench.test = TEST_CN0;
   else return 1;
   signal_rng_seed(&bench.rng, (uint64_t)(uint32_t)seed + 0x5eedull * bench.test);
+  signal_rng_seed(&bench.verify_rng, (uint64_t)(uint32_t)seed + 0x7e11f1edull);
+  for (int c = 0; c < CHANNELS; c++) bench.verified[c] = 1;
   printf("%s: seed %d\n", test, seed);
   for (int c = 0; c < CHANNELS; c++) trk_loop_reset(&bench.channels[c].model);
   bench.reset_cycles = 8;
@@ -1126,6 +1552,10 @@ int tb_init(const char *test, int seed) {
   if (bench.test == TEST_PULLIN) setup_pullin();
   if (bench.test == TEST_WORST) setup_worst();
   if (bench.test == TEST_JITTER) setup_jitter();
+  if (bench.test == TEST_S4) setup_s4();
+  if (bench.test == TEST_COH) setup_coh(0);
+  if (bench.test == TEST_COH_GPS) setup_coh(1);
+  if (bench.test == TEST_CN0) setup_cn0();
   bench.cfg_changed = 1;
   return 0;
 }
@@ -1137,6 +1567,10 @@ static int scenario(uint64_t now) {
     case TEST_EXACT: return scenario_exact(now);
     case TEST_PULLIN: return scenario_pullin(now);
     case TEST_WORST: return scenario_worst(now);
+    case TEST_S4: return scenario_s4(now);
+    case TEST_COH:
+    case TEST_COH_GPS: return scenario_coh(now);
+    case TEST_CN0: return scenario_cn0(now);
     default: return scenario_jitter(now);
   }
 }
@@ -1184,6 +1618,7 @@ int tb_cycle(long long cycle) {
     bench.request_count = 0;
     for (int e = 0; e < ENGINES; e++) bench.send_count[e] = bench.inject_count[e] = 0;
     reset_bench_state();
+    bench.feed_armed = 0;
     bench.phase = 0;
     bench.directed_done[3] = 1;
     return 0;
@@ -1267,15 +1702,63 @@ int tb_cfg_changed(void) {
 
 int tb_cfg_word(int channel, int word) { return (int)bench.channels[channel].cfg[word]; }
 
-void tb_sync(int *done, int *polarity, int *sec_code) {
-  uint32_t d = 0, p = 0;
+void tb_sync(int *done, int *polarity, int *sec_code, int *verified) {
+  uint32_t d = 0, p = 0, v = 0;
   for (int c = 0; c < CHANNELS; c++) {
     d |= (uint32_t)(bench.sync_done[c] & 1) << c;
     p |= (uint32_t)(bench.sync_polarity[c] & 1) << c;
+    v |= (uint32_t)(bench.verified[c] & 1) << c;
   }
   *done = (int)d;
   *polarity = (int)p;
   *sec_code = (int)bench.sec_code;
+  *verified = (int)v;
+}
+
+/* the feed carries every dump taken from a slot, in the order of each channel's dumps */
+void tb_feed(int channel_index, int flags, const svBitVecVal *sums, long long first_index, int length, int epoch,
+             int second, int jumps, int slews) {
+  channel_t *channel;
+  entry_t *entry = NULL;
+  const trk_dump_t *dump;
+  int same;
+
+  if (bench.feed_armed) {
+    uint64_t gap = bench.cycle - bench.last_feed;
+    if (bench.feed_gap == 0 || gap < bench.feed_gap) bench.feed_gap = gap;
+    if (gap < FEED_GAP) fail("feed beats %llu cycles apart, at least %d expected", (unsigned long long)gap, FEED_GAP);
+  }
+  bench.last_feed = bench.cycle;
+  bench.feed_armed = 1;
+  bench.feeds_seen++;
+  if (channel_index >= CHANNELS) {
+    fail("feed beat for channel %d", channel_index);
+    return;
+  }
+  channel = &bench.channels[channel_index];
+  for (int i = 0; i < channel->count; i++) {
+    entry_t *candidate = &channel->entries[(channel->head + i) % QUEUE];
+    if (!candidate->feed_seen) {
+      entry = candidate;
+      break;
+    }
+  }
+  if (!entry) {
+    fail("channel %d: feed beat for first index %llu without a waiting dump", channel_index,
+         (unsigned long long)first_index);
+    return;
+  }
+  entry->feed_seen = 1;
+  dump = &entry->dump;
+  same = (uint32_t)flags == (dump->flags & 0xff) && (uint64_t)first_index == dump->first_index &&
+         (uint32_t)length == (dump->length & 0x3ffff) && (uint32_t)epoch == (dump->epoch & 0x1f) &&
+         (uint32_t)second == (dump->second & 0xffff) && (uint32_t)jumps == (dump->jumps & 0xff) &&
+         (uint32_t)slews == (dump->slews & 0xff);
+  for (int i = 0; i < 12; i++) same = same && (int32_t)sums[i] == dump->sums[i];
+  bench.checks++;
+  if (!same)
+    fail("channel %d: feed beat for first index %llu flags %02x does not match the dump at %llu flags %02x",
+         channel_index, (unsigned long long)first_index, flags, (unsigned long long)dump->first_index, dump->flags);
 }
 
 void tb_requests(int *bj_valid, int *bj_channel, int *bj_dir, int *step_valid, int *step_channel, int *step_dir) {
@@ -1382,10 +1865,16 @@ int tb_finish(void) {
   if (bench.test == TEST_PULLIN) finish_pullin();
   if (bench.test == TEST_WORST) finish_worst();
   if (bench.test == TEST_JITTER) finish_jitter();
+  if (bench.test == TEST_S4) finish_s4();
+  if (bench.test == TEST_COH || bench.test == TEST_COH_GPS) finish_coh();
+  if (bench.test == TEST_CN0) finish_cn0();
   if (bench.test == TEST_EXACT) {
     for (int i = 0; i < 4; i++)
       if (!bench.directed_done[i]) fail("directed case %d did not run", i);
     if (bench.lock_events_seen == 0) fail("no lock event was produced");
+    if (bench.verify_held == 0) fail("no run had its code lock held back by bj_verified");
+    printf("trk_exact: %d runs held back by bj_verified, closest feed beats %llu cycles apart\n", bench.verify_held,
+           (unsigned long long)bench.feed_gap);
   }
   if (bench.errors) {
     printf("mismatches: %d updates; record words of full dumps", bench.update_errors);
@@ -1394,8 +1883,9 @@ int tb_finish(void) {
     for (int w = 0; w < TRK_RECORD_WORDS; w++) printf(" %d", bench.word_errors[1][w]);
     printf("\n");
   }
-  printf("%d updates, %d dump records, %d event records, %d comparisons, %d errors\n", bench.updates_seen,
-         bench.records_seen, bench.events_seen, bench.checks, bench.errors);
+  if (bench.feeds_seen == 0 && bench.records_seen > 0) fail("no feed beat");
+  printf("%d updates, %d dump records, %d feed beats, %d event records, %d comparisons, %d errors\n",
+         bench.updates_seen, bench.records_seen, bench.feeds_seen, bench.events_seen, bench.checks, bench.errors);
   return bench.errors == 0;
 }
 
