@@ -10,14 +10,14 @@ into records.
 
 The unit sees every dump on the dump feed of dm_trk. A beat is processed by a
 pipeline of 15 cycles, so one beat is finished before the next can
-arrive 16 cycles later. The per-channel state lives in a single-port RAM of
-one entry per channel, which the pipeline reads when the beat arrives and
-writes back before its end. The pipeline shifts the sign of the pilot prompt
-into a 25-dump history, forms the 25 rotations of the channel's secondary
-code and the 25 rotations of the code times an alternating sequence, and
-counts the mismatches of all 50 hypotheses at once with pipelined popcounts.
-Records leave through a queue of 64 entries in a second single-port RAM, and
-a writer turns each entry into one 64-byte unit on ``m_rec``.
+arrive 16 cycles later. The pipeline reads the channel's state from a
+single-port RAM when the beat arrives and writes it back before its end
+(see Storage). It shifts the sign of the pilot prompt into a 25-dump history,
+forms the 25 rotations of the channel's secondary code and the 25 rotations
+of the code times an alternating sequence, and counts the mismatches of all
+50 hypotheses at once with pipelined popcounts. Records leave through a queue
+of 64 records in a second single-port RAM, and a writer turns each record
+into one 64-byte unit on ``m_rec``.
 
 ============== ==============================================================
 Module         Contents
@@ -27,8 +27,9 @@ dm_sync        beat capture, channel state RAM, state machine, requests,
 dm_sync_beat   magnitudes, sign history, code-count checks, soft symbol,
                step power and slew chips
 dm_sync_corr   50 hypotheses, popcounts, match, encoding and offset
-dm_sync_rec    record images and queue-loss flags
-dm_sync_queue  record queue RAM and record writer
+dm_sync_rec    queue decisions, queue-loss flags, record images and their
+               writes
+dm_sync_queue  record queue RAM, occupancy and record writer
 ============== ==============================================================
 
 Conventions
@@ -417,6 +418,58 @@ m_rec_last            out   1
 ===================== ===== ====== ============================================
 
 ``feed_length``, ``feed_second`` and ``feed_jumps`` are not used.
+
+Storage
+-------
+
+Both RAMs have 64-bit words. With four engines each of them maps onto two
+256 x 32 macros, and with one engine the state RAM (48 words) is built from
+registers. The pipeline cycles below count from the cycle of the beat
+(cycle 0).
+
+The state RAM holds six words per channel at address ``{word, c}``
+(192 words for 32 channels). Word *w* is read in cycle *w* and loaded into
+the beat's state register in the next cycle, in an order that delivers the
+fields of the history and of the power step before they are used. NUMBER
+minus the symbol count is the first number of the open record, so that
+field is not stored and is formed in cycle 7. The six words are written back
+in cycles 10 to 15, which leaves the port free for the next beat.
+
+====== ==============================================================
+Word   Contents
+====== ==============================================================
+0      HIST, FILL, LAST_EPOCH and its valid bit, LAST_SLEWS, D, HALF,
+       POL, DATA_POL, STATE, COUNT, STEPS, record polarity
+1      ACC, BEFORE
+2      first sample index of the open record
+3, 4   soft symbols 0 to 7 and 8 to 15
+5      NUMBER, symbol count, first code count (bits 41:0)
+====== ==============================================================
+
+The queue RAM holds four words per record at address ``{place, word}`` (256
+words). A record is accepted, or dropped at a full queue, in its slot cycle,
+from cycle 10 for the record closed before the symbol to cycle 15 for the
+step record. An accepted record takes one of the 64 places from then on, and
+its four words are written one a cycle after those of the records accepted
+before it. The three records of the largest beat are written by cycle 23,
+before the next beat decides its first record in cycle 26. The channel and
+the first sample index of the beat are copied in cycle 10 for these writes,
+and every other field is written before the next beat reloads it.
+
+====== ================================================================
+Word   Contents
+====== ================================================================
+0      record word 0 in bits 31:0, record word 2 bits 31:0 in bits 63:32
+1      symbols 8 to 15 (record word 4), or record word 2 bits 63:32
+2      record word 1
+3      record word 3
+====== ================================================================
+
+A symbol record keeps its code count in bits 15:11 of queue word 0, which
+are zero in every record word 0, and the writer moves it back to record word
+2. The writer reads the four words of the oldest record in cycles in which
+no record is being written, frees its place, and then sends the eight beats.
+At least five cycles without ``m_rec_valid`` therefore separate two records.
 
 Verification
 ------------

@@ -71,9 +71,8 @@ module dm_sync #(
   localparam CFG_DATA_INVERT = 8;
   localparam CFG_SHIFT_LSB = 16;
 
-  // state entry fields
-  localparam F_STATE = 0;
-  localparam F_HIST = F_STATE + 3;
+  // state fields, in the order of the state RAM words
+  localparam F_HIST = 0;
   localparam F_FILL = F_HIST + 25;
   localparam F_LAST_EPOCH = F_FILL + 5;
   localparam F_LAST_VALID = F_LAST_EPOCH + 5;
@@ -81,20 +80,29 @@ module dm_sync #(
   localparam F_D = F_LAST_SLEWS + 8;
   localparam F_HALF = F_D + 5;
   localparam F_POL = F_HALF + 1;
-  localparam F_COUNT = F_POL + 1;
-  localparam F_BEFORE = F_COUNT + 5;
-  localparam F_ACC = F_BEFORE + 32;
-  localparam F_DATA_POL = F_ACC + 32;
-  localparam F_STEPS = F_DATA_POL + 1;
-  localparam F_GPS = F_STEPS + 3;
-  localparam F_SYM_COUNT = F_GPS + 1;
-  localparam F_REC_INDEX = F_SYM_COUNT + 5;
-  localparam F_REC_NUMBER = F_REC_INDEX + 64;
-  localparam F_REC_EPOCH = F_REC_NUMBER + 32;
-  localparam F_REC_POL = F_REC_EPOCH + 5;
-  localparam F_SYMS = F_REC_POL + 1;
+  localparam F_DATA_POL = F_POL + 1;
+  localparam F_STATE = F_DATA_POL + 1;
+  localparam F_COUNT = F_STATE + 3;
+  localparam F_STEPS = F_COUNT + 5;
+  localparam F_REC_POL = F_STEPS + 3;
+  localparam F_ACC = F_REC_POL + 1;
+  localparam F_BEFORE = F_ACC + 32;
+  localparam F_REC_INDEX = F_BEFORE + 32;
+  localparam F_SYMS = F_REC_INDEX + 64;
   localparam F_NUMBER = F_SYMS + SYMBOLS * SYMBOL_W;
-  localparam STATE_W = F_NUMBER + 32;
+  localparam F_SYM_COUNT = F_NUMBER + 32;
+  localparam F_REC_EPOCH = F_SYM_COUNT + 5;
+  localparam F_REC_NUMBER = F_REC_EPOCH + 5;
+  localparam STATE_W = F_REC_NUMBER + 32;
+
+  // state RAM words
+  // The last word holds NUMBER, SYM_COUNT and REC_EPOCH. REC_NUMBER is not
+  // stored because it equals NUMBER - SYM_COUNT while a record is open.
+  localparam WORD_W = 64;
+  localparam WORDS = 6;
+  localparam LAST_WORD_W = F_REC_NUMBER - (WORDS - 1) * WORD_W;
+  localparam WORD_ADDR_W = 3;
+  localparam STATE_ADDR_W = WORD_ADDR_W + CH_ADDR_W;
 
   // push slots
   localparam SLOT_BEFORE = 0;
@@ -176,30 +184,66 @@ module dm_sync #(
   end
 
   // channel state RAM
-  wire               ram_write = stage_reg[9];
-  wire [STATE_W-1:0] ram_rdata;
-  reg  [STATE_W-1:0] ram_wdata;
+  // A channel's state is read one word a cycle in the first six cycles of its
+  // beat and written back from nx_reg in cycles 10 to 15, before the next beat
+  // can start.
+  wire [WORDS-1:0] read_word = {stage_reg[WORDS-2:0], feed_valid};
+  wire [WORDS-1:0] write_word = stage_reg[9+:WORDS];
+  wire ram_write = |write_word;
+  wire [CH_ADDR_W-1:0] ch_index = ch_reg[CH_ADDR_W-1:0];
+  wire [CH_ADDR_W-1:0] ram_channel = feed_valid ? feed_channel[CH_ADDR_W-1:0] : ch_index;
+  reg [WORD_ADDR_W-1:0] ram_word;
+  reg [WORD_W-1:0] ram_wdata;
+  wire [WORD_W-1:0] ram_rdata;
+  reg [STATE_W-1:0] nx_reg;
+  integer w;
+
+  always @* begin
+    ram_word  = {WORD_ADDR_W{1'b0}};
+    ram_wdata = {WORD_W{1'b0}};
+    for (w = 0; w < WORDS; w = w + 1) begin
+      if (read_word[w] || write_word[w]) begin
+        ram_word = w[WORD_ADDR_W-1:0];
+      end
+      if (write_word[w]) begin
+        if (w == WORDS - 1) begin
+          ram_wdata = {{(WORD_W - LAST_WORD_W) {1'b0}}, nx_reg[F_NUMBER+:LAST_WORD_W]};
+        end else begin
+          ram_wdata = nx_reg[w*WORD_W+:WORD_W];
+        end
+      end
+    end
+  end
 
   dm_ram_sp #(
-      .WIDTH     (STATE_W),
-      .DEPTH     (NCH),
-      .ADDR_WIDTH(CH_ADDR_W)
+      .WIDTH     (WORD_W),
+      .DEPTH     (WORDS * NCH),
+      .ADDR_WIDTH(STATE_ADDR_W)
   ) u_state_ram (
       .clk  (clk),
-      .en   (feed_valid || ram_write),
+      .en   ((|read_word) || ram_write),
       .we   (ram_write),
-      .addr (ram_write ? ch_reg[CH_ADDR_W-1:0] : feed_channel[CH_ADDR_W-1:0]),
+      .addr ({ram_word, ram_channel}),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
 
-  // state at the start of the beat
-  wire [STATE_W-1:0] entry = init_bit_reg ? ram_rdata : {STATE_W{1'b0}};
-  reg  [STATE_W-1:0] st_reg;
+  // state at the start of the beat, word by word
+  wire    [ WORD_W-1:0] entry = init_bit_reg ? ram_rdata : {WORD_W{1'b0}};
+  reg     [STATE_W-1:0] st_reg;
+  integer               v;
 
   always @(posedge clk) begin
-    if (stage_reg[0]) begin
-      st_reg <= entry;
+    for (v = 0; v < WORDS - 1; v = v + 1) begin
+      if (stage_reg[v]) begin
+        st_reg[v*WORD_W+:WORD_W] <= entry;
+      end
+    end
+    if (stage_reg[WORDS-1]) begin
+      st_reg[F_NUMBER+:LAST_WORD_W] <= entry[LAST_WORD_W-1:0];
+    end
+    if (stage_reg[WORDS]) begin
+      st_reg[F_REC_NUMBER+:32] <= st_reg[F_NUMBER+:32] - {27'd0, st_reg[F_SYM_COUNT+:5]};
     end
   end
 
@@ -323,7 +367,6 @@ module dm_sync #(
 
   always @* begin
     nx               = st_reg;
-    nx[F_GPS]        = flags_reg[`DM_DUMP_GPS];
     done_next        = done_reg[ch_reg[CH_ADDR_W-1:0]];
     polarity_next    = polarity_reg[ch_reg[CH_ADDR_W-1:0]];
     want_slew        = 1'b0;
@@ -347,7 +390,6 @@ module dm_sync #(
       push_next[SLOT_BEFORE] = st_sym_count != 5'd0;
       nx                     = {STATE_W{1'b0}};
       nx[F_NUMBER+:32]       = st_number;
-      nx[F_GPS]              = flags_reg[`DM_DUMP_GPS];
       done_next              = 1'b0;
       polarity_next          = 1'b0;
     end else if (full_e1) begin
@@ -535,19 +577,18 @@ module dm_sync #(
   end
 
   // beat results
-  reg [STATE_W-1:0] nx_reg;
-  reg               done_next_reg;
-  reg               polarity_next_reg;
-  reg               want_slew_reg;
-  reg               clear_sent_reg;
-  reg               irq_pending_reg;
-  reg [  SLOTS-1:0] push_reg;
-  reg [        1:0] reason_reg;
-  reg [        4:0] lost_errors_reg;
-  reg [       31:0] step_after_reg;
-  reg               step_back_reg;
-  reg               step_pending_reg;
-  reg               step_dir_pending_reg;
+  reg             done_next_reg;
+  reg             polarity_next_reg;
+  reg             want_slew_reg;
+  reg             clear_sent_reg;
+  reg             irq_pending_reg;
+  reg [SLOTS-1:0] push_reg;
+  reg [      1:0] reason_reg;
+  reg [      4:0] lost_errors_reg;
+  reg [     31:0] step_after_reg;
+  reg             step_back_reg;
+  reg             step_pending_reg;
+  reg             step_dir_pending_reg;
 
   always @(posedge clk) begin
     if (stage_reg[8]) begin
@@ -574,10 +615,6 @@ module dm_sync #(
     end
   end
 
-  always @* begin
-    ram_wdata = nx_reg;
-  end
-
   // symbol count of the record closed after the symbol
   reg [4:0] sym_total_reg;
 
@@ -588,12 +625,11 @@ module dm_sync #(
   end
 
   // channel outputs
-  wire [CH_ADDR_W-1:0] ch_index = ch_reg[CH_ADDR_W-1:0];
   wire [15:0] status_word = {
     nx_reg[F_STEPS+:3],
     nx_reg[F_FILL+:5],
     1'b0,
-    nx_reg[F_GPS],
+    flags_reg[`DM_DUMP_GPS],
     nx_reg[F_DATA_POL],
     polarity_next_reg,
     done_next_reg,
@@ -687,8 +723,8 @@ module dm_sync #(
       .new_symbols   (nx_reg[F_SYMS+:SYMBOLS*SYMBOL_W]),
       .lost_reason   (reason_reg),
       .lost_errors   (lost_errors_reg),
-      .offset        (st_d),
-      .pilot_polarity(st_pol),
+      .offset        (nx_reg[F_D+:5]),
+      .pilot_polarity(nx_reg[F_POL]),
       .data_polarity (nx_reg[F_DATA_POL]),
       .chips         (chips_reg),
       .step_dir      (step_dir_pending_reg),

@@ -39,8 +39,9 @@ module dm_sync_rec #(
     output           m_rec_last
 );
 
-  localparam ENTRY_W = 288;
   localparam CH_ADDR_W = (NCH == 8) ? 3 : 5;
+  localparam SLOTS = 6;
+  localparam LAST_WORD = 2'd3;
 
   // push slots in queue order
   localparam SLOT_BEFORE = 0;
@@ -52,107 +53,13 @@ module dm_sync_rec #(
 
   reg  [      NCH-1:0] lost_pending_reg;
   reg  [      NCH-1:0] lost_sticky_reg;
-  reg                  push_valid;
-  reg  [  ENTRY_W-1:0] push_data;
   wire                 queue_full;
   wire [CH_ADDR_W-1:0] ch_index = channel[CH_ADDR_W-1:0];
-  wire [          7:0] ch_byte = {3'd0, channel};
   wire                 lost_flag = lost_pending_reg[ch_index];
+  wire                 push_valid = |(slot & push_mask);
   wire                 dropped = push_valid && queue_full;
+  wire                 accepted = push_valid && !queue_full;
   wire                 symbol_push = slot[SLOT_BEFORE] || slot[SLOT_AFTER];
-
-  // record images
-  always @* begin
-    push_valid = |(slot & push_mask);
-    push_data  = {ENTRY_W{1'b0}};
-    if (slot[SLOT_BEFORE]) begin
-      push_data = {
-        old_symbols,
-        27'd0,
-        old_epoch,
-        old_number,
-        old_index,
-        ch_byte,
-        3'd0,
-        old_count,
-        5'd0,
-        lost_flag,
-        old_polarity,
-        5'd0,
-        `DM_REC_SYMBOL
-      };
-    end else if (slot[SLOT_AFTER]) begin
-      push_data = {
-        new_symbols,
-        27'd0,
-        new_epoch,
-        new_number,
-        new_index,
-        ch_byte,
-        3'd0,
-        new_count,
-        5'd0,
-        lost_flag,
-        new_polarity,
-        5'd0,
-        `DM_REC_SYMBOL
-      };
-    end else if (slot[SLOT_LOST]) begin
-      push_data = {
-        128'd0,
-        51'd0,
-        lost_errors,
-        6'd0,
-        lost_reason,
-        first_index,
-        ch_byte,
-        `DM_EVT_SYNC_LOST,
-        12'd0,
-        `DM_REC_EVENT
-      };
-    end else if (slot[SLOT_GAINED]) begin
-      push_data = {
-        128'd0,
-        chips,
-        22'd0,
-        data_polarity,
-        pilot_polarity,
-        3'd0,
-        offset,
-        first_index,
-        ch_byte,
-        `DM_EVT_SYNC_GAINED,
-        12'd0,
-        `DM_REC_EVENT
-      };
-    end else if (slot[SLOT_POLARITY]) begin
-      push_data = {
-        128'd0,
-        62'd0,
-        pilot_polarity,
-        data_polarity,
-        first_index,
-        ch_byte,
-        `DM_EVT_DATA_POLARITY,
-        12'd0,
-        `DM_REC_EVENT
-      };
-    end else if (slot[SLOT_STEP]) begin
-      push_data = {
-        64'd0,
-        step_after,
-        step_before,
-        62'd0,
-        step_back,
-        step_dir,
-        first_index,
-        ch_byte,
-        `DM_EVT_SYNC_STEP,
-        12'd0,
-        `DM_REC_EVENT
-      };
-    end
-  end
 
   // records lost at a full queue
   always @(posedge clk) begin
@@ -172,11 +79,119 @@ module dm_sync_rec #(
     end
   end
 
+  // write sequence
+  // A record is accepted in its slot cycle and written word by word after the
+  // records before it. Its fields are written before the next beat reloads
+  // them, except the channel and the first sample index, which are copied in
+  // the first slot cycle.
+  reg  [SLOTS-1:0] pending_reg;
+  reg  [      1:0] loss_reg;
+  reg  [      4:0] record_channel_reg;
+  reg  [     63:0] record_index_reg;
+  reg  [SLOTS-1:0] current_reg;
+  reg  [      1:0] word_reg;
+  reg              busy_reg;
+  wire [SLOTS-1:0] lowest = pending_reg & (~pending_reg + 1'b1);
+  wire             next_record = !busy_reg || word_reg == LAST_WORD;
+
+  always @(posedge clk) begin
+    if (slot[SLOT_BEFORE]) begin
+      record_channel_reg <= channel;
+      record_index_reg   <= first_index;
+    end
+    if (accepted && slot[SLOT_BEFORE]) begin
+      loss_reg[0] <= lost_flag;
+    end
+    if (accepted && slot[SLOT_AFTER]) begin
+      loss_reg[1] <= lost_flag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {SLOTS{1'b0}};
+      current_reg <= {SLOTS{1'b0}};
+      word_reg    <= 2'd0;
+      busy_reg    <= 1'b0;
+    end else begin
+      pending_reg <= (pending_reg & ~(next_record ? lowest : {SLOTS{1'b0}})) |
+          (accepted ? slot : {SLOTS{1'b0}});
+      if (next_record) begin
+        busy_reg    <= pending_reg != {SLOTS{1'b0}};
+        current_reg <= lowest;
+        word_reg    <= 2'd0;
+      end else begin
+        word_reg <= word_reg + 2'd1;
+      end
+    end
+  end
+
+  // queue words of the current record
+  // Word 0 holds the header and the low half of record word 2, word 1 the
+  // symbols 8 to 15 or the high half of word 2, word 2 the first sample index
+  // and word 3 record word 3. A symbol record keeps its code count in header
+  // bits [15:11], which are zero in every record on m_rec.
+  wire [ 7:0] ch_byte = {3'd0, record_channel_reg};
+  reg  [31:0] header;
+  reg  [31:0] low_half;
+  reg  [63:0] upper_word;
+  reg  [63:0] index_word;
+  reg  [63:0] third_word;
+  reg  [63:0] write_data;
+
+  always @* begin
+    header     = 32'd0;
+    low_half   = 32'd0;
+    upper_word = 64'd0;
+    index_word = record_index_reg;
+    third_word = 64'd0;
+    if (current_reg[SLOT_BEFORE]) begin
+      header = {
+        ch_byte, 3'd0, old_count, old_epoch, loss_reg[0], old_polarity, 5'd0, `DM_REC_SYMBOL
+      };
+      low_half = old_number;
+      upper_word = old_symbols[127:64];
+      index_word = old_index;
+      third_word = old_symbols[63:0];
+    end else if (current_reg[SLOT_AFTER]) begin
+      header = {
+        ch_byte, 3'd0, new_count, new_epoch, loss_reg[1], new_polarity, 5'd0, `DM_REC_SYMBOL
+      };
+      low_half = new_number;
+      upper_word = new_symbols[127:64];
+      index_word = new_index;
+      third_word = new_symbols[63:0];
+    end else if (current_reg[SLOT_LOST]) begin
+      header   = {ch_byte, `DM_EVT_SYNC_LOST, 12'd0, `DM_REC_EVENT};
+      low_half = {19'd0, lost_errors, 6'd0, lost_reason};
+    end else if (current_reg[SLOT_GAINED]) begin
+      header     = {ch_byte, `DM_EVT_SYNC_GAINED, 12'd0, `DM_REC_EVENT};
+      low_half   = {22'd0, data_polarity, pilot_polarity, 3'd0, offset};
+      upper_word = {32'd0, chips};
+    end else if (current_reg[SLOT_POLARITY]) begin
+      header   = {ch_byte, `DM_EVT_DATA_POLARITY, 12'd0, `DM_REC_EVENT};
+      low_half = {30'd0, pilot_polarity, data_polarity};
+    end else if (current_reg[SLOT_STEP]) begin
+      header     = {ch_byte, `DM_EVT_SYNC_STEP, 12'd0, `DM_REC_EVENT};
+      low_half   = {30'd0, step_back, step_dir};
+      third_word = {step_after, step_before};
+    end
+
+    case (word_reg)
+      2'd0: write_data = {low_half, header};
+      2'd1: write_data = upper_word;
+      2'd2: write_data = index_word;
+      default: write_data = third_word;
+    endcase
+  end
+
   dm_sync_queue u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_valid (push_valid),
-      .push_data  (push_data),
+      .reserve    (accepted),
+      .write_valid(busy_reg),
+      .write_word (word_reg),
+      .write_data (write_data),
       .full       (queue_full),
       .m_rec_valid(m_rec_valid),
       .m_rec_ready(m_rec_ready),

@@ -78,6 +78,25 @@ module dm_sync_checker #(
     end
   end
 
+  // beat spacing
+  // The state RAM and the record writes of a beat use their ports until the
+  // next beat may start, so beats closer than 16 cycles would collide there.
+  localparam int BEAT_GAP = 16;
+  logic [4:0] since_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_beat <= 5'(BEAT_GAP);
+    end else if (feed_valid) begin
+      since_beat <= 5'd1;
+    end else if (since_beat != 5'(BEAT_GAP)) begin
+      since_beat <= since_beat + 1'b1;
+    end
+  end
+
+  a_beat_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_valid |-> since_beat == 5'(BEAT_GAP));
+
   // reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_rec_valid && !sync_slew_valid && !sync_step_valid && !sync_irq);
