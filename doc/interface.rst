@@ -361,7 +361,10 @@ Doppler), the mean cell power, the search cycle count and the search
 settings.
 
 Event record (ring 3, one unit): word 0 carries the event code in [23:16] and
-the channel in [31:24], and word 1 the sample index of the event.
+the channel in [31:24], and word 1 the sample index of the event. For an
+event decided from a dump, that index is the dump's end (its first sample
+index plus its length) in the bump-jump events and the dump's first sample
+index in the sync events, as ``bj.rst`` and ``sync.rst`` state.
 
 .. list-table::
    :header-rows: 1
@@ -381,19 +384,15 @@ the channel in [31:24], and word 1 the sample index of the event.
    * - 0x15
      - loop update applied late
      - ``trk.rst``
-   * - 0x20
-     - PPS fired
-     - word 2 commanded time, integer samples; word 3 [31:0] commanded
-       fraction, [63:32] quantization error
-   * - 0x21
-     - PPS skipped as late
-     - word 2 commanded time, integer samples; word 3 [31:0] fraction
+   * - 0x20, 0x21
+     - PPS fired, skipped as late
+     - "PPS and time mark" below
    * - 0x22
      - time mark
-     - word 2 time-stamp, integer samples; word 3 [31:0] fraction
+     - "PPS and time mark" below
    * - 0x23
      - measurement epoch dropped
-     - word 2 epoch number
+     - "PPS and time mark" below
    * - 0x30
      - bump jump requested
      - ``bj.rst``
@@ -434,7 +433,9 @@ of a record's last burst, so every slot below P holds a complete record.
 
 A record is lost only when its ring is full, halted or disabled at
 allocation, or when its source queue is full. It is then counted in the
-ring's drop counter, and the next record written on that ring carries DROP.
+ring's drop counter, and the next record written on that ring carries DROP. A PPS, time-mark or dropped-epoch event that finds its own two-entry queue in
+``dm_time`` full is counted there instead, in word 7 of the next record of
+the same kind, which also carries LOST (``time.rst``).
 Measurement records wait for queue space rather than drop, and a measurement
 epoch that finds both latch banks full is dropped, counted and flagged in the
 next measurement record instead.
@@ -526,6 +527,21 @@ are ignored in the other modes.
      - 0x22, word 1 the stamp's sample index, word 2 the same, word 3 [31:0]
        the stamp's fraction
      - TM_TIME, TM_STATUS.CAPTURED, IRQ_STATUS.TIME_MARK
+   * - measurement epoch dropped
+     - 0x23, word 1 the epoch's sample index, word 2 [31:0] its epoch number
+     - MEAS_STATUS.EPOCH_DROPPED, MEAS_DROPPED, IRQ_STATUS.EPOCH_DROPPED
+
+In these records, word 0 bit 9 is LOST and word 7 [15:0] the lost count.
+Records wait in three queues of two, one for PPS records, one for time marks
+and one for dropped epochs, and leave them by whole records in turn. A record
+that finds its queue full is lost, although its event still sets the status.
+Each queue counts its lost records from reset, saturating at 65,535. The next
+record that enters the queue carries the count and sets LOST if a record was
+lost since the previous one entered. Such a loss is not counted by the ring.
+It needs PPS_TIME_HI writes less than eight cycles apart, or an event record
+port that is not ready. A free-running series whose edges are skipped does
+not lose records, because its next edge is checked only once its queue has
+room. ``time.rst`` gives the cycle rules.
 
 A reset takes ``pps`` low within three cycles of ``rst_n`` falling, disarms
 every command and clears every PPS and time-mark status.

@@ -8,7 +8,8 @@ latch banks, and writes one measurement record per channel from the bank to
 been accepted, so the writer drains one bank while the other can take the
 next epoch. An epoch that finds both banks in use is dropped, counted, and
 flagged in the next record written. The same unit steers the PPS output and
-stamps time marks, and writes their event records on its event port.
+stamps time marks. Its event port carries the records of PPS edges, time
+marks and dropped epochs.
 
 Conventions
 -----------
@@ -44,7 +45,8 @@ In the decision cycle *D* of an epoch:
    cycles *D* + 1 to *D* + 8 (slots 0 to 7 of sample *E(k)*), the bank
    starts to fill, and ``trk_status`` as it is in cycle *D* is stored for
    the bank. Otherwise the epoch is dropped: ``meas_dropped`` is high in
-   cycle *D* + 1 and the dropped count rises by one, saturating at 65,535.
+   cycle *D* + 1, the dropped count rises by one, saturating at 65,535, and
+   a dropped-epoch event record is written.
 3. ``meas_epoch`` is high in cycle *D* + 1 for every epoch, accepted or
    dropped, and ``meas_epoch_number`` shows *k* from that cycle on.
 
@@ -295,11 +297,24 @@ period *P'* in 2^-32 sample is {``pps_period``, ``pps_period_frac``} taken in
 cycle *a*, or exactly 16 samples when ``pps_period`` is below 16. Edge *k* has
 the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added in three 32-bit stages, and
 is checked and fired as above with its own *X* and *q*. If ``pps_fired`` or
-``pps_skipped`` of edge *k* is high in cycle *p*, edge *k* + 1 starts in cycle
-*p* + 3 with *R* = *Q(p* + 3). A fired edge therefore never makes the next
-one late, and a late first edge is followed by the check of *T* + *P* eight
-cycles after its own start. ``pps_armed`` stays low in free-running mode. A
-new ``pps_arm`` replaces the series as in steered mode.
+``pps_skipped`` of edge *k* is high in cycle *p*, edge *k* + 1 starts in the
+first cycle *a* >= *p* + 3 in which the PPS queue of the event writer holds
+fewer than two records, with *R* = *Q(a)*. Without a wait, a late first edge
+is followed by the check of *T* + *P* eight cycles after its own start.
+``pps_armed`` stays low in free-running mode. A new ``pps_arm`` replaces the
+series as in steered mode.
+
+The wait keeps a series whose time lies in the past from skipping edges
+faster than their records can be written, so no record of a series is lost
+to a full queue. The PPS queue is full at *p* + 3 only if a time-mark or
+dropped-epoch record holds the writer or ``m_evt_ready`` is low. While
+``m_evt_ready`` stays high, as ``dm_dma`` keeps it, the wait is at most 23
+cycles. Edge *k* + 1 is at least 128 positions after edge *k*, so a fired
+edge never makes the next one late. A wait after a skipped edge can make late
+an edge that would have fired, when its *X* is less than *R* + 16 for the
+later start but not for *Q(p* + 3). This happens only where a series that
+started in the past catches up with the bus, and that series then fires first
+at the following edge.
 
 Mode changes
 ~~~~~~~~~~~~
@@ -339,10 +354,10 @@ outside mode 3 are ignored and are not stored marks.
 Event records
 -------------
 
-PPS and time-mark events leave on the event port as one-unit event records
-(type 4). Beat *w* carries word *w*. Word 0 holds 4 in [3:0] and the event
-code in [23:16], and its other bits are 0, because ``dm_dma`` fills in DROP and
-the sequence number. Words 5 to 7 are 0.
+PPS edges, time marks and dropped epochs leave on the event port as one-unit
+event records (type 4). Beat *w* carries word *w*. Word 0 holds 4 in [3:0],
+LOST in [9] and the event code in [23:16], and its other bits are 0, because
+``dm_dma`` fills in DROP and the sequence number. Words 5 and 6 are 0.
 
 .. list-table::
    :header-rows: 1
@@ -351,39 +366,61 @@ the sequence number. Words 5 to 7 are 0.
      - PPS fired (0x20)
      - PPS skipped (0x21)
      - Time mark (0x22)
+     - Epoch dropped (0x23)
    * - 1
      - *X* >> 3
      - ``sample_index`` in the cycle of ``pps_skipped``
      - *S* >> 3
+     - *E(k)*
    * - 2
      - *T'* [95:32]
      - *T'* [95:32]
      - *S* >> 3
+     - [31:0] *k*
    * - 3
      - [31:0] *T'* [31:0], [63:32] *q*
      - [31:0] *T'* [31:0]
      - [31:0] {*S* [2:0], 29 zero bits}
+     - 0
    * - 4
      - [2:0] *X* [2:0]
      - 0
      - 0
+     - 0
+   * - 7
+     - [15:0] lost count
+     - [15:0] lost count
+     - [15:0] lost count
+     - [15:0] lost count
 
-For a series, *T'* is the edge's own time *T'(k)*.
+For a series, *T'* is the edge's own time *T'(k)*. For a dropped epoch, *E(k)*
+and *k* are the sample index and number of the epoch.
 
-A record enters a holding register at the end of the cycle in which its pulse
-(``pps_fired``, ``pps_skipped`` or ``tm_valid``) is high. There is one
-holding register for PPS records and one for time-mark records. Beat 0 of a
-record is shown in cycle *t* + 1 when, in cycle *t*, its holding register is
-full, no record is in progress, and no beat is shown or the shown beat is
-accepted. The PPS record goes first when both registers are full. Each
-further beat is shown in the cycle after the previous one is accepted. The
-holding register is free from the cycle in which beat 7 is shown, so records
-leave back to back, eight cycles each, while ``m_evt_ready`` is high.
+The writer has three sources, each with a queue of two records: PPS (fired
+and skipped), time marks and dropped epochs. A record enters its queue at the
+end of the cycle in which its pulse (``pps_fired`` or ``pps_skipped``,
+``tm_valid``, ``meas_dropped``) is high, if the queue holds fewer than two
+records in that cycle. It leaves the queue at the start of the cycle in which
+its beat 7 is shown, so a pulse in that cycle finds room.
 
-A record whose pulse comes while its holding register is not free is not
-written, although the pulse and the status it sets are given. That needs PPS
-events less than about ten cycles apart, from arming writes that close
-together or from a series whose time lies more than a period in the past.
+Beat 0 of a record is shown in cycle *t* + 1 when, in cycle *t*, a queue holds
+a record, no record is in progress, and no beat is shown or the shown beat is
+accepted. The writer then takes the oldest record of the first non-empty
+queue after the one it served last, in the order PPS, time mark, dropped
+epoch. After reset it looks at the PPS queue first. Each further beat is shown
+in the cycle after the previous one is accepted, so records leave back to
+back, eight cycles each, while ``m_evt_ready`` is high.
+
+A pulse that finds its queue full loses its record, although the pulse and
+the status it sets are given. Each source counts its lost records in 16 bits,
+saturating at 65,535, from reset. A record takes the count of its source into
+word 7 when it enters its queue, and sets LOST if a record of the same source
+was lost since the previous one entered. While ``m_evt_ready`` is high, as
+``dm_dma`` keeps it, a PPS record can be lost only when arming writes of
+PPS_TIME_HI come less than eight cycles apart, and no time-mark or
+dropped-epoch record is lost. A free-running series waits for room instead
+(see Free-running mode), stored time marks are at least 16 cycles apart, and
+epochs are at least 562,500 samples apart.
 
 Reset
 -----
@@ -397,9 +434,10 @@ and are always written before they are read.
 
 ``pps`` is low from the first edge of reset. Every command, series and check
 is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
-``tm_time`` and ``tm_missed`` clear, both holding registers empty, the event
-writer idles with ``m_evt_valid`` low, and no stored mark is remembered. A
-``pps_arm`` in the first cycle after reset starts a command.
+``tm_time`` and ``tm_missed`` clear, the three event queues empty and their
+lost counts clear, the event writer idles with ``m_evt_valid`` low, a record
+in mid-transfer is cut off, and no stored mark is remembered. A ``pps_arm``
+in the first cycle after reset starts a command.
 
 Ports
 -----
@@ -459,7 +497,7 @@ Ports
    * - ``m_evt_valid``, ``m_evt_ready``, ``m_evt_data``, ``m_evt_last``
      - out, in, out, out
      - 1, 1, 64, 1
-     - PPS and time-mark event records to ``dm_dma``
+     - PPS, time-mark and dropped-epoch event records to ``dm_dma``
    * - ``pps_mode``
      - in
      - 2
@@ -520,14 +558,18 @@ lead and one exactly at it, held ready over several epochs so that both banks
 fill and epochs drop, a dropped count preset near its limit, epochs whose
 index crosses 2^32, a global apply, a restart and a stop in a decision cycle,
 a stop in the cycle after one, and a reset in mid-record followed by a start.
-A build with ``+define+TB_ENGINES=1`` runs the same test on the one-engine
-layout configuration.
+Every dropped epoch's event record is compared whole, and each drop must have
+one. A build with ``+define+TB_ENGINES=1`` runs the same test on the
+one-engine layout configuration.
+
 ``dv/unit/pps/tb_pps.sv`` (test ``pps_unit``) drives a sample bus that starts
 512 samples below the 2^32 carry of the sample index, the ``dm_sync2``
-wrapper in front of ``time_mark_sync``, and a reference model of the PPS and
-time-mark rules that predicts every pulse, level, status value and event
-record word. The model rounds with its own 128-bit arithmetic and places each
-edge by its position, not by the pipeline. The run covers an arm in the first
+wrapper in front of ``time_mark_sync``, and a reference model of the PPS,
+time-mark and event-writer rules that predicts every pulse, level and status
+value, and the event port beat by beat. The model rounds with its own 128-bit
+arithmetic and places each edge by its position, not by the pipeline. It keeps
+the three queues, the round robin, the lost counts and the wait of a series
+for room. The run covers an arm in the first
 cycle after reset, leads of 15, 16 and 17 cycles, random steered commands on
 both sides of the carry with a quarter of them exactly between two cycles,
 commands written after their time, replacements during the check, one cycle
@@ -541,10 +583,26 @@ cycles apart, marks outside time-mark mode, random backpressure on the event
 port, and a reset during a pulse followed by an arm in the first cycle after
 it.
 
+Further cases load the event writer. Two past commands with handshakes five
+cycles apart must both be written, and so must a fired pulse followed by a
+past command 0 to 6 cycles later. Six past commands five cycles apart overflow
+the PPS queue, and a fourth skip is placed 3 to 9 cycles after a third so that
+one meets the cycle in which the queue head leaves. For the dropped epochs the
+bench starts epochs at the shortest period with the record port held, so every
+epoch from the third on is dropped, and skips the sample bus ahead between
+epochs. A free-running series about 16 million samples in the past floods
+skip records meanwhile, first with the event port ready, where no record of
+any source may be lost and the series must wait for room, and then with the
+port held, where dropped-epoch records are lost, counted and flagged while the
+series still loses none. Time marks 16 cycles apart follow such a flood with
+no loss, and marks 20 cycles apart with the port held lose records that the
+next mark flags. A reset in the middle of a record closes the directed cases.
+
 ``dv/checkers/dm_time_checker.sv`` asserts the strobe timing, the latch
 records and the record stream rules. For the PPS it asserts that ``pps`` rises
 only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
 edge fires two cycles before the bus shows its position, and that ``pps``
 stays low in time-mark mode. It also asserts the spacing and fraction of time
-marks, the missed count, and the framing and hold rules of event records.
+marks, the missed count, the framing and hold rules of event records, the
+zero words, and that a record with LOST carries a non-zero lost count.

@@ -478,6 +478,7 @@ module dm_time #(
   wire [95:0] pps_record_time;
   wire [63:0] pps_record_index;
   wire [ 2:0] pps_record_slot;
+  wire        pps_queue_full;
 
   dm_time_pps u_pps (
       .clk            (clk),
@@ -490,6 +491,7 @@ module dm_time #(
       .pps_period     (pps_period),
       .pps_period_frac(pps_period_frac),
       .pps_width      (pps_width),
+      .queue_full     (pps_queue_full),
       .pps            (pps),
       .pps_armed      (pps_armed),
       .pps_fired      (pps_fired),
@@ -512,6 +514,8 @@ module dm_time #(
       .tm_missed     (tm_missed)
   );
 
+  // the epoch registers step to the next epoch at the end of the meas_dropped
+  // cycle, so they still hold the dropped epoch's index in it
   dm_time_evt u_evt (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -524,6 +528,10 @@ module dm_time #(
       .pps_record_slot (pps_record_slot),
       .tm_valid        (tm_valid),
       .tm_time         (tm_time),
+      .drop_valid      (meas_dropped),
+      .drop_index      ({epoch_high_reg, epoch_low_reg}),
+      .drop_number     (meas_epoch_number),
+      .pps_queue_full  (pps_queue_full),
       .m_evt_valid     (m_evt_valid),
       .m_evt_ready     (m_evt_ready),
       .m_evt_data      (m_evt_data),

@@ -9,6 +9,7 @@ module dm_time_pps (
     input      [31:0] pps_period,
     input      [31:0] pps_period_frac,
     input      [31:0] pps_width,
+    input             queue_full,
     output reg        pps,
     output reg        pps_armed,
     output reg        pps_fired,
@@ -43,6 +44,7 @@ module dm_time_pps (
   reg [HALF_W-1:0] period_frac_reg;
   reg [ADVANCE_STEPS-1:0] advance_reg;
   reg advance_carry_reg;
+  reg restart_wait_reg;
 
   // check pipeline
   reg [STAGES-1:0] stage_reg;
@@ -74,7 +76,9 @@ module dm_time_pps (
   wire mode_change = (pps_mode != mode_reg);
   wire mode_active = (pps_mode == MODE_FREE) || (pps_mode == MODE_STEERED);
   wire arm = pps_arm && mode_active;
-  wire restart = advance_reg[ADVANCE_STEPS-1] && !mode_change && !arm;
+  // a series edge waits for room in the PPS record queue, so a past series cannot outrun it
+  wire restart_due = advance_reg[ADVANCE_STEPS-1] || restart_wait_reg;
+  wire restart = restart_due && !queue_full && !mode_change && !arm;
   wire start = arm || restart;
   wire decide = stage_reg[STAGES-1] && !mode_change && !arm;
   wire [TOP_W:0] late_difference = {1'b0, edge_top_reg} - {1'b0, limit_top_reg} -
@@ -97,19 +101,23 @@ module dm_time_pps (
       mode_reg <= 2'd0;
       series_reg <= 1'b0;
       advance_reg <= {ADVANCE_STEPS{1'b0}};
+      restart_wait_reg <= 1'b0;
     end else begin
       mode_reg <= pps_mode;
       advance_reg <= {advance_reg[ADVANCE_STEPS-2:0], 1'b0};
+      restart_wait_reg <= restart_due && queue_full;
       if (series_reg && ((decide && late) || (fire && current_reg))) begin
         advance_reg[0] <= 1'b1;
       end
       if (mode_change) begin
-        series_reg  <= 1'b0;
+        series_reg <= 1'b0;
         advance_reg <= {ADVANCE_STEPS{1'b0}};
+        restart_wait_reg <= 1'b0;
       end
       if (arm) begin
-        series_reg  <= (pps_mode == MODE_FREE);
+        series_reg <= (pps_mode == MODE_FREE);
         advance_reg <= {ADVANCE_STEPS{1'b0}};
+        restart_wait_reg <= 1'b0;
       end
     end
   end

@@ -219,10 +219,15 @@ module dm_time_checker #(
 
   // event records
   logic [2:0] event_beat;
+  logic event_lost;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) event_beat <= 3'd0;
-    else if (m_evt_valid && m_evt_ready) event_beat <= event_beat + 3'd1;
+    if (!rst_n) begin
+      event_beat <= 3'd0;
+    end else if (m_evt_valid && m_evt_ready) begin
+      event_beat <= event_beat + 3'd1;
+      if (event_beat == 3'd0) event_lost <= m_evt_data[9];
+    end
   end
 
   a_event_held :
@@ -237,10 +242,18 @@ module dm_time_checker #(
 
   a_event_header :
   assert property (disable iff (!rst_n)
-    m_evt_valid && event_beat == 3'd0 |-> m_evt_data[15:0] == 16'd4 && m_evt_data[63:24] == 40'd0 &&
-                                          m_evt_data[23:16] inside {8'h20, 8'h21, 8'h22});
+    m_evt_valid && event_beat == 3'd0 |-> m_evt_data[8:0] == 9'd4 && m_evt_data[15:10] == 6'd0 &&
+                                          m_evt_data[63:24] == 40'd0 &&
+                                          m_evt_data[23:16] inside {8'h20, 8'h21, 8'h22, 8'h23});
 
-  a_event_tail :
-  assert property (disable iff (!rst_n) m_evt_valid && event_beat >= 3'd5 |-> m_evt_data == 64'd0);
+  a_event_body :
+  assert property (disable iff (!rst_n)
+    m_evt_valid && (event_beat == 3'd5 || event_beat == 3'd6) |-> m_evt_data == 64'd0);
+
+  // LOST says the lost count in word 7 rose since the previous record of the source
+  a_event_lost_count :
+  assert property (disable iff (!rst_n)
+    m_evt_valid && event_beat == 3'd7 |-> m_evt_data[63:16] == 48'd0 &&
+                                          (m_evt_data[15:0] != 16'd0 || !event_lost));
 
 endmodule

@@ -161,6 +161,12 @@ module tb_time;
   int record_channel = 0;
   bit beat0_appeared = 0;
 
+  // dropped-epoch event records, compared whole
+  logic [63:0] event_beats[8];
+  int event_beat_count = 0;
+  logic [63:0] event_expected[$][8];
+  int event_records_seen = 0;
+
   // engine stubs
   int engine_delay[ENGINES];
   int engine_sent[ENGINES];
@@ -232,6 +238,8 @@ module tb_time;
       record_epoch = 0;
       record_channel = 0;
       beat0_appeared = 0;
+      event_beat_count = 0;
+      event_expected.delete();
       want_latch_rise = 0;
       want_epoch = 0;
       want_drop = 0;
@@ -256,7 +264,29 @@ module tb_time;
       if (meas_epoch && meas_epoch_number != epoch_number - 1) fail("meas_epoch_number");
       if (meas_dropped_count != 16'(dropped))
         fail($sformatf("meas_dropped_count %0d wanted %0d", meas_dropped_count, dropped));
-      if (m_evt_valid) fail("event port active");
+      if (m_evt_valid && m_evt_ready) begin
+        event_beats[event_beat_count] = m_evt_data;
+        if (m_evt_last != (event_beat_count == 7)) fail("m_evt_last");
+        event_beat_count++;
+        if (event_beat_count == 8) begin
+          event_beat_count = 0;
+          event_records_seen++;
+          if (event_expected.size() == 0) begin
+            fail("event record with no dropped epoch");
+          end else begin
+            for (int w = 0; w < 8; w++) begin
+              if (event_beats[w] !== event_expected[0][w])
+                fail($sformatf(
+                     "dropped-epoch record word %0d %h wanted %h",
+                     w,
+                     event_beats[w],
+                     event_expected[0][w]
+                     ));
+            end
+            void'(event_expected.pop_front());
+          end
+        end
+      end
       if (latch_now) latch_high++;
       else if (latch_now_before && latch_high != 8)
         fail($sformatf("latch_now high %0d cycles", latch_high));
@@ -335,8 +365,15 @@ module tb_time;
           last_fill = other;
           want_latch_rise = 1;
         end else begin
+          logic [63:0] words[8];
           want_drop = 1;
           if (dropped != 65535) dropped++;
+          for (int w = 0; w < 8; w++) words[w] = 64'd0;
+          words[0][3:0] = 4'd4;
+          words[0][23:16] = 8'h23;
+          words[1] = next_epoch;
+          words[2][31:0] = epoch_number - 1;
+          event_expected.push_back(words);
         end
         decided_index = next_epoch;
         next_epoch += active_period;
@@ -588,6 +625,10 @@ module tb_time;
     wait_cycles(3000);
 
     if (beat_count != 0 || record_epoch != accepted.size()) fail("records missing at the end");
+    if (event_beat_count != 0 || event_expected.size() != 0)
+      fail("dropped-epoch records missing at the end");
+    if (event_records_seen != drops_seen)
+      fail($sformatf("%0d dropped-epoch records for %0d drops", event_records_seen, drops_seen));
     if (cancelled_seen != 2 || stopped_in_latch_seen < 1 || taken_at_epoch_seen < 3)
       fail($sformatf(
            "directed cases missed: %0d cancelled, %0d stopped in a latch, %0d taken at an epoch",
@@ -606,8 +647,8 @@ module tb_time;
            applied_seen,
            records_seen
            ));
-    $display("tb_time: %0d epochs, %0d dropped, %0d records, %0d errors", epochs_seen, drops_seen,
-             records_seen, errors);
+    $display("tb_time: %0d epochs, %0d dropped, %0d records, %0d event records, %0d errors",
+             epochs_seen, drops_seen, records_seen, event_records_seen, errors);
     if (errors == 0) $display("TEST PASSED");
     if (errors != 0) $error("tb_time failed");
     $finish;

@@ -10,11 +10,30 @@ module tb_pps;
   localparam logic [1:0] MODE_MARK = 2'd3;
   localparam int KIND_FIRE = 0;
   localparam int KIND_SKIP = 1;
+  localparam int SOURCES = 3;
+  localparam int SOURCE_PPS = 0;
+  localparam int SOURCE_MARK = 1;
+  localparam int SOURCE_DROP = 2;
+  localparam int QUEUE_DEPTH = 2;
+  localparam int LOST_MAX = 65535;
+  localparam longint EPOCH_PERIOD = 562500;
+  localparam longint APPROACH = 40;
   localparam longint WATCHDOG = 400000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic sample_valid = 1'b0;
+  logic meas_start = 1'b0;
+  logic [63:0] meas_origin = 64'd0;
+  logic [63:0] meas_index = 64'd0;
+  logic meas_stop = 1'b0;
+  logic global_pending = 1'b0;
+  logic [31:0] global_period = 32'd0;
+  logic latch_valid = 1'b0;
+  logic [4:0] latch_channel = 5'd0;
+  logic [63:0] latch_sample_index = 64'd0;
+  logic [255:0] latch_data = 256'd0;
+  logic m_rec_ready = 1'b1;
   logic [63:0] sample_index = 64'd0;
   logic [2:0] slot = 3'd0;
   logic global_applied;
@@ -65,21 +84,21 @@ module tb_pps;
       .sample_valid      (sample_valid),
       .sample_index      (sample_index),
       .slot              (slot),
-      .meas_start        (1'b0),
-      .meas_origin       (64'd0),
-      .meas_index        (64'd0),
-      .meas_stop         (1'b0),
-      .global_pending    (1'b0),
-      .global_period     (32'd0),
+      .meas_start        (meas_start),
+      .meas_origin       (meas_origin),
+      .meas_index        (meas_index),
+      .meas_stop         (meas_stop),
+      .global_pending    (global_pending),
+      .global_period     (global_period),
       .global_applied    (global_applied),
       .latch_now         (latch_now),
-      .latch_valid       (1'b0),
-      .latch_channel     (5'd0),
-      .latch_sample_index(64'd0),
-      .latch_data        (256'd0),
+      .latch_valid       (latch_valid),
+      .latch_channel     (latch_channel),
+      .latch_sample_index(latch_sample_index),
+      .latch_data        (latch_data),
       .trk_status        (128'd0),
       .m_rec_valid       (m_rec_valid),
-      .m_rec_ready       (1'b1),
+      .m_rec_ready       (m_rec_ready),
       .m_rec_data        (m_rec_data),
       .m_rec_last        (m_rec_last),
       .m_evt_valid       (m_evt_valid),
@@ -137,7 +156,6 @@ module tb_pps;
   } mark_t;
 
   edge_t edges[$];
-  record_t records[$];
   mark_t marks[$];
 
   longint cycle = 0;
@@ -152,6 +170,7 @@ module tb_pps;
   bit series_active = 0;
   logic [95:0] series_time;
   logic [95:0] series_period;
+  bit restart_pending = 0;
   longint restart_cycle = -1;
   longint pps_until = 0;
   logic [31:0] width_before = 32'd0;
@@ -162,6 +181,35 @@ module tb_pps;
   longint stored_rise = -1;
   longint mark_valid_cycle[$];
   logic [95:0] mark_valid_stamp[$];
+
+  // event writer: a queue per source, served round robin by whole records
+  record_t source_queue[SOURCES][$];
+  int lost_count[SOURCES];
+  bit lost_flag[SOURCES];
+  int lost_total[SOURCES];
+  bit writer_valid = 0;
+  int writer_beat = 0;
+  int writer_source = 0;
+  int last_served = SOURCE_DROP;
+  record_t writer_record;
+
+  // measurement epochs, with banks that are never drained while epochs run
+  bit epochs_running = 0;
+  bit start_checking = 0;
+  longint start_cycle = 0;
+  longint start_origin = 0;
+  longint next_epoch = 0;
+  longint decided_epoch = -1;
+  int unsigned epoch_number = 0;
+  int banks_used = 0;
+  bit want_epoch = 0;
+  bit want_drop = 0;
+  record_t drop_record;
+  bit fast_forward = 0;
+  longint latch_index;
+  int latch_sent = 8;
+  longint latch_rise = 0;
+  bit latch_now_before = 0;
 
   // coverage of the cases the stimulus must reach
   int fired_count = 0;
@@ -176,13 +224,12 @@ module tb_pps;
   int stamped_slot[8];
   int marks_missed = 0;
   int records_checked = 0;
+  int records_of[SOURCES];
+  int lost_flagged[SOURCES];
+  int throttle_waits = 0;
   int carry_fired = 0;
   int before_carry = 0;
   real worst_stamp_error = 0.0;
-
-  // event record collection
-  logic [63:0] beats[8];
-  int beat_count = 0;
 
   task automatic fail(string text);
     errors++;
@@ -229,21 +276,44 @@ module tb_pps;
     edges.push_back(item);
   endtask
 
-  function automatic record_t pps_record(edge_t item, logic [63:0] skip_index);
+  function automatic record_t empty_record(logic [7:0] code, string what);
     record_t record;
     for (int w = 0; w < 8; w++) record.words[w] = 64'd0;
     record.words[0][3:0] = 4'd4;
-    record.words[0][23:16] = (item.kind == KIND_FIRE) ? 8'h20 : 8'h21;
-    record.words[1] = (item.kind == KIND_FIRE) ? item.edge_position[66:3] : skip_index;
-    record.words[2] = item.time_value[95:32];
-    record.words[3][31:0] = item.time_value[31:0];
-    if (item.kind == KIND_FIRE) begin
-      record.words[3][63:32] = item.qerr;
-      record.words[4][2:0]   = item.edge_position[2:0];
-    end
-    record.what = (item.kind == KIND_FIRE) ? "fired" : "skipped";
+    record.words[0][23:16] = code;
+    record.what = what;
     return record;
   endfunction
+
+  function automatic record_t pps_record(edge_t item, logic [63:0] skip_index);
+    record_t record;
+    if (item.kind == KIND_FIRE) begin
+      record = empty_record(8'h20, "fired");
+      record.words[1] = item.edge_position[66:3];
+      record.words[3][63:32] = item.qerr;
+      record.words[4][2:0] = item.edge_position[2:0];
+    end else begin
+      record = empty_record(8'h21, "skipped");
+      record.words[1] = skip_index;
+    end
+    record.words[2] = item.time_value[95:32];
+    record.words[3][31:0] = item.time_value[31:0];
+    return record;
+  endfunction
+
+  // a pulse enters its queue when the queue held fewer than two records in that cycle
+  task automatic offer(int source, record_t record, int size_now);
+    if (size_now < QUEUE_DEPTH) begin
+      record.words[0][9] = lost_flag[source];
+      record.words[7][15:0] = 16'(lost_count[source]);
+      lost_flag[source] = 0;
+      source_queue[source].push_back(record);
+    end else begin
+      lost_total[source]++;
+      lost_flag[source] = 1;
+      if (lost_count[source] != LOST_MAX) lost_count[source]++;
+    end
+  endtask
 
   // checks of cycle t's outputs, then cycle t's inputs into the model
   always @(posedge clk) begin
@@ -252,24 +322,45 @@ module tb_pps;
     bit want_mark;
     bit mode_change;
     bit arm;
+    bit decision;
+    int size_now[SOURCES];
+    bit pushed[SOURCES];
+    record_t pushed_record[SOURCES];
     position_of_cycle = {sample_index, slot};
 
     if (!rst_n) begin
       edges.delete();
-      records.delete();
       mark_valid_cycle.delete();
       mark_valid_stamp.delete();
-      beat_count = 0;
+      for (int s = 0; s < SOURCES; s++) begin
+        source_queue[s].delete();
+        lost_count[s] = 0;
+        lost_flag[s]  = 0;
+      end
+      writer_valid = 0;
+      writer_beat = 0;
+      last_served = SOURCE_DROP;
       mode_before = 2'd0;
       series_active = 0;
-      restart_cycle = -1;
+      restart_pending = 0;
       if (pps_until > cycle + 1) pps_until = cycle + 1;
       armed_expected = 0;
       qerr_expected = 32'd0;
       stamp_expected = 96'd0;
       missed_expected = 0;
       stored_rise = -1;
+      epochs_running = 0;
+      start_checking = 0;
+      banks_used = 0;
+      want_epoch = 0;
+      want_drop = 0;
+      latch_sent = 8;
     end else begin
+      for (int s = 0; s < SOURCES; s++) begin
+        size_now[s] = source_queue[s].size();
+        pushed[s]   = 0;
+      end
+
       want_fired   = 0;
       want_skipped = 0;
       for (int k = edges.size() - 1; k >= 0; k--) begin
@@ -289,11 +380,13 @@ module tb_pps;
             want_skipped = 1;
             skipped_count++;
           end
-          records.push_back(pps_record(item, sample_index));
+          pushed[SOURCE_PPS] = 1;
+          pushed_record[SOURCE_PPS] = pps_record(item, sample_index);
           if (item.owner == owner) begin
             armed_expected = 0;
             if (item.series && series_active) begin
-              restart_cycle = cycle + 3;
+              restart_pending = 1;
+              restart_cycle   = cycle + 3;
               if (item.kind == KIND_FIRE) series_fired++;
             end
           end
@@ -312,19 +405,15 @@ module tb_pps;
 
       want_mark = 0;
       if (mark_valid_cycle.size() != 0 && mark_valid_cycle[0] == cycle) begin
-        record_t record;
         want_mark = 1;
         stamp_expected = mark_valid_stamp[0];
         void'(mark_valid_cycle.pop_front());
         void'(mark_valid_stamp.pop_front());
-        for (int w = 0; w < 8; w++) record.words[w] = 64'd0;
-        record.words[0][3:0] = 4'd4;
-        record.words[0][23:16] = 8'h22;
-        record.words[1] = stamp_expected[95:32];
-        record.words[2] = stamp_expected[95:32];
-        record.words[3][31:0] = stamp_expected[31:0];
-        record.what = "time mark";
-        records.push_back(record);
+        pushed[SOURCE_MARK] = 1;
+        pushed_record[SOURCE_MARK] = empty_record(8'h22, "time mark");
+        pushed_record[SOURCE_MARK].words[1] = stamp_expected[95:32];
+        pushed_record[SOURCE_MARK].words[2] = stamp_expected[95:32];
+        pushed_record[SOURCE_MARK].words[3][31:0] = stamp_expected[31:0];
       end
       if (tm_valid !== want_mark) fail($sformatf("tm_valid %b wanted %b", tm_valid, want_mark));
       if (tm_time !== stamp_expected)
@@ -332,25 +421,62 @@ module tb_pps;
       if (tm_missed !== 8'(missed_expected))
         fail($sformatf("tm_missed %0d wanted %0d", tm_missed, missed_expected));
 
-      // event records, compared whole
-      if (m_evt_valid && m_evt_ready) begin
-        beats[beat_count] = m_evt_data;
-        beat_count++;
-        if (beat_count == 8) begin
-          beat_count = 0;
-          if (records.size() == 0) begin
-            fail("event record with none expected");
-          end else begin
-            record_t record;
-            record = records.pop_front();
-            records_checked++;
-            for (int w = 0; w < 8; w++) begin
-              if (beats[w] !== record.words[w])
-                fail($sformatf(
-                     "%s record word %0d %h wanted %h", record.what, w, beats[w], record.words[w]));
-            end
+      // epoch pulses decided in the cycle before
+      if (meas_epoch !== want_epoch)
+        fail($sformatf("meas_epoch %b wanted %b", meas_epoch, want_epoch));
+      if (meas_dropped !== want_drop)
+        fail($sformatf("meas_dropped %b wanted %b", meas_dropped, want_drop));
+      if (want_drop) begin
+        pushed[SOURCE_DROP] = 1;
+        pushed_record[SOURCE_DROP] = drop_record;
+      end
+      want_epoch = 0;
+      want_drop  = 0;
+
+      // event port, beat by beat
+      if (m_evt_valid !== writer_valid) begin
+        fail($sformatf("m_evt_valid %b wanted %b", m_evt_valid, writer_valid));
+      end else if (writer_valid) begin
+        if (m_evt_data !== writer_record.words[writer_beat])
+          fail($sformatf(
+               "%s record word %0d %h wanted %h",
+               writer_record.what,
+               writer_beat,
+               m_evt_data,
+               writer_record.words[writer_beat]
+               ));
+        if (m_evt_last !== (writer_beat == 7)) fail("m_evt_last");
+        if (m_evt_ready && writer_beat == 7) begin
+          records_checked++;
+          records_of[writer_source]++;
+          if (writer_record.words[0][9]) lost_flagged[writer_source]++;
+        end
+      end
+
+      // writer step at the end of the cycle
+      if (!writer_valid || m_evt_ready) begin
+        if (writer_valid && writer_beat < 7) begin
+          writer_beat++;
+          if (writer_beat == 7) void'(source_queue[writer_source].pop_front());
+        end else begin
+          int chosen;
+          chosen = -1;
+          for (int k = 1; k <= SOURCES; k++) begin
+            int s;
+            s = (last_served + k) % SOURCES;
+            if (chosen < 0 && size_now[s] != 0) chosen = s;
+          end
+          writer_valid = (chosen >= 0);
+          if (chosen >= 0) begin
+            writer_beat   = 0;
+            writer_source = chosen;
+            last_served   = chosen;
+            writer_record = source_queue[chosen][0];
           end
         end
+      end
+      for (int s = 0; s < SOURCES; s++) begin
+        if (pushed[s]) offer(s, pushed_record[s], size_now[s]);
       end
 
       // inputs of this cycle
@@ -358,9 +484,9 @@ module tb_pps;
       arm = pps_arm && (pps_mode == MODE_FREE || pps_mode == MODE_STEERED);
       if (mode_change) begin
         edges.delete();
-        series_active  = 0;
-        restart_cycle  = -1;
-        armed_expected = 0;
+        series_active   = 0;
+        restart_pending = 0;
+        armed_expected  = 0;
         if (pps_until > cycle + 1) pps_until = cycle + 1;
       end
       if (arm) begin
@@ -378,11 +504,17 @@ module tb_pps;
         series_active = (pps_mode == MODE_FREE);
         series_time = pps_time;
         series_period = period_of(pps_period, pps_period_frac);
-        restart_cycle = -1;
+        restart_pending = 0;
         start_edge(cycle, position_of_cycle, pps_time, series_active);
-      end else if (restart_cycle == cycle && !mode_change) begin
-        series_time = series_time + series_period;
-        start_edge(cycle, position_of_cycle, series_time, 1);
+      end else if (restart_pending && cycle >= restart_cycle && !mode_change) begin
+        // the next edge of a series waits while the PPS queue is full
+        if (size_now[SOURCE_PPS] == QUEUE_DEPTH) begin
+          throttle_waits++;
+        end else begin
+          restart_pending = 0;
+          series_time = series_time + series_period;
+          start_edge(cycle, position_of_cycle, series_time, 1);
+        end
       end
       mode_before  = pps_mode;
       width_before = pps_width;
@@ -411,6 +543,38 @@ module tb_pps;
           end
         end
       end
+
+      // measurement start, stop and epoch decisions
+      if (meas_stop) begin
+        epochs_running = 0;
+        start_checking = 0;
+      end else if (meas_start) begin
+        epochs_running = 0;
+        start_checking = 1;
+        start_cycle = cycle;
+        start_origin = meas_origin;
+      end else if (start_checking && cycle == start_cycle + 6) begin
+        start_checking = 0;
+        epochs_running = 1;
+        next_epoch = start_origin;
+        epoch_number = 0;
+      end
+      decision = epochs_running && slot == 3'd7 && sample_index + 1 == next_epoch && !meas_stop &&
+                 !meas_start;
+      if (decision) begin
+        want_epoch = 1;
+        if (banks_used < 2) begin
+          banks_used++;
+        end else begin
+          want_drop = 1;
+          drop_record = empty_record(8'h23, "epoch dropped");
+          drop_record.words[1] = next_epoch;
+          drop_record.words[2][31:0] = epoch_number;
+        end
+        decided_epoch = next_epoch;
+        epoch_number++;
+        next_epoch += EPOCH_PERIOD;
+      end
     end
 
     cycle++;
@@ -421,11 +585,39 @@ module tb_pps;
     end
   end
 
-  // sample bus, advanced one slot per cycle
+  // sample bus, advanced one slot per cycle and fast-forwarded between epochs on request
   always @(negedge clk) begin
+    if (fast_forward && epochs_running && bus_position[2:0] == 3'd0 &&
+        bus_position[66:3] != decided_epoch && next_epoch - longint'(bus_position[66:3]) > APPROACH)
+      bus_position = {next_epoch - APPROACH, 3'd0};
     {sample_index, slot} = bus_position;
     sample_valid = (slot == 3'd0);
     bus_position = bus_position + 67'd1;
+  end
+
+  // one engine of latch records after each accepted epoch
+  always @(negedge clk) begin
+    latch_valid = 1'b0;
+    if (!rst_n) begin
+      latch_sent = 8;
+    end else begin
+      if (latch_now && !latch_now_before) begin
+        latch_sent  = 0;
+        latch_rise  = cycle;
+        latch_index = decided_epoch;
+      end
+      if (latch_sent < 8 && cycle >= latch_rise + 2) begin
+        latch_valid = 1'b1;
+        latch_channel = 5'(latch_sent);
+        latch_sample_index = latch_index;
+        latch_data = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+        latch_sent++;
+      end
+    end
+    latch_now_before = latch_now;
+    if (global_applied) global_pending = 1'b0;
   end
 
   // random backpressure on the event port
@@ -491,8 +683,63 @@ module tb_pps;
 
   task automatic drain();
     wait_cycles(200);
-    if (records.size() != 0 || beat_count != 0)
-      fail($sformatf("%0d event records not written", records.size()));
+    for (int s = 0; s < SOURCES; s++) begin
+      if (source_queue[s].size() != 0)
+        fail($sformatf("%0d records of source %0d not written", source_queue[s].size(), s));
+    end
+    if (writer_valid) fail("event record still in progress");
+  endtask
+
+  function automatic logic [95:0] past_time();
+    return {{sample_index, slot} - 67'($urandom_range(100, 5000)), 29'($urandom)};
+  endfunction
+
+  // about 16 million samples behind the bus, which a series needs hours to catch up
+  function automatic logic [95:0] far_past_time();
+    return {{sample_index, slot} - (67'd1 << 30), 29'($urandom)};
+  endfunction
+
+  // measurement epochs at the shortest period, with the record port held so that
+  // both banks stay full and every epoch from the third on is dropped
+  task automatic start_epochs();
+    next_cycle();
+    global_period = 32'(EPOCH_PERIOD);
+    global_pending = 1'b1;
+    m_rec_ready = 1'b0;
+    wait_cycles(4);
+    meas_index  = sample_index;
+    meas_origin = sample_index + 64'd200;
+    meas_start  = 1'b1;
+    next_cycle();
+    meas_start   = 1'b0;
+    fast_forward = 1;
+  endtask
+
+  task automatic stop_epochs();
+    next_cycle();
+    meas_stop = 1'b1;
+    next_cycle();
+    meas_stop = 1'b0;
+    fast_forward = 0;
+    m_rec_ready = 1'b1;
+    wait_cycles(1000);
+    if (meas_busy) fail("measurement banks not drained after the stop");
+    banks_used = 0;
+  endtask
+
+  task automatic wait_epochs(int count);
+    int unsigned target;
+    target = epoch_number + count;
+    while (epoch_number < target) next_cycle();
+  endtask
+
+  task automatic marks_apart(int count, int spacing);
+    longint at;
+    at = cycle + 30;
+    for (int k = 0; k < count; k++) begin
+      mark_pulse(at, $urandom_range(GUARD, 2 * HALF_PERIOD - GUARD), 2);
+      at = at + spacing;
+    end
   endtask
 
   initial begin
@@ -579,8 +826,7 @@ module tb_pps;
     for (int k = 0; k < 300; k++) begin
       int choice;
       longint lead;
-      bit fire_soon;
-      if ($urandom_range(0, 9) == 0) set_mode($urandom_range(0, 1) ? MODE_FREE : MODE_STEERED);
+      if ($urandom_range(0, 9) == 0) set_mode($urandom_range(0, 1) != 0 ? MODE_FREE : MODE_STEERED);
       pps_width = $urandom_range(0, 4);
       pps_period = $urandom_range(14, 40);
       pps_period_frac = $urandom;
@@ -588,10 +834,6 @@ module tb_pps;
       if (choice < 4) lead = LEAD - 1 + $urandom_range(0, 2);
       else if (choice < 7) lead = longint'($urandom_range(0, 30)) - 15;
       else lead = $urandom_range(16, 400);
-      // a skip right behind a kept edge would find the holding register full
-      fire_soon = 0;
-      foreach (edges[i]) if (edges[i].cycle < cycle + 14) fire_soon = 1;
-      if (lead < LEAD && fire_soon) lead = 40;
       if (lead < 0) arm_at_lead(0, random_fraction());
       else arm_at_lead(lead, ($urandom_range(0, 9) == 0) ? 29'd0 : random_fraction());
       wait_cycles($urandom_range(12, 300));
@@ -667,6 +909,153 @@ module tb_pps;
     wait_cycles(40);
     drain();
 
+    // past commands whose handshakes are five cycles apart: both skip records are written
+    set_mode(MODE_STEERED);
+    wait_cycles(40);
+    for (int round = 0; round < 2; round++) begin
+      int lost_before;
+      lost_before = lost_total[SOURCE_PPS];
+      arm_time(past_time());
+      wait_cycles(3);
+      arm_time(past_time());
+      wait_cycles(60);
+      if (lost_total[SOURCE_PPS] != lost_before) fail("back-to-back skips lost a record");
+    end
+
+    // a burst of past commands overflows the PPS queue, and the next record carries the
+    // count; the count is preset near its limit, which a test cannot reach otherwise
+    begin
+      int lost_before;
+      int flagged_before;
+      next_cycle();
+      dut.u_evt.lost_reg[SOURCE_PPS] = 16'(LOST_MAX - 1);
+      lost_count[SOURCE_PPS] = LOST_MAX - 1;
+      lost_before = lost_total[SOURCE_PPS];
+      flagged_before = lost_flagged[SOURCE_PPS];
+      for (int k = 0; k < 10; k++) begin
+        arm_time(past_time());
+        wait_cycles(3);
+      end
+      wait_cycles(100);
+      arm_time(past_time());
+      drain();
+      if (lost_total[SOURCE_PPS] < lost_before + 2 || lost_flagged[SOURCE_PPS] == flagged_before)
+        fail("burst of skips lost too little or flagged nothing");
+      if (lost_count[SOURCE_PPS] != LOST_MAX) fail("lost count did not reach its limit");
+    end
+
+    // a third and a fourth skip around the cycle in which the queue head frees its entry
+    for (int gap = 3; gap <= 9; gap++) begin
+      arm_time(past_time());
+      wait_cycles(3);
+      arm_time(past_time());
+      wait_cycles(3);
+      arm_time(past_time());
+      wait_cycles(gap - 2);
+      arm_time(past_time());
+      wait_cycles(80);
+    end
+    drain();
+
+    // a pulse that fires and a past command written 0 to 6 cycles after it
+    for (int gap = 0; gap <= 6; gap++) begin
+      int lost_before;
+      lost_before = lost_total[SOURCE_PPS];
+      arm_at_lead(40, random_fraction());
+      while (!pps_fired) next_cycle();
+      wait_cycles(gap);
+      arm_time(past_time());
+      wait_cycles(60);
+      if (lost_total[SOURCE_PPS] != lost_before) fail("fire then late re-arm lost a record");
+    end
+    drain();
+
+    // a free-running series far in the past floods skips while epochs are dropped; the
+    // series waits for room, so no PPS record is lost
+    begin
+      int lost_pps;
+      int lost_drop;
+      int flagged_drop;
+      int waits_before;
+      lost_pps = lost_total[SOURCE_PPS];
+      lost_drop = lost_total[SOURCE_DROP];
+      flagged_drop = lost_flagged[SOURCE_DROP];
+      waits_before = throttle_waits;
+      set_mode(MODE_FREE);
+      pps_period = 32'd16;
+      pps_period_frac = 32'd0;
+      wait_cycles(10);
+      start_epochs();
+      arm_time(far_past_time());
+      wait_epochs(8);
+      if (lost_total[SOURCE_PPS] != lost_pps || lost_total[SOURCE_DROP] != lost_drop)
+        fail("records lost during the flood with the event port ready");
+      if (throttle_waits == waits_before) fail("the series never waited for the PPS queue");
+
+      // the same with the event port held: dropped-epoch records are lost and counted
+      m_evt_ready = 1'b0;
+      wait_epochs(5);
+      ready_random = 1;
+      wait_epochs(3);
+      ready_random = 0;
+      m_evt_ready  = 1'b1;
+      wait_epochs(2);
+      stop_epochs();
+      if (lost_total[SOURCE_PPS] != lost_pps) fail("PPS records lost while the series waits");
+      if (lost_total[SOURCE_DROP] == lost_drop || lost_flagged[SOURCE_DROP] == flagged_drop)
+        fail("held port lost no dropped-epoch record or flagged none");
+    end
+
+    // time marks after a flood: queued skip records and marks share the port
+    begin
+      int lost_mark;
+      int flagged_mark;
+      lost_mark = lost_total[SOURCE_MARK];
+      arm_time(far_past_time());
+      wait_cycles(100);
+      set_mode(MODE_MARK);
+      marks_apart(5, 16);
+      wait_cycles(100);
+      if (lost_total[SOURCE_MARK] != lost_mark) fail("marks 16 cycles apart lost a record");
+
+      // with the port held, the third and later marks are lost and counted
+      lost_mark = lost_total[SOURCE_MARK];
+      flagged_mark = lost_flagged[SOURCE_MARK];
+      set_mode(MODE_FREE);
+      wait_cycles(4);
+      arm_time(far_past_time());
+      wait_cycles(40);
+      m_evt_ready = 1'b0;
+      wait_cycles(60);
+      set_mode(MODE_MARK);
+      marks_apart(5, 20);
+      ready_random = 1;
+      wait_cycles(150);
+      ready_random = 0;
+      m_evt_ready  = 1'b1;
+      marks_apart(1, 20);
+      drain();
+      if (lost_total[SOURCE_MARK] == lost_mark || lost_flagged[SOURCE_MARK] == flagged_mark)
+        fail("held port lost no mark or flagged none");
+    end
+
+    // reset in the middle of a record, then records start afresh
+    set_mode(MODE_STEERED);
+    wait_cycles(10);
+    ready_random = 1;
+    arm_time(past_time());
+    wait_cycles(3);
+    arm_time(past_time());
+    while (!(writer_valid && writer_beat == 4)) next_cycle();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    ready_random = 0;
+    m_evt_ready = 1'b1;
+    wait_cycles(20);
+    arm_time(past_time());
+    drain();
+
     // reset during a pulse, an arm in the first cycle after it
     set_mode(MODE_STEERED);
     pps_width = 32'd8;
@@ -695,6 +1084,11 @@ module tb_pps;
              stamped_slot[5], stamped_slot[6], stamped_slot[7], worst_stamp_error);
     $display("tb_pps: %0d marks missed, %0d records checked, %0d errors", marks_missed,
              records_checked, errors);
+    $display("tb_pps: records PPS/mark/dropped %0d/%0d/%0d, lost %0d/%0d/%0d, flagged %0d/%0d/%0d",
+             records_of[SOURCE_PPS], records_of[SOURCE_MARK], records_of[SOURCE_DROP],
+             lost_total[SOURCE_PPS], lost_total[SOURCE_MARK], lost_total[SOURCE_DROP],
+             lost_flagged[SOURCE_PPS], lost_flagged[SOURCE_MARK], lost_flagged[SOURCE_DROP]);
+    $display("tb_pps: %0d cycles of series restart waiting for the PPS queue", throttle_waits);
 
     if (lead_fired[0] != 0 || lead_skipped[0] != 6 || lead_fired[1] != 6 || lead_fired[2] != 6)
       fail("lead cases");
@@ -706,6 +1100,7 @@ module tb_pps;
       if (stamped_slot[s] < 2) fail($sformatf("few stamps in slot %0d", s));
     end
     if (marks_missed < 8 || records_checked < 200) fail("too few missed marks or records");
+    if (records_of[SOURCE_DROP] < 4) fail("too few dropped-epoch records");
 
     if (errors == 0) $display("TEST PASSED");
     else $error("tb_pps failed");
