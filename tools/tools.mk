@@ -11,5 +11,11 @@ SIM_FAIL = ^(ERROR|FATAL):|ProcAssertFail
 ELAB_COMMANDS = gatesyn
 ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -G ,$(2)) -f $(3)
 
-TOOL_COMMANDS = $(SIM_COMMANDS) $(ELAB_COMMANDS)
+# synthesis
+# The script takes its settings from the SYNTH_* variables of the Makefile,
+# which the synth target exports.
+SYNTH_COMMANDS = gatesyn
+SYNTH_RUN = gatesyn tools/synth.tcl
+
+TOOL_COMMANDS = $(SIM_COMMANDS) $(ELAB_COMMANDS) $(SYNTH_COMMANDS)
 TOOL_VERSIONS = poppy --version && gatesyn --version
