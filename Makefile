@@ -21,7 +21,7 @@ VERILATOR_SIM = verilator --binary --timing --assert -Wno-fatal --x-assign uniqu
 export SIM_RUN SIM_RAN SIM_FAIL
 
 .PHONY: all check-tools lint lint-waivers lint-verilator lint-slang elab test mutants \
-	synth pnr coverage formal stats clean
+	synth vsim pnr coverage formal stats clean
 
 all: lint test elab
 
@@ -54,7 +54,7 @@ elab:
 	$(call ELAB_CHECK,$(TOP),$(LAYOUT_PARAMS),$(LAYOUT_F))
 
 test:
-	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(ONLY),--only $(ONLY))
 
 # statistical runs that take far longer than the per-landing budget
 stats:
@@ -63,7 +63,57 @@ stats:
 mutants:
 	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
-synth pnr coverage formal:
+# full build at the slow corner, RVT cells, fakeram macros last
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_256x32.lib)
+synth: export SYNTH_TOP = $(TOP)
+synth: export SYNTH_FILE_LIST = $(FULL_F)
+synth: export SYNTH_SDC = syn/dm_top.sdc
+synth: export SYNTH_OUT = $(BUILD)/synth
+synth: export SYNTH_LIBS = $(ASAP7_SLOW_LIBS)
+synth: export SYNTH_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
+synth: export SYNTH_DEFINES = DM_RAM_MACROS
+synth: export SYNTH_PARAMS = ENGINES=4 FFT_POINTS=16384 DWELLS=4
+synth: export SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
+	python3 syn/check_reports.py $(BUILD)/synth
+
+# one top-level test built and run in Verilator, which coverage will need
+VSIM_TEST ?= reg_access
+VSIM_DIR = $(BUILD)/vsim
+VSIM_LINE := $(shell awk '{ sub(/\#.*/, "") } $$1 == "$(VSIM_TEST)"' dv/tests.list)
+VSIM_TOP = $(word 2,$(VSIM_LINE))
+VSIM_CSOURCES = $(subst $(comma), ,$(filter-out -,$(word 4,$(VSIM_LINE))))
+VSIM_PLUSARGS = $(addprefix +,$(subst $(comma), ,$(filter-out -,$(word 5,$(VSIM_LINE)))))
+VSIM_SEED = $(firstword $(subst $(comma), ,$(word 6,$(VSIM_LINE))))
+# The test sequence becomes one coroutine of some 400,000 lines of C++, which
+# the compiler did not finish in 37 minutes at -O1, so the model is built
+# unoptimized, in one thread and in split sources.
+VSIM_OPTIONS = --threads 1 --output-split 20000 --output-split-cfuncs 2000 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VSIM_FAIL = ^(ERROR|FATAL):|%Error|%Fatal
+comma := ,
+
+vsim:
+	@test -n "$(VSIM_TOP)" || { echo "vsim: $(VSIM_TEST) is not in dv/tests.list"; exit 1; }
+	mkdir -p $(VSIM_DIR)
+	$(VERILATOR_SIM) $(VSIM_OPTIONS) --top-module $(VSIM_TOP) -Mdir $(VSIM_DIR) -o V$(VSIM_TOP) \
+	  -f $(word 3,$(VSIM_LINE)) $(VSIM_CSOURCES) > $(VSIM_DIR)/build.log 2>&1 || \
+	  { tail -20 $(VSIM_DIR)/build.log; exit 1; }
+	$(VSIM_DIR)/V$(VSIM_TOP) +verilator+seed+$(VSIM_SEED) +verilator+rand+reset+2 +seed=$(VSIM_SEED) \
+	  $(VSIM_PLUSARGS) > $(VSIM_DIR)/$(VSIM_TEST).log 2>&1 || { tail -20 $(VSIM_DIR)/$(VSIM_TEST).log; exit 1; }
+	@grep -q 'TEST PASSED' $(VSIM_DIR)/$(VSIM_TEST).log || { tail -20 $(VSIM_DIR)/$(VSIM_TEST).log; exit 1; }
+	@! grep -qE '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log || { grep -E '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log | head; exit 1; }
+	@echo "vsim: $(VSIM_TEST) passed in Verilator"
+
+pnr coverage formal:
 	@echo "$@: not set up yet"
 	@exit 1
 
