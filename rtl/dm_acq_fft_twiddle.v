@@ -53,10 +53,14 @@ module dm_acq_fft_twiddle #(
 
   reg [WIDTH-1:0] data_re_reg[1:DATA_DELAY];
   reg [WIDTH-1:0] data_im_reg[1:DATA_DELAY];
-  reg signed [WIDTH+15:0] product_ac_reg;
-  reg signed [WIDTH+15:0] product_bs_reg;
-  reg signed [WIDTH+15:0] product_bc_reg;
-  reg signed [WIDTH+15:0] product_as_reg;
+  reg signed [WIDTH+7:0] upper_ac_reg;
+  reg signed [WIDTH+8:0] lower_ac_reg;
+  reg signed [WIDTH+7:0] upper_bs_reg;
+  reg signed [WIDTH+8:0] lower_bs_reg;
+  reg signed [WIDTH+7:0] upper_bc_reg;
+  reg signed [WIDTH+8:0] lower_bc_reg;
+  reg signed [WIDTH+7:0] upper_as_reg;
+  reg signed [WIDTH+8:0] lower_as_reg;
   reg signed [WIDTH+16:0] sum_re_reg;
   reg signed [WIDTH+16:0] sum_im_reg;
   wire signed [WIDTH+16:0] round_re;
@@ -151,6 +155,24 @@ module dm_acq_fft_twiddle #(
   end
 
   // (a + jb)(c - js)
+  // Each product is taken against the upper and the lower byte of the twiddle
+  // and the parts are added with the sums, so no stage holds a whole multiply.
+  wire signed [WIDTH-1:0] data_re = data_re_reg[DATA_DELAY];
+  wire signed [WIDTH-1:0] data_im = data_im_reg[DATA_DELAY];
+  wire signed [7:0] cos_upper = cos_reg[15:8];
+  wire signed [8:0] cos_lower = {1'b0, cos_reg[7:0]};
+  wire signed [7:0] sin_upper = sin_reg[15:8];
+  wire signed [8:0] sin_lower = {1'b0, sin_reg[7:0]};
+
+  wire signed [WIDTH+16:0] part_ac_upper = {upper_ac_reg[WIDTH+7], upper_ac_reg, 8'd0};
+  wire signed [WIDTH+16:0] part_ac_lower = {{8{lower_ac_reg[WIDTH+8]}}, lower_ac_reg};
+  wire signed [WIDTH+16:0] part_bs_upper = {upper_bs_reg[WIDTH+7], upper_bs_reg, 8'd0};
+  wire signed [WIDTH+16:0] part_bs_lower = {{8{lower_bs_reg[WIDTH+8]}}, lower_bs_reg};
+  wire signed [WIDTH+16:0] part_bc_upper = {upper_bc_reg[WIDTH+7], upper_bc_reg, 8'd0};
+  wire signed [WIDTH+16:0] part_bc_lower = {{8{lower_bc_reg[WIDTH+8]}}, lower_bc_reg};
+  wire signed [WIDTH+16:0] part_as_upper = {upper_as_reg[WIDTH+7], upper_as_reg, 8'd0};
+  wire signed [WIDTH+16:0] part_as_lower = {{8{lower_as_reg[WIDTH+8]}}, lower_as_reg};
+
   always @(posedge clk) begin
     data_re_reg[1] <= in_re;
     data_im_reg[1] <= in_im;
@@ -158,12 +180,16 @@ module dm_acq_fft_twiddle #(
       data_re_reg[i] <= data_re_reg[i-1];
       data_im_reg[i] <= data_im_reg[i-1];
     end
-    product_ac_reg <= $signed(data_re_reg[DATA_DELAY]) * cos_reg;
-    product_bs_reg <= $signed(data_im_reg[DATA_DELAY]) * sin_reg;
-    product_bc_reg <= $signed(data_im_reg[DATA_DELAY]) * cos_reg;
-    product_as_reg <= $signed(data_re_reg[DATA_DELAY]) * sin_reg;
-    sum_re_reg     <= product_ac_reg + product_bs_reg;
-    sum_im_reg     <= product_bc_reg - product_as_reg;
+    upper_ac_reg <= data_re * cos_upper;
+    lower_ac_reg <= data_re * cos_lower;
+    upper_bs_reg <= data_im * sin_upper;
+    lower_bs_reg <= data_im * sin_lower;
+    upper_bc_reg <= data_im * cos_upper;
+    lower_bc_reg <= data_im * cos_lower;
+    upper_as_reg <= data_re * sin_upper;
+    lower_as_reg <= data_re * sin_lower;
+    sum_re_reg   <= part_ac_upper + part_ac_lower + part_bs_upper + part_bs_lower;
+    sum_im_reg   <= part_bc_upper + part_bc_lower - part_as_upper - part_as_lower;
   end
 
   assign round_re = (sum_re_reg + (1 <<< 14)) >>> 15;

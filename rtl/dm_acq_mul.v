@@ -193,10 +193,14 @@ module dm_acq_mul #(
   reg signed  [15:0] b_reg;
   reg signed  [15:0] c_reg;
   reg signed  [15:0] d_reg;
-  reg signed  [31:0] ac_reg;
-  reg signed  [31:0] bd_reg;
-  reg signed  [31:0] ad_reg;
-  reg signed  [31:0] bc_reg;
+  reg signed  [23:0] upper_ac_reg;
+  reg signed  [24:0] lower_ac_reg;
+  reg signed  [23:0] upper_bd_reg;
+  reg signed  [24:0] lower_bd_reg;
+  reg signed  [23:0] upper_ad_reg;
+  reg signed  [24:0] lower_ad_reg;
+  reg signed  [23:0] upper_bc_reg;
+  reg signed  [24:0] lower_bc_reg;
   reg signed  [32:0] re_reg;
   reg signed  [32:0] im_reg;
   wire signed [32:0] re_round;
@@ -224,6 +228,22 @@ module dm_acq_mul #(
     end
   end
 
+  // Each product is taken against the upper and the lower byte of the code
+  // spectrum and the parts are added with the sums, so no stage holds a whole
+  // multiply.
+  wire signed [ 7:0] c_upper = c_reg[15:8];
+  wire signed [ 8:0] c_lower = {1'b0, c_reg[7:0]};
+  wire signed [ 7:0] d_upper = d_reg[15:8];
+  wire signed [ 8:0] d_lower = {1'b0, d_reg[7:0]};
+  wire signed [32:0] part_ac_upper = {upper_ac_reg[23], upper_ac_reg, 8'd0};
+  wire signed [32:0] part_ac_lower = {{8{lower_ac_reg[24]}}, lower_ac_reg};
+  wire signed [32:0] part_bd_upper = {upper_bd_reg[23], upper_bd_reg, 8'd0};
+  wire signed [32:0] part_bd_lower = {{8{lower_bd_reg[24]}}, lower_bd_reg};
+  wire signed [32:0] part_ad_upper = {upper_ad_reg[23], upper_ad_reg, 8'd0};
+  wire signed [32:0] part_ad_lower = {{8{lower_ad_reg[24]}}, lower_ad_reg};
+  wire signed [32:0] part_bc_upper = {upper_bc_reg[23], upper_bc_reg, 8'd0};
+  wire signed [32:0] part_bc_lower = {{8{lower_bc_reg[24]}}, lower_bc_reg};
+
   always @(posedge clk) begin
     read_dwell_reg <= src_dwell_reg;
     read_code_reg <= src_code_reg;
@@ -231,12 +251,16 @@ module dm_acq_mul #(
     b_reg <= spectrum_word[15:0];
     c_reg <= code_rdata[read_code_reg][31:16];
     d_reg <= code_rdata[read_code_reg][15:0];
-    ac_reg <= a_reg * c_reg;
-    bd_reg <= b_reg * d_reg;
-    ad_reg <= a_reg * d_reg;
-    bc_reg <= b_reg * c_reg;
-    re_reg <= ac_reg - bd_reg;
-    im_reg <= ad_reg + bc_reg;
+    upper_ac_reg <= a_reg * c_upper;
+    lower_ac_reg <= a_reg * c_lower;
+    upper_bd_reg <= b_reg * d_upper;
+    lower_bd_reg <= b_reg * d_lower;
+    upper_ad_reg <= a_reg * d_upper;
+    lower_ad_reg <= a_reg * d_lower;
+    upper_bc_reg <= b_reg * c_upper;
+    lower_bc_reg <= b_reg * c_lower;
+    re_reg <= part_ac_upper + part_ac_lower - part_bd_upper - part_bd_lower;
+    im_reg <= part_ad_upper + part_ad_lower + part_bc_upper + part_bc_lower;
     out_re_reg     <= (re_round > LIMIT) ? 16'sd32767 : (re_round < -LIMIT) ? -16'sd32767 :
         re_round[15:0];
     out_im_reg     <= (im_round > LIMIT) ? 16'sd32767 : (im_round < -LIMIT) ? -16'sd32767 :

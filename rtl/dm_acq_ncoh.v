@@ -66,23 +66,32 @@ module dm_acq_ncoh #(
   wire              unused_flag = taken_flags_reg[0];
 
   // |y|^2 / 8
+  // Each square is taken as y times its upper byte and y times its lower
+  // byte, and the four products are added in the next stage, so no stage
+  // holds a whole 16 by 16 multiply.
   reg        [15:0] y_re_reg;
   reg        [15:0] y_im_reg;
-  reg signed [31:0] re_square_reg;
-  reg signed [31:0] im_square_reg;
+  reg signed [23:0] re_upper_reg;
+  reg signed [24:0] re_lower_reg;
+  reg signed [23:0] im_upper_reg;
+  reg signed [24:0] im_lower_reg;
   reg        [31:0] power_reg;
-  wire       [32:0] power_sum;
+  wire       [33:0] power_sum;
 
   always @(posedge clk) begin
-    y_re_reg      <= fft_re;
-    y_im_reg      <= fft_im;
-    re_square_reg <= $signed(y_re_reg) * $signed(y_re_reg);
-    im_square_reg <= $signed(y_im_reg) * $signed(y_im_reg);
-    power_reg     <= {3'd0, power_sum[31:3]};
+    y_re_reg     <= fft_re;
+    y_im_reg     <= fft_im;
+    re_upper_reg <= $signed(y_re_reg) * $signed(y_re_reg[15:8]);
+    re_lower_reg <= $signed(y_re_reg) * $signed({1'b0, y_re_reg[7:0]});
+    im_upper_reg <= $signed(y_im_reg) * $signed(y_im_reg[15:8]);
+    im_lower_reg <= $signed(y_im_reg) * $signed({1'b0, y_im_reg[7:0]});
+    power_reg    <= {3'd0, power_sum[31:3]};
   end
 
-  assign power_sum = {1'b0, re_square_reg} + {1'b0, im_square_reg};
-  wire                   unused_power = ^{power_sum[32], power_sum[2:0]};
+  assign power_sum = {{2{re_upper_reg[23]}}, re_upper_reg, 8'd0} +
+      {{9{re_lower_reg[24]}}, re_lower_reg} + {{2{im_upper_reg[23]}}, im_upper_reg, 8'd0} +
+      {{9{im_lower_reg[24]}}, im_lower_reg};
+  wire                   unused_power = ^{power_sum[33:32], power_sum[2:0]};
 
   // position of the power sample in the frame
   reg                    active_reg;

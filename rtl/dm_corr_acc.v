@@ -57,7 +57,10 @@ module dm_corr_acc #(
   // read, then add and write back
   reg add_valid_reg;
   reg [2:0] add_channel_reg;
+  // the accumulator checker reads the restart of each add
+  /* verilator lint_off UNUSEDSIGNAL */
   reg add_restart_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [SUMS*PRODUCT_W-1:0] add_products_reg;
   reg [SUMS*ACC_W-1:0] add_sums_reg;
 
@@ -73,9 +76,10 @@ module dm_corr_acc #(
     add_channel_reg <= acc_channel;
     add_restart_reg <= acc_restart;
     add_products_reg <= acc_products;
-    add_sums_reg <= sums_reg[acc_channel];
+    add_sums_reg <= acc_restart ? {SUMS * ACC_W{1'b0}} : sums_reg[acc_channel];
   end
 
+  // a restart clears the sums as they are read, so the add starts from a register
   reg [SUMS*ACC_W-1:0] sums_next;
   reg [ACC_W-1:0] base;
   reg [PRODUCT_W-1:0] product;
@@ -83,7 +87,7 @@ module dm_corr_acc #(
 
   always @(*) begin
     for (k = 0; k < SUMS; k = k + 1) begin
-      base = add_restart_reg ? {ACC_W{1'b0}} : add_sums_reg[k*ACC_W+:ACC_W];
+      base = add_sums_reg[k*ACC_W+:ACC_W];
       product = add_products_reg[k*PRODUCT_W+:PRODUCT_W];
       sums_next[k*ACC_W+:ACC_W] = base + {{(ACC_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product};
     end

@@ -36,12 +36,12 @@ module dm_nco #(
     input         m_code_rvalid,
     input  [31:0] m_code_rdata,
 
-    output     [31:0] ch_state,
-    output     [63:0] ch_late_count,
-    output reg        mode_applied_valid,
-    output reg [ 4:0] mode_applied_channel,
-    output            start_late_valid,
-    output     [ 4:0] start_late_channel,
+    output [31:0] ch_state,
+    output [63:0] ch_late_count,
+    output        mode_applied_valid,
+    output [ 4:0] mode_applied_channel,
+    output        start_late_valid,
+    output [ 4:0] start_late_channel,
 
     output        ev_valid,
     output [ 4:0] ev_channel,
@@ -68,30 +68,9 @@ module dm_nco #(
   `include "dm_defs.vh"
 
   localparam CHANNELS = 8;
-  localparam [17:0] LENGTH_MAX = 18'h3ffff;
   localparam MODE_W = 52;
   localparam [1:0] ENGINE_ID = ENGINE;
   localparam FLAG_PARTIAL = `DM_DUMP_PARTIAL;
-  localparam FLAG_START = `DM_DUMP_START;
-  localparam FLAG_MODE_APPLIED = `DM_DUMP_MODE_APPLIED;
-  localparam FLAG_LATE_UPDATE = `DM_DUMP_LATE_UPDATE;
-  localparam FLAG_JUMPED = `DM_DUMP_JUMPED;
-  localparam FLAG_SLEWED = `DM_DUMP_SLEWED;
-  localparam FLAG_GPS = `DM_DUMP_GPS;
-
-  function gps_slot;
-    input [7:0] slot_number;
-    begin
-      gps_slot = slot_number >= `DM_E1_SLOTS;
-    end
-  endfunction
-
-  function reached;
-    input [2:0] halves;
-    begin
-      reached = halves[2] || (halves[1] && halves[0]);
-    end
-  endfunction
 
   // sample hold
   reg [5:0] hold_i_reg;
@@ -216,234 +195,142 @@ module dm_nco #(
     n1_partial_reg <= hdr_flags_reg[n0_channel][FLAG_PARTIAL];
   end
 
-  // command intake and pending registers
-  wire n1_run;
-  wire n1_wait;
-  wire n1_start_pend;
-  wire n1_stop_pend;
-  wire n1_stop_old;
-  wire n1_mode_pend;
-  wire n1_mode_old;
-  wire n1_mode_slot;
-  wire n1_slew_pend;
-  wire n1_slew_old;
-  wire n1_slew_norm;
-  wire n1_upd_pend;
-  wire [2:0] n1_cmp_effect;
-  wire [2:0] n1_cmp_first;
-  wire [2:0] n1_cmp_stop;
-  wire [2:0] n1_cmp_mode;
-  wire [2:0] n1_cmp_slew;
-  wire [2:0] n1_cmp_upd;
-  wire [2:0] n1_cmp_late;
-  wire n1_fresh_start;
-  wire n1_fresh_stop;
-  wire n1_fresh_mode;
-  wire n1_fresh_slew;
-  wire upd_same;
-  wire [1:0] jump_pending;
-  wire [1:0] upd_jump_now;
-  wire [MODE_W-1:0] mode_pending;
-  wire [MODE_W-1:0] start_mode_now;
-  wire [64:0] start_phase;
-  wire [31:0] start_carr;
-  wire [31:0] start_code_rate;
-  wire [31:0] start_carr_rate;
-  wire [31:0] upd_code_rate_pending;
-  wire [31:0] upd_carr_rate_pending;
-  wire [31:0] slew_frac;
-  wire [11:0] slew_chip;
-  wire [4:0] slew_epoch;
-  wire [15:0] slew_second;
-  wire slew_period;
+  // command intake, decisions and phase-step operands
+  wire [2:0] c1 = n1_channel_reg;
+  wire [63:0] n1_index = (c1 == 3'd7) ? prev_index_reg : hold_index_reg;
+  wire restart;
+  wire integrate;
   wire target_valid6;
   wire [11:0] target_base6;
   wire [15:0] target_slots6;
   wire target_long6;
+  wire step_valid;
+  wire [2:0] step_channel;
+  wire step_integrate;
+  wire step_restart;
+  wire step_dump;
+  wire step_start_go;
+  wire step_upd_go;
+  wire step_slew_go;
+  wire step_jump_go;
+  wire step_jump_late;
+  wire step_swap;
+  wire step_cap_only;
+  wire [17:0] step_length;
+  wire [6:0] step_flags;
+  wire [MODE_W-1:0] step_mode;
+  wire step_long;
+  wire [7:0] step_jumps;
+  wire [7:0] step_slews;
+  wire [64:0] step_start_phase;
+  wire [31:0] step_start_carr;
+  wire [31:0] step_start_code_rate;
+  wire [31:0] step_start_carr_rate;
+  wire [31:0] step_upd_code_rate;
+  wire [31:0] step_upd_carr_rate;
+  wire [31:0] step_slew_frac;
+  wire [11:0] step_slew_chip;
+  wire [4:0] step_slew_epoch;
+  wire [15:0] step_slew_second;
 
-  wire [2:0] c1 = n1_channel_reg;
-  wire integrate;
-  wire waiting;
-  wire start_go;
-  wire stop_cancel;
-  wire late;
-  wire [1:0] jump_next;
-  wire clear_start;
-  wire clear_stop;
-  wire clear_mode;
-  wire clear_slew;
-  wire clear_upd;
-  wire [MODE_W-1:0] mode_next;
-  reg n2_valid_reg;
-  reg n2_late_reg;
-  reg [2:0] n2_channel_reg;
-  reg [63:0] n2_index_reg;
-  reg [MODE_W-1:0] n2_mode_reg;
+  // decision terms that the engine checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire live;
+  wire full;
+  wire slew_usable;
+  wire slew_due;
+  wire n1_slew_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  dm_nco_intake #(
+  dm_nco_control #(
       .ENGINE(ENGINE)
-  ) u_intake (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .sample_valid         (sample_valid),
-      .sample_index         (sample_index),
-      .cmd_valid            (cmd_valid),
-      .cmd_channel          (cmd_channel),
-      .cmd_op               (cmd_op),
-      .cmd_index            (cmd_index),
-      .cmd_start_index      (cmd_start_index),
-      .cmd_code_phase       (cmd_code_phase),
-      .cmd_carr_phase       (cmd_carr_phase),
-      .cmd_code_rate        (cmd_code_rate),
-      .cmd_carr_rate        (cmd_carr_rate),
-      .cmd_slew             (cmd_slew),
-      .cmd_mode             (cmd_mode),
-      .upd_valid            (upd_valid),
-      .upd_channel          (upd_channel),
-      .upd_code_rate        (upd_code_rate),
-      .upd_carr_rate        (upd_carr_rate),
-      .upd_jump             (upd_jump),
-      .upd_not_before       (upd_not_before),
-      .mode_slots           (mode_slots),
-      .long_state           (long_state),
-      .turn_channel         (n0_channel),
-      .turn_index           (hold_index_reg),
-      .turn_first           (hdr_first_reg[n0_channel]),
-      .cmp_effect           (n1_cmp_effect),
-      .cmp_first            (n1_cmp_first),
-      .cmp_stop             (n1_cmp_stop),
-      .cmp_mode             (n1_cmp_mode),
-      .cmp_slew             (n1_cmp_slew),
-      .cmp_upd              (n1_cmp_upd),
-      .cmp_late             (n1_cmp_late),
-      .fresh_start          (n1_fresh_start),
-      .fresh_stop           (n1_fresh_stop),
-      .fresh_mode           (n1_fresh_mode),
-      .fresh_slew           (n1_fresh_slew),
-      .decide_channel       (c1),
-      .pend_run             (n1_run),
-      .pend_wait            (n1_wait),
-      .pend_start           (n1_start_pend),
-      .pend_stop            (n1_stop_pend),
-      .pend_stop_old        (n1_stop_old),
-      .pend_mode            (n1_mode_pend),
-      .pend_mode_old        (n1_mode_old),
-      .pend_mode_slot       (n1_mode_slot),
-      .pend_slew            (n1_slew_pend),
-      .pend_slew_old        (n1_slew_old),
-      .pend_slew_norm       (n1_slew_norm),
-      .pend_upd             (n1_upd_pend),
-      .upd_same             (upd_same),
-      .jump_pending         (jump_pending),
-      .jump_update          (upd_jump_now),
-      .mode_pending         (mode_pending),
-      .start_mode           (start_mode_now),
-      .start_phase          (start_phase),
-      .start_carr           (start_carr),
-      .start_code_rate      (start_code_rate),
-      .start_carr_rate      (start_carr_rate),
-      .upd_code_rate_pending(upd_code_rate_pending),
-      .upd_carr_rate_pending(upd_carr_rate_pending),
-      .slew_frac            (slew_frac),
-      .slew_chip            (slew_chip),
-      .slew_epoch           (slew_epoch),
-      .slew_second          (slew_second),
-      .slew_period          (slew_period),
-      .decide_valid         (n1_valid_reg),
-      .decide_run           (integrate),
-      .decide_wait          (waiting && !start_go && !stop_cancel),
-      .decide_jump          (jump_next),
-      .decide_start_go      (start_go),
-      .decide_late          (late),
-      .clear_start          (clear_start),
-      .clear_stop           (clear_stop),
-      .clear_mode           (clear_mode),
-      .clear_slew           (clear_slew),
-      .clear_upd            (clear_upd),
-      .decide_slots         (mode_next[19:4]),
-      .step_valid           (n2_valid_reg),
-      .step_channel         (n2_channel_reg),
-      .step_slots           (n2_mode_reg[19:4]),
-      .target_channel       (c6),
-      .target_valid         (target_valid6),
-      .target_base          (target_base6),
-      .target_slots         (target_slots6),
-      .target_long          (target_long6),
-      .late_valid           (n2_late_reg),
-      .late_channel         (n2_channel_reg),
-      .late_index           (n2_index_reg),
-      .ch_state             (ch_state),
-      .ch_late_count        (ch_late_count),
-      .start_late_valid     (start_late_valid),
-      .start_late_channel   (start_late_channel),
-      .ev_valid             (ev_valid),
-      .ev_channel           (ev_channel),
-      .ev_code              (ev_code),
-      .ev_index             (ev_index)
+  ) u_control (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sample_valid        (sample_valid),
+      .sample_index        (sample_index),
+      .cmd_valid           (cmd_valid),
+      .cmd_channel         (cmd_channel),
+      .cmd_op              (cmd_op),
+      .cmd_index           (cmd_index),
+      .cmd_start_index     (cmd_start_index),
+      .cmd_code_phase      (cmd_code_phase),
+      .cmd_carr_phase      (cmd_carr_phase),
+      .cmd_code_rate       (cmd_code_rate),
+      .cmd_carr_rate       (cmd_carr_rate),
+      .cmd_slew            (cmd_slew),
+      .cmd_mode            (cmd_mode),
+      .upd_valid           (upd_valid),
+      .upd_channel         (upd_channel),
+      .upd_code_rate       (upd_code_rate),
+      .upd_carr_rate       (upd_carr_rate),
+      .upd_jump            (upd_jump),
+      .upd_not_before      (upd_not_before),
+      .mode_state          (mode_state),
+      .mode_slots          (mode_slots),
+      .long_state          (long_state),
+      .jumps_state         (jumps_state),
+      .slews_state         (slews_state),
+      .turn_channel        (n0_channel),
+      .turn_index          (hold_index_reg),
+      .turn_first          (hdr_first_reg[n0_channel]),
+      .decide_valid        (n1_valid_reg),
+      .decide_channel      (c1),
+      .decide_cross        (n1_cross_reg),
+      .decide_length       (n1_length_reg),
+      .decide_partial      (n1_partial_reg),
+      .decide_index        (n1_index),
+      .restart             (restart),
+      .integrate           (integrate),
+      .live                (live),
+      .full                (full),
+      .slew_usable         (slew_usable),
+      .slew_due            (slew_due),
+      .slew_norm           (n1_slew_norm),
+      .step_valid          (step_valid),
+      .step_channel        (step_channel),
+      .step_integrate      (step_integrate),
+      .step_restart        (step_restart),
+      .step_dump           (step_dump),
+      .step_start_go       (step_start_go),
+      .step_upd_go         (step_upd_go),
+      .step_slew_go        (step_slew_go),
+      .step_jump_go        (step_jump_go),
+      .step_jump_late      (step_jump_late),
+      .step_swap           (step_swap),
+      .step_cap_only       (step_cap_only),
+      .step_length         (step_length),
+      .step_flags          (step_flags),
+      .step_mode           (step_mode),
+      .step_long           (step_long),
+      .step_jumps          (step_jumps),
+      .step_slews          (step_slews),
+      .step_start_phase    (step_start_phase),
+      .step_start_carr     (step_start_carr),
+      .step_start_code_rate(step_start_code_rate),
+      .step_start_carr_rate(step_start_carr_rate),
+      .step_upd_code_rate  (step_upd_code_rate),
+      .step_upd_carr_rate  (step_upd_carr_rate),
+      .step_slew_frac      (step_slew_frac),
+      .step_slew_chip      (step_slew_chip),
+      .step_slew_epoch     (step_slew_epoch),
+      .step_slew_second    (step_slew_second),
+      .target_channel      (c6),
+      .target_valid        (target_valid6),
+      .target_base         (target_base6),
+      .target_slots        (target_slots6),
+      .target_long         (target_long6),
+      .ch_state            (ch_state),
+      .ch_late_count       (ch_late_count),
+      .mode_applied_valid  (mode_applied_valid),
+      .mode_applied_channel(mode_applied_channel),
+      .start_late_valid    (start_late_valid),
+      .start_late_channel  (start_late_channel),
+      .ev_valid            (ev_valid),
+      .ev_channel          (ev_channel),
+      .ev_code             (ev_code),
+      .ev_index            (ev_index)
   );
-
-  // N1: decisions
-  wire start_effect = n1_start_pend && !n1_fresh_start && reached(n1_cmp_effect);
-  wire running = n1_run && !start_effect;
-  assign waiting = n1_wait || start_effect;
-  wire stop_live = n1_stop_pend && !n1_fresh_stop && reached(
-      n1_cmp_stop
-  ) && !(start_effect && n1_stop_old);
-  wire cap = n1_length_reg == LENGTH_MAX;
-  wire cap_only = cap && !n1_cross_reg;
-  wire boundary = running && (n1_cross_reg || cap);
-  wire stop_run = stop_live && boundary;
-  wire stop_idle = stop_live && !running;
-  assign stop_cancel = stop_idle && !n1_stop_old;
-  wire clear_all = stop_run || stop_cancel;
-  assign start_go = waiting && !stop_cancel && reached(n1_cmp_first);
-  wire live = boundary && !stop_run;
-
-  wire held = n1_start_pend;
-  wire mode_usable = n1_mode_pend && (held ? (n1_mode_old && !start_effect) : 1'b1);
-  wire slew_usable = n1_slew_pend && (held ? (n1_slew_old && !start_effect) : 1'b1);
-  wire mode_due = reached(n1_cmp_mode) && !n1_fresh_mode;
-  wire slew_due = reached(n1_cmp_slew) && !n1_fresh_slew;
-  wire mode_ordinary = mode_usable && !n1_mode_slot && mode_due && (live || start_go);
-  wire upd_go = live && n1_upd_pend && upd_same && reached(n1_cmp_upd);
-  assign late = upd_go && reached(n1_cmp_late);
-  wire full = !n1_partial_reg && !cap_only;
-  wire [1:0] jump_value = (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pending;
-  wire slot_waiting = mode_usable && n1_mode_slot;
-  wire slot_ready = slot_waiting && mode_due;
-  wire slew_ready = slew_usable && slew_due && n1_slew_norm;
-  wire slot_go = live && full && slot_ready && (!slew_usable || slew_ready);
-  wire slew_go = live && full && slew_ready && (!slot_waiting || slot_ready);
-  wire jump_go = live && full && (jump_value != `DM_JUMP_NONE);
-  wire mode_go = mode_ordinary || slot_go;
-  wire restart = start_go || live;
-  assign integrate = start_go || (running && !stop_run);
-  wire dump = boundary;
-  wire move_partial = jump_go || (slew_go && !slew_period);
-
-  // pending clears
-  assign clear_start = start_effect || stop_cancel;
-  assign clear_stop = stop_run || stop_idle || (start_effect && n1_stop_old);
-  assign clear_mode = mode_go || clear_all || (start_effect && n1_mode_old);
-  assign clear_slew = slew_go || clear_all || (start_effect && n1_slew_old);
-  assign clear_upd = upd_go || clear_all || start_effect;
-  assign jump_next = (jump_go || clear_all || start_effect) ? `DM_JUMP_NONE :
-      (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pending;
-
-  wire [MODE_W-1:0] mode_now = mode_state[c1*MODE_W+:MODE_W];
-  assign mode_next = mode_go ? mode_pending : start_go ? start_mode_now : mode_now;
-  wire long_next = start_go ? gps_slot(start_mode_now[`DM_MODE_PILOT_SLOT]) : long_state[c1];
-
-  wire [6:0] flags_next;
-  assign flags_next[FLAG_PARTIAL] = start_go || move_partial;
-  assign flags_next[FLAG_START] = start_go;
-  assign flags_next[FLAG_MODE_APPLIED] = mode_go;
-  assign flags_next[FLAG_LATE_UPDATE] = late;
-  assign flags_next[FLAG_JUMPED] = jump_go;
-  assign flags_next[FLAG_SLEWED] = slew_go;
-  assign flags_next[FLAG_GPS] = long_next;
-
-  wire [63:0] n1_index = (c1 == 3'd7) ? prev_index_reg : hold_index_reg;
 
   always @(posedge clk) begin
     if (n1_valid_reg) begin
@@ -451,123 +338,39 @@ module dm_nco #(
       else if (integrate) length_reg[c1] <= n1_length_reg + 18'd1;
     end
   end
-  // N1 operand reads
-  reg n2_integrate_reg;
-  reg n2_restart_reg;
-  reg n2_dump_reg;
-  reg n2_start_go_reg;
-  reg n2_upd_go_reg;
-  reg n2_slew_go_reg;
-  reg n2_jump_go_reg;
-  reg n2_jump_late_reg;
-  reg n2_swap_reg;
-  reg n2_cap_only_reg;
-  reg [17:0] n2_length_reg;
-  reg [6:0] n2_flags_reg;
-  reg n2_long_reg;
-  reg [7:0] n2_jumps_reg;
-  reg [7:0] n2_slews_reg;
-  reg [64:0] n2_start_phase_reg;
-  reg [31:0] n2_start_carr_reg;
-  reg [31:0] n2_start_code_rate_reg;
-  reg [31:0] n2_start_carr_rate_reg;
-  reg [31:0] n2_upd_code_rate_reg;
-  reg [31:0] n2_upd_carr_rate_reg;
-  reg [31:0] n2_slew_frac_reg;
-  reg [11:0] n2_slew_chip_reg;
-  reg [4:0] n2_slew_epoch_reg;
-  reg [15:0] n2_slew_second_reg;
-  reg n2_mode_applied_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      n2_valid_reg <= 1'b0;
-      n2_integrate_reg <= 1'b0;
-      n2_dump_reg <= 1'b0;
-      n2_mode_applied_reg <= 1'b0;
-      n2_late_reg <= 1'b0;
-    end else begin
-      n2_valid_reg <= n1_valid_reg;
-      n2_integrate_reg <= n1_valid_reg && integrate;
-      n2_dump_reg <= n1_valid_reg && dump;
-      n2_mode_applied_reg <= n1_valid_reg && mode_go;
-      n2_late_reg <= n1_valid_reg && late;
-    end
-  end
-
-  always @(posedge clk) begin
-    n2_channel_reg <= c1;
-    n2_restart_reg <= restart;
-    n2_start_go_reg <= start_go;
-    n2_upd_go_reg <= upd_go;
-    n2_slew_go_reg <= slew_go;
-    n2_jump_go_reg <= jump_go;
-    n2_jump_late_reg <= jump_value == `DM_JUMP_LATE;
-    n2_swap_reg <= start_go || slew_go || slot_go;
-    n2_cap_only_reg <= cap_only;
-    n2_length_reg <= n1_length_reg;
-    n2_flags_reg <= flags_next;
-    n2_mode_reg <= mode_next;
-    n2_long_reg <= long_next;
-    n2_jumps_reg <= start_go ? 8'd0 : jumps_state[c1*8+:8] + {7'd0, jump_go};
-    n2_slews_reg <= start_go ? 8'd0 : slews_state[c1*8+:8] + {7'd0, slew_go};
-    n2_start_phase_reg <= start_phase;
-    n2_start_carr_reg <= start_carr;
-    n2_start_code_rate_reg <= start_code_rate;
-    n2_start_carr_rate_reg <= start_carr_rate;
-    n2_upd_code_rate_reg <= upd_code_rate_pending;
-    n2_upd_carr_rate_reg <= upd_carr_rate_pending;
-    n2_slew_frac_reg <= slew_frac;
-    n2_slew_chip_reg <= slew_chip;
-    n2_slew_epoch_reg <= slew_epoch;
-    n2_slew_second_reg <= slew_second;
-    n2_index_reg <= n1_index;
-  end
-
-  // mode pulses
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mode_applied_valid <= 1'b0;
-    end else begin
-      mode_applied_valid <= n2_mode_applied_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    mode_applied_channel <= {ENGINE_ID, n2_channel_reg};
-  end
 
   dm_nco_phase u_phase (
       .clk(clk),
       .rst_n(rst_n),
-      .step_cap_only(n2_cap_only_reg),
-      .step_channel(n2_channel_reg),
-      .step_dump(n2_dump_reg),
-      .step_flags(n2_flags_reg),
-      .step_integrate(n2_integrate_reg),
-      .step_jump_go(n2_jump_go_reg),
-      .step_jump_late(n2_jump_late_reg),
-      .step_jumps(n2_jumps_reg),
-      .step_length(n2_length_reg),
-      .step_long(n2_long_reg),
-      .step_mode(n2_mode_reg),
-      .step_restart(n2_restart_reg),
-      .step_slew_chip(n2_slew_chip_reg),
-      .step_slew_epoch(n2_slew_epoch_reg),
-      .step_slew_frac(n2_slew_frac_reg),
-      .step_slew_go(n2_slew_go_reg),
-      .step_slew_second(n2_slew_second_reg),
-      .step_slews(n2_slews_reg),
-      .step_start_carr(n2_start_carr_reg),
-      .step_start_carr_rate(n2_start_carr_rate_reg),
-      .step_start_code_rate(n2_start_code_rate_reg),
-      .step_start_go(n2_start_go_reg),
-      .step_start_phase(n2_start_phase_reg),
-      .step_swap(n2_swap_reg),
-      .step_upd_carr_rate(n2_upd_carr_rate_reg),
-      .step_upd_code_rate(n2_upd_code_rate_reg),
-      .step_upd_go(n2_upd_go_reg),
-      .step_valid(n2_valid_reg),
+      .step_cap_only(step_cap_only),
+      .step_channel(step_channel),
+      .step_dump(step_dump),
+      .step_flags(step_flags),
+      .step_integrate(step_integrate),
+      .step_jump_go(step_jump_go),
+      .step_jump_late(step_jump_late),
+      .step_jumps(step_jumps),
+      .step_length(step_length),
+      .step_long(step_long),
+      .step_mode(step_mode),
+      .step_restart(step_restart),
+      .step_slew_chip(step_slew_chip),
+      .step_slew_epoch(step_slew_epoch),
+      .step_slew_frac(step_slew_frac),
+      .step_slew_go(step_slew_go),
+      .step_slew_second(step_slew_second),
+      .step_slews(step_slews),
+      .step_start_carr(step_start_carr),
+      .step_start_carr_rate(step_start_carr_rate),
+      .step_start_code_rate(step_start_code_rate),
+      .step_start_go(step_start_go),
+      .step_start_phase(step_start_phase),
+      .step_swap(step_swap),
+      .step_upd_carr_rate(step_upd_carr_rate),
+      .step_upd_code_rate(step_upd_code_rate),
+      .step_upd_go(step_upd_go),
+      .step_valid(step_valid),
       .mode_state(mode_state),
       .long_state(long_state),
       .jumps_state(jumps_state),

@@ -102,23 +102,21 @@ module dm_nco_intake #(
     input [ 2:0] late_channel,
     input [63:0] late_index,
 
-    output     [31:0] ch_state,
-    output     [63:0] ch_late_count,
-    output reg        start_late_valid,
-    output reg [ 4:0] start_late_channel,
-    output reg        ev_valid,
-    output reg [ 4:0] ev_channel,
-    output reg [ 7:0] ev_code,
-    output reg [63:0] ev_index
+    output [31:0] ch_state,
+    output [63:0] ch_late_count,
+    output        start_late_valid,
+    output [ 4:0] start_late_channel,
+    output        ev_valid,
+    output [ 4:0] ev_channel,
+    output [ 7:0] ev_code,
+    output [63:0] ev_index
 );
 
   `include "dm_defs.vh"
 
   localparam CHANNELS = 8;
   localparam MODE_W = 52;
-  localparam [15:0] HALF_CHIP = `DM_HALF_CHIP_SPACING;
   localparam [1:0] ENGINE_ID = ENGINE;
-  localparam EVENT_DEPTH = 8;
 
   function [11:0] code_length;
     input long_code;
@@ -144,20 +142,6 @@ module dm_nco_intake #(
         value[63:32] == threshold[63:32],
         value[31:0] >= threshold[31:0]
       };
-    end
-  endfunction
-
-  function reached;
-    input [2:0] halves;
-    begin
-      reached = halves[2] || (halves[1] && halves[0]);
-    end
-  endfunction
-
-  function [15:0] clamp_spacing;
-    input [15:0] spacing;
-    begin
-      clamp_spacing = (spacing > HALF_CHIP) ? HALF_CHIP : spacing;
     end
   endfunction
 
@@ -202,23 +186,6 @@ module dm_nco_intake #(
   reg [1:0] upd_jump_reg[0:CHANNELS-1];
   reg [63:0] upd_not_before_reg[0:CHANNELS-1];
 
-  // staged commands of the current sample
-  reg [CHANNELS-1:0] staged_start_reg;
-  reg [CHANNELS-1:0] staged_stop_reg;
-  reg [CHANNELS-1:0] staged_stop_old_reg;
-  reg [CHANNELS-1:0] staged_mode_reg;
-  reg [CHANNELS-1:0] staged_mode_old_reg;
-  reg [CHANNELS-1:0] staged_slew_reg;
-  reg [CHANNELS-1:0] staged_slew_old_reg;
-  reg [63:0] staged_start_index_reg[0:CHANNELS-1];
-  reg [64:0] staged_phase_reg[0:CHANNELS-1];
-  reg [31:0] staged_carr_reg[0:CHANNELS-1];
-  reg [31:0] staged_code_rate_reg[0:CHANNELS-1];
-  reg [31:0] staged_carr_rate_reg[0:CHANNELS-1];
-  reg [MODE_W-1:0] staged_start_mode_reg[0:CHANNELS-1];
-  reg [MODE_W-1:0] staged_mode_value_reg[0:CHANNELS-1];
-  reg [63:0] staged_slew_value_reg[0:CHANNELS-1];
-
   wire [127:0] start_slots;
 
   genvar g;
@@ -261,25 +228,9 @@ module dm_nco_intake #(
     end
   end
 
-  // command arrival
-  // bits 63:52 of the mode word are reserved
-  wire [11:0] mode_reserved_unused = cmd_mode[63:52];
-  wire command_here = cmd_valid && (cmd_channel[4:3] == ENGINE_ID);
-  wire [2:0] arrive_channel = cmd_channel[2:0];
-  wire [2:0] start_late_halves = split_compare(cmd_start_index, far_reg);
-  wire start_late = !reached(start_late_halves);
-  wire arrive_start = command_here && (cmd_op == `DM_CMD_START);
-  wire arrive_stop = command_here && (cmd_op == `DM_CMD_STOP);
-  wire arrive_slew = command_here && (cmd_op == `DM_CMD_SLEW);
-  wire arrive_mode = command_here && (cmd_op == `DM_CMD_MODE);
-  wire refused = arrive_start && start_late;
-  wire [MODE_W-1:0] arrive_mode_value = {
-    clamp_spacing(cmd_mode[`DM_MODE_VE_SPACING]),
-    clamp_spacing(cmd_mode[`DM_MODE_E_SPACING]),
-    cmd_mode[19:0]
-  };
-
-  // staging, with this cycle's arrival merged in arrival order
+  // command arrival and staging
+  wire refused;
+  wire [2:0] arrive_channel;
   wire [CHANNELS-1:0] batch_start;
   wire [CHANNELS-1:0] batch_stop;
   wire [CHANNELS-1:0] batch_stop_old;
@@ -295,64 +246,61 @@ module dm_nco_intake #(
   wire [MODE_W-1:0] batch_start_mode[0:CHANNELS-1];
   wire [MODE_W-1:0] batch_mode_value[0:CHANNELS-1];
   wire [63:0] batch_slew_value[0:CHANNELS-1];
+  wire [511:0] batch_start_index_flat;
+  wire [519:0] batch_phase_flat;
+  wire [255:0] batch_carr_flat;
+  wire [255:0] batch_code_rate_flat;
+  wire [255:0] batch_carr_rate_flat;
+  wire [415:0] batch_start_mode_flat;
+  wire [415:0] batch_mode_value_flat;
+  wire [511:0] batch_slew_value_flat;
+
+  dm_nco_stage #(
+      .ENGINE(ENGINE)
+  ) u_stage (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .commit                (commit_reg),
+      .far                   (far_reg),
+      .cmd_valid             (cmd_valid),
+      .cmd_channel           (cmd_channel),
+      .cmd_op                (cmd_op),
+      .cmd_start_index       (cmd_start_index),
+      .cmd_code_phase        (cmd_code_phase),
+      .cmd_carr_phase        (cmd_carr_phase),
+      .cmd_code_rate         (cmd_code_rate),
+      .cmd_carr_rate         (cmd_carr_rate),
+      .cmd_slew              (cmd_slew),
+      .cmd_mode              (cmd_mode),
+      .refused               (refused),
+      .arrive_channel        (arrive_channel),
+      .batch_start           (batch_start),
+      .batch_stop            (batch_stop),
+      .batch_stop_old        (batch_stop_old),
+      .batch_mode            (batch_mode),
+      .batch_mode_old        (batch_mode_old),
+      .batch_slew            (batch_slew),
+      .batch_slew_old        (batch_slew_old),
+      .batch_start_index_flat(batch_start_index_flat),
+      .batch_phase_flat      (batch_phase_flat),
+      .batch_carr_flat       (batch_carr_flat),
+      .batch_code_rate_flat  (batch_code_rate_flat),
+      .batch_carr_rate_flat  (batch_carr_rate_flat),
+      .batch_start_mode_flat (batch_start_mode_flat),
+      .batch_mode_value_flat (batch_mode_value_flat),
+      .batch_slew_value_flat (batch_slew_value_flat)
+  );
 
   generate
     for (g = 0; g < CHANNELS; g = g + 1) begin : g_batch
-      wire hit = arrive_channel == g[2:0];
-      wire hit_start = hit && arrive_start && !start_late;
-      wire hit_stop = hit && arrive_stop;
-      wire hit_mode = hit && arrive_mode;
-      wire hit_slew = hit && arrive_slew;
-
-      assign batch_start[g] = staged_start_reg[g] || hit_start;
-      assign batch_stop[g] = staged_stop_reg[g] || hit_stop;
-      assign batch_stop_old[g] = hit_start || (!hit_stop && staged_stop_old_reg[g]);
-      assign batch_mode[g] = staged_mode_reg[g] || hit_mode;
-      assign batch_mode_old[g] = hit_start || (!hit_mode && staged_mode_old_reg[g]);
-      assign batch_slew[g] = staged_slew_reg[g] || hit_slew;
-      assign batch_slew_old[g] = hit_start || (!hit_slew && staged_slew_old_reg[g]);
-      assign batch_start_index[g] = hit_start ? cmd_start_index : staged_start_index_reg[g];
-      assign batch_phase[g] = hit_start ? cmd_code_phase : staged_phase_reg[g];
-      assign batch_carr[g] = hit_start ? cmd_carr_phase : staged_carr_reg[g];
-      assign batch_code_rate[g] = hit_start ? cmd_code_rate : staged_code_rate_reg[g];
-      assign batch_carr_rate[g] = hit_start ? cmd_carr_rate : staged_carr_rate_reg[g];
-      assign batch_start_mode[g] = hit_start ? arrive_mode_value : staged_start_mode_reg[g];
-      assign batch_mode_value[g] = hit_mode ? arrive_mode_value : staged_mode_value_reg[g];
-      assign batch_slew_value[g] = hit_slew ? cmd_slew : staged_slew_value_reg[g];
-
-      always @(posedge clk) begin
-        if (!rst_n || commit_reg) begin
-          staged_start_reg[g] <= 1'b0;
-          staged_stop_reg[g]  <= 1'b0;
-          staged_mode_reg[g]  <= 1'b0;
-          staged_slew_reg[g]  <= 1'b0;
-        end else begin
-          staged_start_reg[g] <= batch_start[g];
-          staged_stop_reg[g]  <= batch_stop[g];
-          staged_mode_reg[g]  <= batch_mode[g];
-          staged_slew_reg[g]  <= batch_slew[g];
-        end
-      end
-
-      always @(posedge clk) begin
-        staged_stop_old_reg[g] <= batch_stop_old[g];
-        staged_mode_old_reg[g] <= batch_mode_old[g];
-        staged_slew_old_reg[g] <= batch_slew_old[g];
-        if (hit_start) begin
-          staged_start_index_reg[g] <= cmd_start_index;
-          staged_phase_reg[g] <= cmd_code_phase;
-          staged_carr_reg[g] <= cmd_carr_phase;
-          staged_code_rate_reg[g] <= cmd_code_rate;
-          staged_carr_rate_reg[g] <= cmd_carr_rate;
-          staged_start_mode_reg[g] <= arrive_mode_value;
-        end
-        if (hit_mode) begin
-          staged_mode_value_reg[g] <= arrive_mode_value;
-        end
-        if (hit_slew) begin
-          staged_slew_value_reg[g] <= cmd_slew;
-        end
-      end
+      assign batch_start_index[g] = batch_start_index_flat[g*64+:64];
+      assign batch_phase[g] = batch_phase_flat[g*65+:65];
+      assign batch_carr[g] = batch_carr_flat[g*32+:32];
+      assign batch_code_rate[g] = batch_code_rate_flat[g*32+:32];
+      assign batch_carr_rate[g] = batch_carr_rate_flat[g*32+:32];
+      assign batch_start_mode[g] = batch_start_mode_flat[g*MODE_W+:MODE_W];
+      assign batch_mode_value[g] = batch_mode_value_flat[g*MODE_W+:MODE_W];
+      assign batch_slew_value[g] = batch_slew_value_flat[g*64+:64];
     end
   endgenerate
 
@@ -637,74 +585,25 @@ module dm_nco_intake #(
   assign target_slots = wait_reg[c6] ? start_slots6 : move_slots6;
   assign target_long  = wait_reg[c6] ? start_long6 : long_state[c6];
 
-  // refused starts
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      start_late_valid <= 1'b0;
-    end else begin
-      start_late_valid <= refused;
-    end
-  end
-
-  always @(posedge clk) begin
-    start_late_channel <= {ENGINE_ID, arrive_channel};
-  end
-
-  // event queue
-  reg [74:0] event_reg[0:EVENT_DEPTH-1];
-  reg [2:0] event_write_reg;
-  reg [2:0] event_read_reg;
-  reg [3:0] event_count_reg;
-  reg refused_reg;
-  reg [2:0] refused_channel_reg;
-  reg [63:0] refused_index_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      refused_reg <= 1'b0;
-    end else begin
-      refused_reg <= refused;
-    end
-  end
-
-  always @(posedge clk) begin
-    refused_channel_reg <= arrive_channel;
-    refused_index_reg   <= cmd_index;
-  end
-
-  wire [3:0] event_room = EVENT_DEPTH[3:0] - event_count_reg;
-  wire push_start = refused_reg && (event_room != 4'd0);
-  wire push_update = late_valid && (event_room > {3'd0, push_start});
-  wire pop_event = event_count_reg != 4'd0;
-  wire [74:0] start_event = {refused_channel_reg, `DM_EVT_START_LATE, refused_index_reg};
-  wire [74:0] update_event = {late_channel, `DM_EVT_UPDATE_LATE, late_index};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      event_write_reg <= 3'd0;
-      event_read_reg <= 3'd0;
-      event_count_reg <= 4'd0;
-      ev_valid <= 1'b0;
-    end else begin
-      event_write_reg <= event_write_reg + {2'd0, push_start} + {2'd0, push_update};
-      event_read_reg <= event_read_reg + {2'd0, pop_event};
-      event_count_reg <= event_count_reg + {3'd0, push_start} + {3'd0, push_update} -
-          {3'd0, pop_event};
-      ev_valid <= pop_event;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_start) begin
-      event_reg[event_write_reg] <= start_event;
-    end
-    if (push_update) begin
-      event_reg[event_write_reg+{2'd0, push_start}] <= update_event;
-    end
-    ev_channel <= {ENGINE_ID, event_reg[event_read_reg][74:72]};
-    ev_code <= event_reg[event_read_reg][71:64];
-    ev_index <= event_reg[event_read_reg][63:0];
-  end
+  // refused starts and event queue
+  dm_nco_events #(
+      .ENGINE(ENGINE)
+  ) u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .refused           (refused),
+      .arrive_channel    (arrive_channel),
+      .cmd_index         (cmd_index),
+      .late_valid        (late_valid),
+      .late_channel      (late_channel),
+      .late_index        (late_index),
+      .start_late_valid  (start_late_valid),
+      .start_late_channel(start_late_channel),
+      .ev_valid          (ev_valid),
+      .ev_channel        (ev_channel),
+      .ev_code           (ev_code),
+      .ev_index          (ev_index)
+  );
 
   // status
   generate

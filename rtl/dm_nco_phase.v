@@ -95,7 +95,8 @@ module dm_nco_phase (
   reg [4:0] epoch_reg[0:CHANNELS-1];
   reg [15:0] second_reg[0:CHANNELS-1];
   reg [31:0] carr_frac_reg[0:CHANNELS-1];
-  reg [31:0] carr_cycle_reg[0:CHANNELS-1];
+  reg [15:0] carr_cycle_low_reg[0:CHANNELS-1];
+  reg [15:0] carr_cycle_high_reg[0:CHANNELS-1];
   reg [31:0] code_rate_reg[0:CHANNELS-1];
   reg [31:0] carr_rate_reg[0:CHANNELS-1];
   reg [7:0] jumps_reg[0:CHANNELS-1];
@@ -192,27 +193,6 @@ module dm_nco_phase (
     n3_slew_second_reg <= step_slew_second;
   end
 
-  // N3: jump, rate advance of the fraction, chip sum, carrier cycles
-  wire [2:0] c3 = n3_channel_reg;
-  wire half_bit = n3_frac_reg[31];
-  wire [31:0] frac_moved = {half_bit ^ n3_jump_go_reg, n3_frac_reg[30:0]};
-  wire [2:0] jump_chip = !n3_jump_go_reg ? 3'd0 : n3_jump_late_reg ? {2'd0, half_bit} :
-      half_bit ? 3'd0 : 3'b111;
-  wire [2:0] chip_step = {2'd0, n3_frac_reg[32]} + jump_chip;
-  wire [32:0] frac_advanced = {1'b0, frac_moved} + {1'b0, n3_code_rate_reg};
-  wire [11:0] chip_in = n3_start_go_reg ? n3_start_upper_reg[11:0] : chip_reg[c3];
-  wire [13:0] chip_sum = {2'd0, chip_in} + {2'd0, n3_slew_go_reg ? n3_slew_chip_reg : 12'd0} +
-      {{11{chip_step[2]}}, chip_step};
-  wire [31:0] cycle_in = n3_start_go_reg ? 32'd0 : carr_cycle_reg[c3];
-  wire [31:0] cycle_next = cycle_in + {32{n3_carr_rate_reg[31]}} + {31'd0, n3_carr_carry_reg};
-
-  always @(posedge clk) begin
-    if (n3_integrate_reg) begin
-      frac_reg[c3] <= frac_advanced[31:0];
-      carr_cycle_reg[c3] <= cycle_next;
-    end
-  end
-
   reg n4_valid_reg;
   reg n4_integrate_reg;
   reg n4_dump_reg;
@@ -235,9 +215,39 @@ module dm_nco_phase (
   reg [31:0] n4_carr_rate_reg;
   reg [15:0] n4_carr_in_reg;
   reg [31:0] n4_cycle_in_reg;
+  reg n4_cycle_carry_reg;
   reg [20:0] n4_start_upper_reg;
   reg [4:0] n4_slew_epoch_reg;
   reg [15:0] n4_slew_second_reg;
+
+  // N3: jump, rate advance of the fraction, chip sum, carrier cycles
+  wire [2:0] c3 = n3_channel_reg;
+  wire half_bit = n3_frac_reg[31];
+  wire [31:0] frac_moved = {half_bit ^ n3_jump_go_reg, n3_frac_reg[30:0]};
+  wire [2:0] jump_chip = !n3_jump_go_reg ? 3'd0 : n3_jump_late_reg ? {2'd0, half_bit} :
+      half_bit ? 3'd0 : 3'b111;
+  wire [2:0] chip_step = {2'd0, n3_frac_reg[32]} + jump_chip;
+  wire [32:0] frac_advanced = {1'b0, frac_moved} + {1'b0, n3_code_rate_reg};
+  wire [11:0] chip_in = n3_start_go_reg ? n3_start_upper_reg[11:0] : chip_reg[c3];
+  wire [13:0] chip_sum = {2'd0, chip_in} + {2'd0, n3_slew_go_reg ? n3_slew_chip_reg : 12'd0} +
+      {{11{chip_step[2]}}, chip_step};
+
+  // The carrier cycle count is advanced in halves, the lower in N3 and the
+  // upper in N4, to keep the carry chain short. A turn of the same channel in
+  // consecutive cycles takes the upper half from N4.
+  wire cycle_forward = n4_integrate_reg && (n4_channel_reg == c3);
+  wire [15:0] cycle_high_next;
+  wire [15:0] cycle_high_in = cycle_forward ? cycle_high_next : carr_cycle_high_reg[c3];
+  wire [31:0] cycle_in = n3_start_go_reg ? 32'd0 : {cycle_high_in, carr_cycle_low_reg[c3]};
+  wire [16:0] cycle_low_next = {1'b0, cycle_in[15:0]} + {1'b0, {16{n3_carr_rate_reg[31]}}} +
+      {16'd0, n3_carr_carry_reg};
+
+  always @(posedge clk) begin
+    if (n3_integrate_reg) begin
+      frac_reg[c3] <= frac_advanced[31:0];
+      carr_cycle_low_reg[c3] <= cycle_low_next[15:0];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -271,13 +281,23 @@ module dm_nco_phase (
     n4_carr_rate_reg <= n3_carr_rate_reg;
     n4_carr_in_reg <= n3_carr_in_reg;
     n4_cycle_in_reg <= cycle_in;
+    n4_cycle_carry_reg <= cycle_low_next[16];
     n4_start_upper_reg <= n3_start_upper_reg[32:12];
     n4_slew_epoch_reg <= n3_slew_epoch_reg;
     n4_slew_second_reg <= n3_slew_second_reg;
   end
 
-  // N4: chip back into range, code-count sum
+  // N4: chip back into range, code-count sum, upper carrier cycles
   wire [2:0] c4 = n4_channel_reg;
+  assign cycle_high_next = n4_cycle_in_reg[31:16] + {16{n4_carr_rate_reg[31]}} +
+      {15'd0, n4_cycle_carry_reg};
+
+  always @(posedge clk) begin
+    if (n4_integrate_reg) begin
+      carr_cycle_high_reg[c4] <= cycle_high_next;
+    end
+  end
+
   wire [11:0] length4 = code_length(n4_long_reg);
   wire chip_under = n4_chip_sum_reg[13];
   wire chip_over = !chip_under && (n4_chip_sum_reg >= {2'd0, length4});

@@ -46,27 +46,34 @@ module dm_nco_slew (
   reg [DIVIDEND_W-1:0] quotient_next;
   reg [11:0] remainder_reg;
   reg [11:0] remainder_next;
+  reg [11:0] divisor_reg;
+  reg [11:0] divisor_next;
 
   reg found;
   reg [2:0] pick;
   integer ch;
 
-  wire [11:0] length = long_reg ? `DM_GPS_CHIPS : `DM_E1_CHIPS;
-  wire [11:0] period = long_reg ? `DM_GPS_SECONDARY : `DM_E1_SECONDARY;
-  wire [11:0] divisor = (state_reg == STATE_CHIP) ? length : period;
 
   wire [31:0] picked_whole = whole_chips[pick*32+:32];
   wire picked_long = long_code[pick];
+
+  // the divisor is registered with each divide, so the subtractions start from registers
+  wire [11:0] picked_length = picked_long ? `DM_GPS_CHIPS : `DM_E1_CHIPS;
+  wire [11:0] period = long_reg ? `DM_GPS_SECONDARY : `DM_E1_SECONDARY;
   wire [DIVIDEND_W-1:0] picked_extended = {{(DIVIDEND_W - 32) {picked_whole[31]}}, picked_whole};
   wire [DIVIDEND_W-1:0] picked_bias = picked_long ? BIAS_GPS : BIAS_E1;
 
-  // two restoring steps per cycle
+  // Two restoring steps per cycle. The remainder stays below the divisor, so a
+  // trial is below twice the divisor and the sign of its 13-bit difference is
+  // the compare.
   wire [12:0] trial_high = {remainder_reg, dividend_reg[DIVIDEND_W-1]};
-  wire high_fits = trial_high >= {1'b0, divisor};
-  wire [11:0] remainder_high = high_fits ? trial_high[11:0] - divisor : trial_high[11:0];
+  wire [12:0] high_difference = trial_high - {1'b0, divisor_reg};
+  wire high_fits = !high_difference[12];
+  wire [11:0] remainder_high = high_fits ? high_difference[11:0] : trial_high[11:0];
   wire [12:0] trial_low = {remainder_high, dividend_reg[DIVIDEND_W-2]};
-  wire low_fits = trial_low >= {1'b0, divisor};
-  wire [11:0] remainder_low = low_fits ? trial_low[11:0] - divisor : trial_low[11:0];
+  wire [12:0] low_difference = trial_low - {1'b0, divisor_reg};
+  wire low_fits = !low_difference[12];
+  wire [11:0] remainder_low = low_fits ? low_difference[11:0] : trial_low[11:0];
 
   always @(*) begin
     found = 1'b0;
@@ -88,6 +95,7 @@ module dm_nco_slew (
     dividend_next = dividend_reg;
     quotient_next = quotient_reg;
     remainder_next = remainder_reg;
+    divisor_next = divisor_reg;
 
     case (state_reg)
       STATE_IDLE: begin
@@ -100,6 +108,7 @@ module dm_nco_slew (
           dividend_next = picked_whole[31] ? picked_extended + picked_bias : picked_extended;
           quotient_next = {DIVIDEND_W{1'b0}};
           remainder_next = 12'd0;
+          divisor_next = picked_length;
         end
       end
 
@@ -115,6 +124,7 @@ module dm_nco_slew (
             dividend_next = {quotient_next[QUOTIENT_W-1:0], {(DIVIDEND_W - QUOTIENT_W) {1'b0}}};
             quotient_next = {DIVIDEND_W{1'b0}};
             remainder_next = 12'd0;
+            divisor_next = period;
           end else begin
             state_next = STATE_DONE;
           end
@@ -148,6 +158,7 @@ module dm_nco_slew (
     dividend_reg <= dividend_next;
     quotient_reg <= quotient_next;
     remainder_reg <= remainder_next;
+    divisor_reg <= divisor_next;
     if ((state_reg == STATE_CHIP) && (count_reg == 5'd1)) begin
       chip_reg <= remainder_low;
     end

@@ -7,8 +7,8 @@ module dm_ram_tiles #(
     input                   en,
     input                   we,
     input  [ADDR_WIDTH-1:0] addr,
-    input  [   WIDTH-1:0]   wdata,
-    output [   WIDTH-1:0]   rdata
+    input  [     WIDTH-1:0] wdata,
+    output [     WIDTH-1:0] rdata
 );
 
   // macro choice: shallow arrays on 256x32, the rest on 2048x39
@@ -20,11 +20,12 @@ module dm_ram_tiles #(
   localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * TILE_WIDTH;
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ROW_SLOTS = 1 << ROW_WIDTH;
 
   wire [TILE_ADDR_WIDTH-1:0] tile_addr;
   wire [      ROW_WIDTH-1:0] row;
   wire [   PADDED_WIDTH-1:0] padded_wdata;
-  wire [   PADDED_WIDTH-1:0] row_rdata     [0:ROWS-1];
+  wire [   PADDED_WIDTH-1:0] row_rdata    [0:ROW_SLOTS-1];
   reg  [      ROW_WIDTH-1:0] read_row_reg;
 
   generate
@@ -74,6 +75,14 @@ module dm_ram_tiles #(
           );
         end
       end
+    end
+  endgenerate
+
+  // rows past the last macro read as zero, so every row index selects a
+  // defined word
+  generate
+    for (r = ROWS; r < ROW_SLOTS; r = r + 1) begin : g_empty_row
+      assign row_rdata[r] = {PADDED_WIDTH{1'b0}};
     end
   endgenerate
 

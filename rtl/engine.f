@@ -1,6 +1,9 @@
 +incdir+rtl
 rtl/dm_nco_slew.v
+rtl/dm_nco_stage.v
+rtl/dm_nco_events.v
 rtl/dm_nco_intake.v
+rtl/dm_nco_control.v
 rtl/dm_nco_window.v
 rtl/dm_nco_replica.v
 rtl/dm_nco_phase.v

@@ -260,6 +260,42 @@ module dm_engine_checker #(
   a_fetch_response :
   assert property (@(posedge clk) disable iff (!rst_n) m_code_rvalid |-> fetches_outstanding != 0);
 
+  // every fetch is answered within the code memory's bound, counting the cycle it was
+  // first presented and the cycle of its response
+  localparam longint FETCH_BOUND = 70;
+  logic   fetch_bound_on;
+  longint fetch_cycle;
+  longint fetch_start;
+  logic   fetch_waiting;
+  longint fetch_presented[$];
+
+  initial fetch_bound_on = !$test$plusargs("fetch_bound_off");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_cycle <= 0;
+      fetch_waiting <= 1'b0;
+      fetch_presented.delete();
+    end else begin
+      automatic longint start = fetch_waiting ? fetch_start : fetch_cycle;
+      if (m_code_rvalid && fetch_presented.size() != 0) begin
+        a_fetch_bound :
+        assert (!fetch_bound_on || fetch_cycle - fetch_presented[0] + 1 <= FETCH_BOUND)
+        else
+          $error(
+              "code fetch served in %0d cycles, bound %0d",
+              fetch_cycle - fetch_presented[0] + 1,
+              FETCH_BOUND
+          );
+        void'(fetch_presented.pop_front());
+      end
+      if (m_code_valid && m_code_ready) fetch_presented.push_back(start);
+      if (m_code_valid && !fetch_waiting) fetch_start <= fetch_cycle;
+      fetch_waiting <= m_code_valid && !m_code_ready;
+      fetch_cycle <= fetch_cycle + 1;
+    end
+  end
+
 endmodule
 
 module dm_engine_acc_checker (
