@@ -162,8 +162,10 @@ above the floor, so its window runs out and it fails.
 The outcome holds until the next start. Jumps go on after PASSED or FAILED.
 ``bj_verified[c]`` is 1 while the channel's state is PASSED or its BJ_ENABLE
 is 0. The decisions, which need BJ_ENABLE, are the only way the state
-advances, so enabling bump-jumping on a running channel holds its code lock
-off until it has passed.
+advances, so enabling bump-jumping on a running channel keeps it from
+gaining code lock until it has passed. A channel that is already locked
+stays locked, because ``dm_trk`` holds only the gain of lock on
+``bj_verified``.
 
 Requests that meet
 ------------------
@@ -225,6 +227,14 @@ Bits    Field      Meaning
 ``ch_bj_enable[c]`` is BJ_ENABLE of CH_MODE and ``ch_pilot_replica`` the
 PILOT_REPLICA field (0 BPSK, 1 BOC(1,1), 2 CBOC(+), 3 CBOC(-)), two bits per
 channel.
+
+The statistics bench (``bjstat_pullout`` and ``bjstat_falsejump``) runs with
+THRESHOLD 10, PASS 8, WINDOW 3 (256 decisions) and CN0_MIN 4 (28 dB-Hz) on a
+CBOC(-) pilot with 4 ms dumps, and these are the recommended settings for
+such a channel. A side tap beats the prompt in about one decision in ten at
+35 dB-Hz on the main peak, so a threshold much below 10 gives false jumps.
+At low C/N0 the runs of qualifying dumps are short, so a larger PASS needs a
+larger WINDOW to avoid failing good handoffs.
 
 Status
 ------

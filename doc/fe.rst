@@ -174,7 +174,9 @@ discarded: it is not shown, counted by the AGC or used by the DC estimator.
 Estimator updates and gain steps of samples already shown complete as
 usual. ``fe_change_position`` keeps the old value until the new alignment
 ends. Because the sample index restarts, firmware realigns only while no
-channel, measurement epoch or capture is running.
+channel, measurement epoch or capture is running and no PPS command is armed
+(PPS_MODE off or time-mark capture). An armed PPS time keeps its old meaning
+and would fire at that index of the new count.
 
 Reset
 -----

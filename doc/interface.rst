@@ -469,7 +469,8 @@ PPS and time mark
 The PPS mode is PPS_MODE of the global shadow set: 0 off, 1 free-running, 2
 steered and 3 time-mark capture. It takes effect at a measurement epoch, or
 at once while epochs are stopped, like the rest of the global set. A change
-of mode disarms an armed command without an event.
+of mode disarms an armed command without an event and takes ``pps`` low at
+once, ending a pulse in progress.
 
 A PPS time is a 64.32 sample time T. The PPS fires at the clock edge nearest
 T, that is at the edge *s* cycles after the capture edge of sample *n*, with
@@ -483,7 +484,8 @@ PPS event record.
 In steered mode the write of PPS_TIME_HI arms the command held in
 PPS_TIME_HI, PPS_TIME_LO and PPS_TIME_FRAC. The command fires once and is
 then disarmed. A command written while another is armed replaces it, and the
-replaced command leaves no event. A command whose firing edge is less than
+replaced command leaves no event, except that an edge already due when the
+new command is armed still fires with its record (``time.rst``). A command whose firing edge is less than
 K = 16 cycles after the handshake cycle of its arming write is late, and so
 is one whose time has already passed. A late command is skipped, never fired:
 it sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED and writes a PPS
@@ -493,8 +495,9 @@ In free-running mode the write of PPS_TIME_HI arms a series of edges at T,
 T + P, T + 2P and so on, where the period P is PPS_PERIOD samples plus
 PPS_PERIOD_FRAC in 2^-32 sample, sampled at the arming write. Each edge is
 rounded on its own from the exact time, so the fractional period accumulates
-without error, and each edge reports its own quantization error. A late first
-edge is skipped and flagged, and the series goes on at T + P. A period under
+without error, and each edge reports its own quantization error. Every late
+edge of a series is skipped and flagged, and the series goes on with the next
+edge, so a series whose time has passed skips until it catches up. A period under
 16 samples is taken as 16.
 
 In time-mark capture mode ``pps`` stays low. Each rising edge of

@@ -162,7 +162,7 @@ module dm_top #(
   wire [     32*320-1:0] ch_loop_cfg;
   wire [      32*16-1:0] ch_bj_cfg;
   wire [           31:0] ch_bj_enable;
-  wire [           63:0] ch_coh_len;
+  wire [           63:0] ch_pilot_replica;
   wire [           63:0] ch_sec_sel;
   wire [           99:0] sec_code;
   wire [      32*16-1:0] trk_status;
@@ -185,12 +185,13 @@ module dm_top #(
   wire                   meas_late;
   wire                   meas_dropped;
 
-  // pps and time mark, whose unit is not built yet
+  // pps and time mark
   wire [            1:0] pps_mode;
   wire [           95:0] pps_time;
   wire                   pps_arm;
   wire [           31:0] pps_period;
   wire [           31:0] pps_width;
+  wire [           31:0] pps_period_frac;
   wire                   time_mark_sync;
 
   // acquisition
@@ -223,6 +224,65 @@ module dm_top #(
   wire                   time_evt_ready;
   wire [           63:0] time_evt_data;
   wire                   time_evt_last;
+
+  // dump feed
+  wire                   feed_valid;
+  wire [            4:0] feed_channel;
+  wire [            7:0] feed_flags;
+  wire [          383:0] feed_sums;
+  wire [           63:0] feed_first_index;
+  wire [           17:0] feed_length;
+  wire [            4:0] feed_epoch;
+  wire [           15:0] feed_second;
+  wire [            7:0] feed_jumps;
+  wire [            7:0] feed_slews;
+
+  // bump-jump
+  wire                   bj_valid;
+  wire [            4:0] bj_channel;
+  wire [            1:0] bj_dir;
+  wire [           31:0] bj_verified;
+  wire [      32*16-1:0] bj_status;
+  wire                   bj_irq_jump;
+  wire                   bj_irq_fail;
+  wire                   bj_evt_valid;
+  wire                   bj_evt_ready;
+  wire [           63:0] bj_evt_data;
+  wire                   bj_evt_last;
+
+  // secondary-code sync
+  wire [           31:0] sync_done;
+  wire [           31:0] sync_polarity;
+  wire                   sync_step_valid;
+  wire [            4:0] sync_step_channel;
+  wire                   sync_step_dir;
+  wire [      32*16-1:0] sync_status;
+  wire                   sync_irq;
+  wire [           31:0] sync_cfg;
+  wire                   sync_slew_valid;
+  wire                   sync_slew_ready;
+  wire [            4:0] sync_slew_channel;
+  wire [           31:0] sync_slew_chips;
+  wire                   sync_rec_valid;
+  wire                   sync_rec_ready;
+  wire [           63:0] sync_rec_data;
+  wire                   sync_rec_last;
+
+  // channel events to the dma
+  wire                   chan_evt_valid;
+  wire                   chan_evt_ready;
+  wire [           63:0] chan_evt_data;
+  wire                   chan_evt_last;
+
+  // pps and time-mark status
+  wire                   pps_armed;
+  wire                   pps_fired;
+  wire                   pps_skipped;
+  wire [           31:0] pps_qerr;
+  wire                   tm_valid;
+  wire [           95:0] tm_time;
+  wire [            7:0] tm_missed;
+
   wire                   dump_rec_valid;
   wire                   dump_rec_ready;
   wire [           63:0] dump_rec_data;
@@ -425,7 +485,6 @@ module dm_top #(
     end
   endgenerate
 
-  // the bump-jump and sync units are not built yet, so their requests stay idle
   dm_trk #(
       .ENGINES(ENGINES)
   ) u_trk (
@@ -452,14 +511,15 @@ module dm_top #(
       .upd_not_before   (upd_not_before),
       .ch_loop_cfg      (ch_loop_cfg),
       .ch_bj_cfg        (ch_bj_cfg),
-      .bj_valid         (1'b0),
-      .bj_channel       (5'd0),
-      .bj_dir           (`DM_JUMP_NONE),
-      .sync_done        (32'd0),
-      .sync_polarity    (32'd0),
-      .sync_step_valid  (1'b0),
-      .sync_step_channel(5'd0),
-      .sync_step_dir    (1'b0),
+      .bj_valid         (bj_valid),
+      .bj_channel       (bj_channel),
+      .bj_dir           (bj_dir),
+      .bj_verified      (bj_verified),
+      .sync_done        (sync_done),
+      .sync_polarity    (sync_polarity),
+      .sync_step_valid  (sync_step_valid),
+      .sync_step_channel(sync_step_channel),
+      .sync_step_dir    (sync_step_dir),
       .sec_codes        (sec_code),
       .ch_sec_sel       (ch_sec_sel),
       .ev_valid         (ev_valid),
@@ -476,7 +536,100 @@ module dm_top #(
       .m_evt_last       (trk_evt_last),
       .trk_status       (trk_status),
       .trk_dump_overrun (trk_dump_overrun),
-      .trk_evt_overrun  (trk_evt_overrun)
+      .trk_evt_overrun  (trk_evt_overrun),
+      .feed_valid       (feed_valid),
+      .feed_channel     (feed_channel),
+      .feed_flags       (feed_flags),
+      .feed_sums        (feed_sums),
+      .feed_first_index (feed_first_index),
+      .feed_length      (feed_length),
+      .feed_epoch       (feed_epoch),
+      .feed_second      (feed_second),
+      .feed_jumps       (feed_jumps),
+      .feed_slews       (feed_slews)
+  );
+
+  dm_bj #(
+      .ENGINES(ENGINES)
+  ) u_bj (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .feed_valid      (feed_valid),
+      .feed_channel    (feed_channel),
+      .feed_flags      (feed_flags),
+      .feed_sums       (feed_sums),
+      .feed_first_index(feed_first_index),
+      .feed_length     (feed_length),
+      .feed_epoch      (feed_epoch),
+      .feed_second     (feed_second),
+      .feed_jumps      (feed_jumps),
+      .feed_slews      (feed_slews),
+      .ch_bj_cfg       (ch_bj_cfg),
+      .ch_bj_enable    (ch_bj_enable),
+      .ch_pilot_replica(ch_pilot_replica),
+      .trk_status      (trk_status),
+      .bj_valid        (bj_valid),
+      .bj_channel      (bj_channel),
+      .bj_dir          (bj_dir),
+      .bj_verified     (bj_verified),
+      .bj_status       (bj_status),
+      .bj_irq_jump     (bj_irq_jump),
+      .bj_irq_fail     (bj_irq_fail),
+      .m_evt_valid     (bj_evt_valid),
+      .m_evt_ready     (bj_evt_ready),
+      .m_evt_data      (bj_evt_data),
+      .m_evt_last      (bj_evt_last)
+  );
+
+  dm_sync #(
+      .ENGINES(ENGINES)
+  ) u_sync (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .feed_valid       (feed_valid),
+      .feed_channel     (feed_channel),
+      .feed_flags       (feed_flags),
+      .feed_sums        (feed_sums),
+      .feed_first_index (feed_first_index),
+      .feed_length      (feed_length),
+      .feed_epoch       (feed_epoch),
+      .feed_second      (feed_second),
+      .feed_jumps       (feed_jumps),
+      .feed_slews       (feed_slews),
+      .trk_status       (trk_status),
+      .ch_sec_sel       (ch_sec_sel),
+      .sec_code         (sec_code),
+      .sync_cfg         (sync_cfg),
+      .sync_done        (sync_done),
+      .sync_polarity    (sync_polarity),
+      .sync_step_valid  (sync_step_valid),
+      .sync_step_channel(sync_step_channel),
+      .sync_step_dir    (sync_step_dir),
+      .sync_slew_valid  (sync_slew_valid),
+      .sync_slew_ready  (sync_slew_ready),
+      .sync_slew_channel(sync_slew_channel),
+      .sync_slew_chips  (sync_slew_chips),
+      .sync_status      (sync_status),
+      .sync_irq         (sync_irq),
+      .m_rec_valid      (sync_rec_valid),
+      .m_rec_ready      (sync_rec_ready),
+      .m_rec_data       (sync_rec_data),
+      .m_rec_last       (sync_rec_last)
+  );
+
+  dm_rec_mux #(
+      .SOURCES(2)
+  ) u_chan_evt_mux (
+      .clk    (clk),
+      .rst_n  (core_rst_n),
+      .s_valid({sync_rec_valid, bj_evt_valid}),
+      .s_ready({sync_rec_ready, bj_evt_ready}),
+      .s_data ({sync_rec_data, bj_evt_data}),
+      .s_last ({sync_rec_last, bj_evt_last}),
+      .m_valid(chan_evt_valid),
+      .m_ready(chan_evt_ready),
+      .m_data (chan_evt_data),
+      .m_last (chan_evt_last)
   );
 
   dm_time #(
@@ -514,7 +667,22 @@ module dm_top #(
       .meas_epoch_number (meas_epoch_number),
       .meas_dropped_count(meas_dropped_count),
       .meas_running      (meas_running),
-      .meas_busy         (meas_busy)
+      .meas_busy         (meas_busy),
+      .pps_mode          (pps_mode),
+      .pps_time          (pps_time),
+      .pps_arm           (pps_arm),
+      .pps_period        (pps_period),
+      .pps_period_frac   (pps_period_frac),
+      .pps_width         (pps_width),
+      .time_mark_sync    (time_mark_sync),
+      .pps               (pps),
+      .pps_armed         (pps_armed),
+      .pps_fired         (pps_fired),
+      .pps_skipped       (pps_skipped),
+      .pps_qerr          (pps_qerr),
+      .tm_valid          (tm_valid),
+      .tm_time           (tm_time),
+      .tm_missed         (tm_missed)
   );
 
   dm_acq #(
@@ -581,6 +749,10 @@ module dm_top #(
       .s_time_evt_ready(time_evt_ready),
       .s_time_evt_data (time_evt_data),
       .s_time_evt_last (time_evt_last),
+      .s_chan_evt_valid(chan_evt_valid),
+      .s_chan_evt_ready(chan_evt_ready),
+      .s_chan_evt_data (chan_evt_data),
+      .s_chan_evt_last (chan_evt_last),
       .ring_base       (ring_base),
       .ring_size       (ring_size),
       .ring_enable     (ring_enable),
@@ -644,6 +816,7 @@ module dm_top #(
       .s_axil_rready       (s_axil_rready),
       .s_axil_rdata        (s_axil_rdata),
       .s_axil_rresp        (s_axil_rresp),
+      .sample_valid        (sample_valid),
       .sample_index        (sample_index),
       .fe_phase            (fe_phase),
       .fe_realign          (fe_realign),
@@ -698,9 +871,19 @@ module dm_top #(
       .ch_loop_cfg         (ch_loop_cfg),
       .ch_bj_cfg           (ch_bj_cfg),
       .ch_bj_enable        (ch_bj_enable),
-      .ch_coh_len          (ch_coh_len),
+      .ch_pilot_replica    (ch_pilot_replica),
       .ch_sec_sel          (ch_sec_sel),
       .sec_code            (sec_code),
+      .bj_status           (bj_status),
+      .sync_status         (sync_status),
+      .bj_irq_jump         (bj_irq_jump),
+      .bj_irq_fail         (bj_irq_fail),
+      .sync_irq            (sync_irq),
+      .sync_cfg            (sync_cfg),
+      .sync_slew_valid     (sync_slew_valid),
+      .sync_slew_ready     (sync_slew_ready),
+      .sync_slew_channel   (sync_slew_channel),
+      .sync_slew_chips     (sync_slew_chips),
       .meas_start          (meas_start),
       .meas_stop           (meas_stop),
       .meas_origin         (meas_origin),
@@ -719,13 +902,15 @@ module dm_top #(
       .pps_time            (pps_time),
       .pps_arm             (pps_arm),
       .pps_period          (pps_period),
+      .pps_period_frac     (pps_period_frac),
       .pps_width           (pps_width),
-      .pps_armed           (1'b0),
-      .pps_fired           (1'b0),
-      .pps_skipped         (1'b0),
-      .pps_qerr            (32'd0),
-      .tm_valid            (1'b0),
-      .tm_time             (96'd0),
+      .pps_armed           (pps_armed),
+      .pps_fired           (pps_fired),
+      .pps_skipped         (pps_skipped),
+      .pps_qerr            (pps_qerr),
+      .tm_valid            (tm_valid),
+      .tm_time             (tm_time),
+      .tm_missed           (tm_missed),
       .capture_start       (capture_start),
       .capture_index       (capture_index),
       .capture_dwells      (capture_dwells),
@@ -767,14 +952,12 @@ module dm_top #(
       .irq                 (irq)
   );
 
-  // time mark enters through its synchronizer; its capture unit is not built yet
+  // time mark
   dm_sync2 u_time_mark_sync (
       .clk  (clk),
       .rst_n(core_rst_n),
       .d    (time_mark),
       .q    (time_mark_sync)
   );
-
-  assign pps = 1'b0;
 
 endmodule

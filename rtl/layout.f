@@ -8,9 +8,15 @@ rtl/dm_fe_dc.v
 rtl/dm_fe_agc.v
 rtl/dm_fe.v
 rtl/dm_codemem.v
+rtl/dm_time_pps.v
+rtl/dm_time_mark.v
+rtl/dm_time_evt.v
 rtl/dm_time.v
 rtl/dm_nco_slew.v
+rtl/dm_nco_stage.v
+rtl/dm_nco_events.v
 rtl/dm_nco_intake.v
+rtl/dm_nco_control.v
 rtl/dm_nco_window.v
 rtl/dm_nco_replica.v
 rtl/dm_nco_phase.v
@@ -29,6 +35,14 @@ rtl/dm_trk_chan.v
 rtl/dm_trk_rec.v
 rtl/dm_trk_evt.v
 rtl/dm_trk.v
+rtl/dm_bj_chan.v
+rtl/dm_bj_evt.v
+rtl/dm_bj.v
+rtl/dm_sync_beat.v
+rtl/dm_sync_corr.v
+rtl/dm_sync_queue.v
+rtl/dm_sync_rec.v
+rtl/dm_sync.v
 rtl/dm_acq_pulse_delay.v
 rtl/dm_acq_delay.v
 rtl/dm_acq_twiddle_rom.v
@@ -50,11 +64,14 @@ rtl/dm_dma_fifo.v
 rtl/dm_dma_queue.v
 rtl/dm_dma_ring.v
 rtl/dm_dma_axi.v
+rtl/dm_rec_mux.v
 rtl/dm_dma.v
 rtl/dm_regs_axil.v
 rtl/dm_regs_page.v
 rtl/dm_regs_chan.v
 rtl/dm_regs_glob.v
+rtl/dm_regs_time.v
+rtl/dm_regs_acq.v
 rtl/dm_regs_fe.v
 rtl/dm_regs_ring.v
 rtl/dm_regs_overrun.v

@@ -19,6 +19,14 @@ module tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // the bound checkers power up in the same random state as the core, so they
+  // stay off until the reset pin has reached the core through its two flops
+  initial begin
+    $assertoff(0, dut);
+    repeat (3) @(posedge clk);
+    $asserton(0, dut);
+  end
+
   // front end
   logic [3:0] fe_i;
   logic [3:0] fe_q;

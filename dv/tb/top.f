@@ -1,4 +1,5 @@
 -f rtl/full.f
+-f dv/tb/checkers.f
 +incdir+dv/tb
 dv/tb/dm_tb_pkg.sv
 dv/tb/fe_driver.sv
