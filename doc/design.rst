@@ -134,9 +134,11 @@ Dump feed
 
 ``dm_trk`` presents every dump that it takes from a slot, full or partial, on
 the feed for one cycle, in the cycle after the slot hands it to the
-sequencer. Consecutive
-feed beats are at least 16 cycles apart, and a dump that ``dm_trk`` drops on
-overrun never appears. The feed is a register output and carries the dump as
+sequencer. Consecutive feed beats are at least 16 cycles apart. A dump that
+``dm_trk`` drops on overrun never appears, and neither does a stale dump, one
+of a channel that ``dm_regs`` has restarted or stopped and whose START dump
+has not arrived yet (``trk.rst``), so the bump-jump and sync units never act
+on an old run. The feed is a register output and carries the dump as
 it arrived from the engine.
 
 .. list-table::
@@ -266,6 +268,75 @@ The full build has four engines, a 16,384-point FFT and four dwells
 Makefile). Arrays over 4,096 bits go through ``dm_ram_sp``, which maps them
 onto the ASAP7 single-port macros in synthesis (``DM_RAM_MACROS``) and onto a
 behavioural model in simulation.
+
+Memories
+~~~~~~~~
+
+``dm_ram_tiles`` builds each array from one macro shape, in rows of words and
+columns of bits. Of the shapes 2048 x 39, 256 x 32, 128 x 64 and 64 x 28 it
+takes the one whose macros cover the array with the least placed area, each
+macro counted with its LEF outline and a 2 um halo on every side. The full
+build maps as follows (``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Macro
+     - Macros
+   * - ``dm_trk_slots``, one per engine
+     - 16 x 619
+     - 64 x 28
+     - 4 x 23
+   * - ``dm_trk_loop`` state
+     - 512 x 64
+     - 128 x 64
+     - 4
+   * - ``dm_dma`` dump, tracking-event and channel-event queues
+     - 256 x 128
+     - 128 x 64
+     - 3 x 4
+   * - ``dm_sync`` state and record queue
+     - 192 x 64, 256 x 64
+     - 128 x 64
+     - 2, 2
+   * - FFT delay lines
+     - 64 x 1,024, 64 x 256, 68 x 128
+     - 128 x 64
+     - 8, 2, 2
+   * - FFT delay lines
+     - 68 x 512
+     - 256 x 32
+     - 6
+   * - FFT delay lines
+     - 64 x 4,096, 68 x 2,048
+     - 2048 x 39
+     - 4, 2
+   * - FFT twiddle tables
+     - 32 x 2,048, 32 x 512
+     - 2048 x 39, 256 x 32
+     - 1, 2
+   * - ``dm_acq_mul`` code and spectrum buffers
+     - 32 x 16,384
+     - 2048 x 39
+     - 6 x 8
+   * - ``dm_acq_ncoh`` map and profile
+     - 64 x 8,192, 80 x 8,192
+     - 2048 x 39
+     - 8, 12
+   * - ``dm_acq_snap`` snapshot
+     - 12 x 65,536
+     - 2048 x 39
+     - 32
+   * - ``dm_codemem``
+     - 32 x 13,824
+     - 2048 x 39
+     - 7
+
+In all, 114 macros of 2048 x 39, 32 of 128 x 64, 8 of 256 x 32 and 92 of
+64 x 28, with 403,022 um2 of macro area. The eight-entry latch banks of
+``dm_time`` and the other arrays up to 4,096 bits are built from flops.
 
 Settled cases
 -------------

@@ -665,11 +665,6 @@ it is, so the three TM_TIME words always belong to one mark. PPS_PERIOD_FRAC
 drives ``pps_period_frac``, and TM_STATUS.MISSED shows the PPS unit's
 ``tm_missed`` count as it is in the cycle the read samples the registers.
 
-The PPS and time-mark unit is not built yet. Until it is, its registers are
-storage with the reset values above, PPS_MODE has no effect, ``pps`` stays
-low, ARMED, FIRED, SKIPPED, CAPTURED, OVERRUN and MISSED stay 0, and PPS_QERR
-and TM_TIME stay 0.
-
 Acquisition registers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1129,11 +1124,11 @@ the window in which ``engine.rst`` takes a command of sample *c*.
      - START
      - 1
      - the loop fields of the shadow set become active, a pending set is
-       discarded
+       discarded, the channel is marked restarted
    * - 1
      - STOP
      - 2
-     - none
+     - the channel is marked restarted
    * - 2
      - SLEW
      - 3
@@ -1155,6 +1150,12 @@ operands. ``dm_regs`` does not check them. START_LATE is set by the engine's
 code 0x15 for the channel. IRQ_STATUS.START_LATE is set by every
 ``start_late`` pulse.
 
+A channel is marked restarted by a pulse of ``chan_restart_valid`` with the
+channel on ``chan_restart_channel``, in the cycle in which the START or STOP is
+on the command bus. ``dm_trk`` then keeps the channel's old run away from its
+loops (``trk.rst``). The mark is sent for every START, including one that the
+engine refuses as late, because ``dm_regs`` does not check the start index.
+
 Sync slews
 ~~~~~~~~~~
 
@@ -1167,13 +1168,29 @@ firmware command is sent, so it never meets a firmware command there.
 The request is examined in cycle *t0(c)* + 8, the last cycle in which a
 write with its handshake cycle in sample *c* (cycles *t0(c)* to
 *t0(c)* + 7) is decoded. It is taken when ``sync_slew_valid`` is high in
-that cycle and no CH_CMD write of sample *c* sends a command. A CH_CMD write
-that sends nothing (no command bit, several bits, or a page that the build
-lacks) does not hold it back. ``sync_slew_ready`` comes from a register and
-is high for one cycle, *t0(c)* + 9, which is the handshake cycle, and the
-SLEW is on the command bus in the same cycle. A request that meets a
-firmware command in its sample waits for the next sample without one. At
-most one request is taken in a sample.
+that cycle, no CH_CMD write of sample *c* sends a command, and the request is
+either void or free. A CH_CMD write that sends nothing (no command bit,
+several bits, or a page that the build lacks) does not hold it back.
+``sync_slew_ready`` comes from a register and is high for one cycle,
+*t0(c)* + 9, which is the handshake cycle, and a SLEW of a free request is on
+the command bus in the same cycle. A request that meets a firmware command in
+its sample waits for the next sample without one. At most one request is
+taken in a sample.
+
+A request is void when a START or STOP of its channel was on the command bus
+in a cycle in which the request was presented, up to and including cycle
+*t0(c)* + 8, or when ``trk_stale`` of its channel is 1 in that cycle, because
+it was made from a dump of the channel's previous run. A void request is taken and
+discarded: nothing is sent and nothing is counted, because no record is lost.
+``trk_stale`` covers a request that ``dm_sync`` makes from a dump fed shortly
+before the restart and presents after it.
+
+A request that is not void is free unless a firmware SLEW of its channel has
+not applied: SLEW_PENDING of the channel in ``ch_state`` is 1 in cycle
+*t0(c)* + 8, or a CH_CMD write of sample *c* - 1 sent a SLEW of the channel.
+A request that is not free waits, so a sync slew never replaces a firmware
+SLEW. A firmware SLEW sent while a sync slew is pending in the engine still
+replaces it.
 
 .. list-table::
    :header-rows: 1
@@ -1196,11 +1213,10 @@ most one request is taken in a sample.
 
 A sync slew has no effect in ``dm_regs``, and CH_SLEW_FRAC and CH_SLEW_CHIPS
 keep their values. In the engine it is an ordinary SLEW: it is due at
-*c* + ``SLEW_LEAD``, it replaces a SLEW of the channel that is still
-pending, and a later SLEW of the channel, from firmware or from ``dm_sync``,
-replaces it while it is pending. A STOP or START of the channel clears it as
-it clears any pending SLEW. A request for a channel whose page the build
-lacks is taken in the same way and sends nothing.
+*c* + ``SLEW_LEAD``, and a later SLEW of the channel, from firmware or from
+``dm_sync``, replaces it while it is pending. A STOP or START of the channel
+clears it as it clears any pending SLEW. A request for a channel whose page
+the build lacks is never held, is taken in the same way and sends nothing.
 
 Connections of dm_regs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1289,6 +1305,14 @@ engine *e* at field *e*.
      - in, out, in, in
      - ``dm_sync``
      - whole-period slew request, sent on the engine command bus as a SLEW
+   * - ``chan_restart_valid``, ``chan_restart_channel[4:0]``
+     - out
+     - ``dm_trk``
+     - a START or STOP of the channel is on the command bus (pulse)
+   * - ``trk_stale[31:0]``
+     - in
+     - ``dm_trk``
+     - the channel's previous run is still being drained, per channel
    * - ``ch_sec_sel[63:0]``
      - out
      - ``dm_trk``, ``dm_sync``
@@ -1363,16 +1387,19 @@ Verification
 asserts the AXI4-Lite and code memory handshakes, the register response
 latencies and the sync slew rules: a request held until ``sync_slew_ready``,
 ``sync_slew_ready`` only in cycle *t0(c)* + 9 and never within seven cycles
-after a command on the bus, and a SLEW of the requested channel, chips and
+after a command on the bus, a SLEW of the requested channel, chips and
 sample index in the same cycle, or no command for a page that the build
-lacks.
+lacks or a void request, and no SLEW while the channel's SLEW_PENDING was set.
+It also asserts that ``chan_restart_valid`` marks exactly the START and STOP
+commands on the bus, with their channel.
 
 The unit testbench ``dv/unit/regs`` drives ``dm_regs`` of a two-engine build
 (16 channels) with an eight-cycle sample strobe, random page writes and
-CH_CMD writes to all 32 pages (one, none or several command bits), and a
+CH_CMD writes to all 32 pages (one, none or several command bits), a
 ``dm_sync`` stand-in that raises slew requests for random channels, absent
-pages included. A model written from this document predicts, cycle by cycle,
-every command on the bus with all its operands, the cycle of every
+pages included, and random SLEW_PENDING and ``trk_stale`` bits. A model
+written from this document predicts, cycle by cycle, every command on the bus
+with all its operands, every ``chan_restart_valid`` pulse, the cycle of every
 ``sync_slew_ready``, and the active PILOT_REPLICA after a START. It also
 checks SYNC_CFG, PPS_PERIOD_FRAC, TM_STATUS.MISSED, CH_BJ_STATUS,
 CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``.
@@ -1386,9 +1413,17 @@ CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``.
    * - ``regs_sync_random``
      - 3,000 accesses with gaps of up to 12 cycles, a request raised in 5% of
        the cycles without one
-     - all checks, and at least one slew sent, one taken for an absent page
-       and one held back by a firmware command
+     - all checks, at least one slew sent, one taken for an absent page, one
+       held back by a firmware command, one discarded after a restart, one
+       discarded on a stale channel and one held by a pending SLEW
    * - ``regs_sync_busy``
      - gaps of up to 2 cycles, so most samples carry a firmware write, and a
        request raised in 20% of the cycles without one
      - as above
+   * - ``regs_sync_restart``
+     - a request held by firmware writes across a START and then a STOP of
+       its channel, a request while SLEW_PENDING is set, a request just after
+       a firmware SLEW of its channel, and a request for a stale channel
+     - all checks, each request discarded or held as the model predicts, and
+       at least one discarded after a restart, one on a stale channel and one
+       held

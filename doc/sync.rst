@@ -366,8 +366,10 @@ Requests and outputs
 the operands stable, until the cycle in which ``sync_slew_ready`` is 1. There
 is one request register for all channels, so a channel that reaches SLEW
 while another channel's request is held loads its own at a later beat. A
-request still held when its channel restarts is not withdrawn, and it is
-sent as loaded.
+request still held when its channel restarts is not withdrawn by dm_sync.
+``dm_regs`` takes it and discards it without a SLEW, because the channel was
+restarted or is marked stale (``registers.rst``), so it never reaches the new
+run.
 
 ``sync_step_valid`` is high for one cycle with its channel and direction.
 ``sync_done``, ``sync_polarity``, ``sync_status`` and ``sync_irq`` are

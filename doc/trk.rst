@@ -26,7 +26,8 @@ written in exactly one module.
 ============== ================================================================
 Module         Contents
 ============== ================================================================
-dm_trk_slots   dump slot RAMs, entry flags and the round-robin scheduler
+dm_trk_slots   dump slot RAMs, entry flags, restart marks, stale bits and the
+               round-robin scheduler
 dm_trk_seq     step register, unit waits, the dump under service and its
                configuration words and secondary-code chip
 dm_trk_alu     multiplier, normalizer and CORDIC with their operands, the
@@ -89,13 +90,17 @@ Dump slots and scheduling
 
 Each engine has its own slot RAM of 16 entries (two per channel) and 619 bits,
 written in the cycle after the dump arrives, so the four engines never share
-a write port. Each channel has two entry-valid bits, a partial bit per entry
-and an order bit that names the older entry. A dump goes to a free entry. A
-dump that finds both entries of its channel occupied is dropped, and the
-engine's bit of ``trk_dump_overrun`` pulses for one cycle. Because an entry is freed in the
-cycle its contents are read, the only case with two occupied entries is a
-full dump waiting for its run followed by the short partial dump of a
--0.5 chip jump.
+a write port. Each channel has two entry-valid bits, a START bit and a restart
+mark per entry, and an order bit that names the older entry. A dump goes to a
+free entry. A dump without the START flag that finds both entries of its
+channel occupied is dropped. A dump with the START flag is never dropped: it
+replaces the newer entry that does not hold a START dump (the newer entry when
+both do), and it becomes the newer entry. In both cases a dump record is lost,
+the engine's bit of ``trk_dump_overrun`` pulses for one cycle and the
+channel's break flag is set. Because an entry is freed in the cycle its
+contents are read, the only case with two occupied entries is a full dump
+waiting for its run followed by the short partial dump of a -0.5 chip jump,
+and a START dump that arrives then replaces the jump's partial dump.
 
 Entry layout (bit 0 first): the twelve sums (384 bits, port order), first
 index (64), length (18), code phase (44), epoch (5), secondary count (16),
@@ -115,10 +120,10 @@ takes longer than that.
 
 The dump feed (``feed_*``) is a register output that carries each entry that
 is read, full or partial, for one cycle, in the cycle after the entry reaches
-the sequencer. The fields are those of the dump as it arrived from the engine.
-Feed beats follow the reads, so they are at least 16 cycles apart, a dropped
-dump never appears, and the dumps of one channel appear in the order of their
-arrival.
+the sequencer, unless the dump is stale (see "Channel restarts"). The fields
+are those of the dump as it arrived from the engine. Feed beats follow the
+reads, so they are at least 16 cycles apart, a dropped or stale dump never
+appears, and the dumps of one channel appear in the order of their arrival.
 
 The dump flags are those of the engine (``DM_DUMP_PARTIAL`` to
 ``DM_DUMP_GPS`` in ``dm_defs.vh``). A partial dump takes the record path
@@ -131,6 +136,84 @@ loop state as follows:
   firmware.
 
 A dump overrun also sets the channel's break flag.
+
+Channel restarts
+----------------
+
+``dm_regs`` pulses ``restart_valid`` with ``restart_channel`` for one cycle,
+the cycle in which it puts a START or a STOP of the channel on the engine
+command bus. From then on, every dump, request and run that belongs to the
+channel's previous run is kept away from the loops, the engine and the feed.
+
+Each channel has a stale bit, set by the pulse and shown on ``trk_stale``. The
+pulse also marks the channel's two entries, the dump being read from a slot and
+a dump that is on ``dump_valid`` in that cycle or was in the cycle before. An
+entry written later takes no mark. When the sequencer takes a dump, the dump is
+stale if
+
+* it carries a restart mark, or the pulse comes in that cycle, or
+* it has no START flag and the channel's stale bit is set.
+
+A START dump that is not stale clears the stale bit in the cycle the sequencer
+takes it. The dumps of one channel reach the sequencer in their order of
+arrival, so every dump of the old run that comes after the pulse is stale, and
+the dumps of the new run come after its START dump.
+
+A stale dump is recorded and then handled as a partial dump: it runs no loops,
+sends no update and leaves the record path after at most 30 cycles. Its record
+holds the dump as it arrived, with OVERRIDE and words 11 to 15 zero. It sets
+the break flag, and with the START flag it also clears the initialized bit and
+the status word. It is not presented on the feed, so ``dm_bj`` and ``dm_sync``
+see no dump of the old run after the pulse.
+
+A full run that is in service when the pulse comes (from the cycle after the
+sequencer took the dump to the cycle in which it sends the update) runs to its
+end and writes its loop state, status word, lock events and record, but sends
+no update. Bit 54 of record word 14 marks such a run. The START that follows
+reinitializes the loops, so the state it wrote is never used.
+
+The pulse clears the channel's pending jump and pending carrier step.
+``bj_valid`` and ``sync_step_valid`` for the channel are ignored in the pulse
+cycle and while the stale bit is set.
+
+The order of events at the boundaries gives the following outcomes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - pulse in the cycle a dump of the channel is on ``dump_valid``, or in
+       the cycle after
+     - the dump is stale
+   * - pulse in the cycle the sequencer takes a dump of the channel
+     - the dump is stale
+   * - pulse in the last cycle of a run, in which it sends its update
+     - the update is not sent, and bit 54 of the run's record is set
+   * - pulse and ``bj_valid`` or ``sync_step_valid`` of the channel in one
+       cycle
+     - the request is ignored
+   * - START dump taken in the cycle a pulse of its channel comes
+     - the dump is stale and the stale bit stays set
+   * - second START or STOP before the first START dump is taken
+     - the first START dump is marked and stale, and a later START dump
+       clears the bit
+   * - START refused as late
+     - the channel stays stale until a later START dump, the untouched run
+       keeps its last rates, and its dumps are recorded as stale dumps
+   * - STOP with no later START
+     - the dump at the STOP's boundary is stale, and the channel stays stale
+   * - START dump with both entries of its channel occupied
+     - the newer non-START entry is lost and counted as an overrun
+
+A dump that is on ``dump_valid`` two or more cycles after the pulse takes no
+mark. A START dump of an earlier START can arrive that late when a later
+START or STOP of the channel is written within ``CMD_LEAD`` samples before the
+end of the earlier START's first integration. That dump is not stale and
+clears the stale bit early, so a request for the channel made before the later
+command takes effect can stay pending into the later run.
+
+Reset clears the stale bits and the marks.
 
 Cycle budget
 ------------
@@ -199,7 +282,8 @@ direction ``sync_step_dir`` (0 adds, 1 subtracts). The next full run of that
 channel applies it after initialization: ``VEL = VEL +/- 625499948``
 (125 Hz in 2^-48 cycle per sample at 56.25 Msps, rounded). The pending step is
 taken when the run starts. A second step for the same channel before that
-replaces the first.
+replaces the first. A restart clears the pending step, and a step request for
+a stale channel is ignored.
 
 Secondary-code wipe and coherent sum
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -534,7 +618,10 @@ Field               Value
 (1, +0.5 chip) or ``DM_JUMP_EARLY`` (2, -0.5 chip). A later request replaces
 an earlier one. The pending jump is cleared in the cycle the update is sent,
 unless a new request arrives in that same cycle, in which case the new request
-stays pending.
+stays pending. A restart clears it, and a request for a stale channel is
+ignored. A run whose update is withheld by a restart sends no jump, and bits
+52:51 of its record show the pending jump at the end of the run, which the
+restart has cleared.
 
 Firmware override
 ~~~~~~~~~~~~~~~~~
@@ -666,6 +753,8 @@ Word   Bits      Field
 14     50        a carrier step was applied
 14     52:51     jump carried by the update
 14     53        override was active
+14     54        the update was withheld because the channel restarted during
+                 the run
 15     63:0      not_before of the update
 ====== ========= ==============================================================
 
@@ -714,7 +803,7 @@ Bits    Field     Meaning
 ======= ========= =============================================================
 
 Reset clears every status word, every slot, every pending request and FIFO,
-and the initialized bits. The state RAM is not reset, and no run reads it for a
+the initialized bits and the stale bits. The state RAM is not reset, and no run reads it for a
 channel before initializing that channel.
 
 Ports
@@ -758,6 +847,8 @@ sync_polarity           in    32             pilot polarity per channel
 sync_step_valid         in    1              carrier step request
 sync_step_channel       in    5              channel
 sync_step_dir           in    1              0 +125 Hz, 1 -125 Hz
+restart_valid           in    1              START or STOP on the command bus
+restart_channel         in    5              its channel
 sec_codes               in    4 x 25         SEC_CODE0 to SEC_CODE3, chip k at bit k,
                                              1 is -1
 ch_sec_sel              in    2 x 32         secondary code of each channel
@@ -776,6 +867,7 @@ m_evt_last              out   1
 trk_status              out   512            status words
 trk_dump_overrun        out   ENGINES        a dump was dropped (pulse)
 trk_evt_overrun         out   ENGINES        an engine event was dropped (pulse)
+trk_stale               out   32             stale bit per channel, to dm_regs
 feed_valid              out   1              dump feed beat
 feed_channel            out   5              global channel
 feed_flags              out   8              engine dump flags
@@ -789,7 +881,9 @@ feed_slews              out   8              slew count
 ======================= ===== ============== ==================================
 
 ``sec_codes`` and ``ch_sec_sel`` come from dm_regs (its ``sec_code`` and
-``ch_sec_sel`` outputs), and ``ch_loop_cfg`` holds the active loop words of
-every channel. The record ports follow the handshake of dm_dma's record
+``ch_sec_sel`` outputs), ``restart_valid`` and ``restart_channel`` are its
+``chan_restart_valid`` and ``chan_restart_channel``, ``trk_stale`` goes to its
+input of that name, and ``ch_loop_cfg`` holds the active loop words of every
+channel. The record ports follow the handshake of dm_dma's record
 ports: a beat moves when valid and ready are both high, and ``last`` marks the
 final beat of a record.

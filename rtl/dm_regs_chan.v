@@ -26,6 +26,8 @@ module dm_regs_chan #(
     output reg [31:0] cmd_carr_rate,
     output reg [63:0] cmd_slew,
     output reg [63:0] cmd_mode,
+    output reg        restart_valid,
+    output reg [ 4:0] restart_channel,
 
     input         sample_valid,
     input  [63:0] sample_index,
@@ -33,6 +35,7 @@ module dm_regs_chan #(
     output        sync_slew_ready,
     input  [ 4:0] sync_slew_channel,
     input  [31:0] sync_slew_chips,
+    input  [31:0] trk_stale,
 
     input  [32*ENGINES-1:0] ch_state,
     input  [64*ENGINES-1:0] ch_late_count,
@@ -185,10 +188,31 @@ module dm_regs_chan #(
   reg  [          63:0] window_index_reg;
   reg                   sync_ready_reg;
 
-  wire                  window_end = window_age_reg[WINDOW_END-1];
-  wire                  window_fw = window_fw_reg | cmd_go;
-  wire                  sync_take = window_end & sync_slew_valid & ~window_fw;
-  wire                  sync_send = sync_take & (sync_slew_channel < CHANNELS);
+  // held request
+  localparam STATE_SLEW_PENDING = 2;
+  reg sync_void_reg;
+  reg [CHANNELS-1:0] slew_now_reg;
+  reg [CHANNELS-1:0] slew_last_reg;
+
+  wire restart_go = cmd_go & (cmd_bits[CMD_BIT_START] | cmd_bits[CMD_BIT_STOP]);
+  wire slew_go = cmd_go & cmd_bits[CMD_BIT_SLEW];
+  wire sync_present = sync_slew_channel < CHANNELS;
+  wire sync_restarted = restart_valid & (restart_channel == sync_slew_channel);
+
+  // A request made before a START or STOP of its channel, or while dm_trk
+  // still holds the channel stale, belongs to the old run and is discarded.
+  wire sync_void = sync_void_reg | sync_restarted | trk_stale[sync_slew_channel];
+
+  // A firmware SLEW that has not applied yet is not replaced. SLEW_PENDING
+  // shows a SLEW only after the engine's commit, so a SLEW of the previous
+  // sample also holds the request. One of this sample holds it as a command.
+  wire slew_pending = ch_state[4*sync_channel+STATE_SLEW_PENDING];
+  wire sync_slew_busy = sync_present & (slew_pending | slew_last_reg[sync_channel]);
+
+  wire window_end = window_age_reg[WINDOW_END-1];
+  wire window_fw = window_fw_reg | cmd_go;
+  wire sync_take = window_end & sync_slew_valid & ~window_fw & (sync_void | ~sync_slew_busy);
+  wire sync_send = sync_take & sync_present & ~sync_void;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -209,6 +233,47 @@ module dm_regs_chan #(
   end
 
   assign sync_slew_ready = sync_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sync_void_reg <= 1'b0;
+    end else if (sync_ready_reg) begin
+      sync_void_reg <= 1'b0;
+    end else if (sync_slew_valid && sync_restarted) begin
+      sync_void_reg <= 1'b1;
+    end
+  end
+
+  // firmware slews of this and the previous sample
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slew_now_reg  <= {CHANNELS{1'b0}};
+      slew_last_reg <= {CHANNELS{1'b0}};
+    end else if (window_end) begin
+      slew_now_reg  <= {CHANNELS{1'b0}};
+      slew_last_reg <= slew_now_reg;
+      if (slew_go) begin
+        slew_last_reg[wr_channel] <= 1'b1;
+      end
+    end else if (slew_go) begin
+      slew_now_reg[wr_channel] <= 1'b1;
+    end
+  end
+
+  // restart mark for dm_trk, with the command on the bus
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_valid <= 1'b0;
+    end else begin
+      restart_valid <= restart_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_go) begin
+      restart_channel <= wr_page;
+    end
+  end
 
   // command bus
   always @(posedge clk) begin

@@ -263,6 +263,9 @@ module dm_top #(
   wire                   sync_slew_ready;
   wire [            4:0] sync_slew_channel;
   wire [           31:0] sync_slew_chips;
+  wire                   chan_restart_valid;
+  wire [            4:0] chan_restart_channel;
+  wire [           31:0] trk_stale;
   wire                   sync_rec_valid;
   wire                   sync_rec_ready;
   wire [           63:0] sync_rec_data;
@@ -520,6 +523,8 @@ module dm_top #(
       .sync_step_valid  (sync_step_valid),
       .sync_step_channel(sync_step_channel),
       .sync_step_dir    (sync_step_dir),
+      .restart_valid    (chan_restart_valid),
+      .restart_channel  (chan_restart_channel),
       .sec_codes        (sec_code),
       .ch_sec_sel       (ch_sec_sel),
       .ev_valid         (ev_valid),
@@ -537,6 +542,7 @@ module dm_top #(
       .trk_status       (trk_status),
       .trk_dump_overrun (trk_dump_overrun),
       .trk_evt_overrun  (trk_evt_overrun),
+      .trk_stale        (trk_stale),
       .feed_valid       (feed_valid),
       .feed_channel     (feed_channel),
       .feed_flags       (feed_flags),
@@ -858,6 +864,8 @@ module dm_top #(
       .cmd_carr_rate       (cmd_carr_rate),
       .cmd_slew            (cmd_slew),
       .cmd_mode            (cmd_mode),
+      .chan_restart_valid  (chan_restart_valid),
+      .chan_restart_channel(chan_restart_channel),
       .ch_state            (ch_state),
       .ch_late_count       (ch_late_count),
       .mode_applied_valid  (mode_applied_valid),
@@ -884,6 +892,7 @@ module dm_top #(
       .sync_slew_ready     (sync_slew_ready),
       .sync_slew_channel   (sync_slew_channel),
       .sync_slew_chips     (sync_slew_chips),
+      .trk_stale           (trk_stale),
       .meas_start          (meas_start),
       .meas_stop           (meas_stop),
       .meas_origin         (meas_origin),

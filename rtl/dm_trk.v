@@ -33,6 +33,8 @@ module dm_trk #(
     input                    sync_step_valid,
     input  [            4:0] sync_step_channel,
     input                    sync_step_dir,
+    input                    restart_valid,
+    input  [            4:0] restart_channel,
     input  [       4*25-1:0] sec_codes,
     input  [       32*2-1:0] ch_sec_sel,
     input  [    ENGINES-1:0] ev_valid,
@@ -50,6 +52,7 @@ module dm_trk #(
     output [      32*16-1:0] trk_status,
     output [    ENGINES-1:0] trk_dump_overrun,
     output [    ENGINES-1:0] trk_evt_overrun,
+    output [           31:0] trk_stale,
     output                   feed_valid,
     output [            4:0] feed_channel,
     output [            7:0] feed_flags,
@@ -89,6 +92,8 @@ module dm_trk #(
   wire                 disp_valid;
   wire [          4:0] disp_channel;
   wire [       EW-1:0] disp_entry;
+  wire                 disp_stale;
+  wire [8*ENGINES-1:0] stale;
   wire [5*ENGINES-1:0] overrun_channel;
   wire                 rec_load;
   wire [       1023:0] rec_words;
@@ -193,9 +198,13 @@ module dm_trk #(
       .dump_channel   (dump_channel),
       .dump_entry     (dump_entry),
       .core_ready     (core_ready),
+      .restart_valid  (restart_valid),
+      .restart_channel(restart_channel),
       .disp_valid     (disp_valid),
       .disp_channel   (disp_channel),
       .disp_entry     (disp_entry),
+      .disp_stale     (disp_stale),
+      .stale          (stale),
       .overrun        (trk_dump_overrun),
       .overrun_channel(overrun_channel)
   );
@@ -212,7 +221,7 @@ module dm_trk #(
     if (!rst_n) begin
       feed_valid_reg <= 1'b0;
     end else begin
-      feed_valid_reg <= disp_valid;
+      feed_valid_reg <= disp_valid & ~disp_stale;
     end
     if (disp_valid) begin
       feed_channel_reg <= disp_channel;
@@ -240,6 +249,7 @@ module dm_trk #(
       .disp_valid       (disp_valid),
       .disp_channel     (disp_channel),
       .disp_entry       (disp_entry),
+      .disp_stale       (disp_stale),
       .core_ready       (core_ready),
       .ch_loop_cfg      (ch_loop_cfg),
       .sec_codes        (sec_codes),
@@ -439,6 +449,9 @@ module dm_trk #(
       .sync_step_valid  (sync_step_valid),
       .sync_step_channel(sync_step_channel),
       .sync_step_dir    (sync_step_dir),
+      .restart_valid    (restart_valid),
+      .restart_channel  (restart_channel),
+      .stale            (stale),
       .step_take_reg    (step_take_reg),
       .coast_reg        (coast_reg),
       .init_full_reg    (init_full_reg),
@@ -511,6 +524,14 @@ module dm_trk #(
       .m_evt_data  (m_evt_data),
       .m_evt_last  (m_evt_last)
   );
+
+  generate
+    if (ENGINES < 4) begin : g_stale_pad
+      assign trk_stale = {{(32 - 8 * ENGINES) {1'b0}}, stale};
+    end else begin : g_stale_full
+      assign trk_stale = stale;
+    end
+  endgenerate
 
   // bump-jump configuration is passed on to dm_bj
   /* verilator lint_off UNUSEDSIGNAL */

@@ -26,6 +26,9 @@ module dm_trk_chan #(
     input                       sync_step_valid,
     input      [           4:0] sync_step_channel,
     input                       sync_step_dir,
+    input                       restart_valid,
+    input      [           4:0] restart_channel,
+    input      [ 8*ENGINES-1:0] stale,
     input                       step_take_reg,
     input                       coast_reg,
     input                       init_full_reg,
@@ -134,6 +137,22 @@ module dm_trk_chan #(
     end
   end
 
+  // A restart that comes while the run is in service withholds its update.
+  // The run still writes its state and record, which the START reinitializes.
+  reg  run_stale_reg;
+  wire run_restart = restart_valid && restart_channel == ch_reg;
+  wire withheld = run_stale_reg | run_restart;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_stale_reg <= 1'b0;
+    end else if (step_reg == S_IDLE) begin
+      run_stale_reg <= 1'b0;
+    end else if (run_restart) begin
+      run_stale_reg <= 1'b1;
+    end
+  end
+
   // The record is loaded in the last cycle of the run, while the step still
   // tells a partial dump apart and the sent jump is still pending.
   assign rec_load = record_done | partial_done;
@@ -173,13 +192,18 @@ module dm_trk_chan #(
         end
       end
       for (channel = 0; channel < NCH; channel = channel + 1) begin
-        if (bj_valid && bj_channel == channel[4:0]) begin
-          jump_pending_reg[channel]  <= 1'b1;
-          jump_dir_reg[2*channel+:2] <= bj_dir;
-        end
-        if (sync_step_valid && sync_step_channel == channel[4:0]) begin
-          step_pending_reg[channel] <= 1'b1;
-          step_sign_reg[channel]    <= sync_step_dir;
+        if (restart_valid && restart_channel == channel[4:0]) begin
+          jump_pending_reg[channel] <= 1'b0;
+          step_pending_reg[channel] <= 1'b0;
+        end else if (!stale[channel]) begin
+          if (bj_valid && bj_channel == channel[4:0]) begin
+            jump_pending_reg[channel]  <= 1'b1;
+            jump_dir_reg[2*channel+:2] <= bj_dir;
+          end
+          if (sync_step_valid && sync_step_channel == channel[4:0]) begin
+            step_pending_reg[channel] <= 1'b1;
+            step_sign_reg[channel]    <= sync_step_dir;
+          end
         end
       end
     end
@@ -191,7 +215,7 @@ module dm_trk_chan #(
       upd_valid <= {ENGINES{1'b0}};
     end else begin
       for (engine = 0; engine < ENGINES; engine = engine + 1) begin
-        upd_valid[engine] <= record_done && engine_now == engine[1:0];
+        upd_valid[engine] <= record_done && !withheld && engine_now == engine[1:0];
       end
     end
   end
@@ -221,7 +245,8 @@ module dm_trk_chan #(
   wire [63:0] word_commanded = {carr_out_reg, code_out_reg};
   wire [63:0] word_averages = {7'd0, lock_metric_reg, 8'd0, cn0_ratio_reg};
   wire [63:0] word_run = {
-    10'd0,
+    9'd0,
+    withheld,
     override,
     jump_now,
     step_take_reg,

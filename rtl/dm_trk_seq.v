@@ -4,6 +4,7 @@ module dm_trk_seq (
     input                disp_valid,
     input      [    4:0] disp_channel,
     input      [  618:0] disp_entry,
+    input                disp_stale,
     output               core_ready,
     input      [10239:0] ch_loop_cfg,
     input      [   99:0] sec_codes,
@@ -101,7 +102,7 @@ module dm_trk_seq (
         S_IDLE: begin
           if (disp_valid) begin
             word_reg <= 4'd0;
-            step_reg <= disp_entry[E_FLAGS+`DM_DUMP_PARTIAL] ? S_PARTIAL : S_READ;
+            step_reg <= (disp_entry[E_FLAGS+`DM_DUMP_PARTIAL] | disp_stale) ? S_PARTIAL : S_READ;
           end
         end
 

@@ -7,15 +7,22 @@ module dm_trk_slots #(
     input      [  5*ENGINES-1:0] dump_channel,
     input      [619*ENGINES-1:0] dump_entry,
     input                        core_ready,
+    input                        restart_valid,
+    input      [            4:0] restart_channel,
     output reg                   disp_valid,
     output reg [            4:0] disp_channel,
     output     [          618:0] disp_entry,
+    output                       disp_stale,
+    output     [  8*ENGINES-1:0] stale,
     output reg [    ENGINES-1:0] overrun,
     output reg [  5*ENGINES-1:0] overrun_channel
 );
 
+  `include "dm_defs.vh"
+
   localparam NCH = 8 * ENGINES;
   localparam EW = 619;
+  localparam START_BIT = 611 + `DM_DUMP_START;
   localparam CHW = (ENGINES == 1) ? 3 : 5;
   localparam [3:0] READ_GAP = 4'd15;
 
@@ -41,6 +48,34 @@ module dm_trk_slots #(
   reg [ENGINES-1:0] overrun_next;
   reg [5*ENGINES-1:0] overrun_channel_next;
 
+  // restart marks
+  reg [NCH-1:0] start0_reg;
+  reg [NCH-1:0] start1_reg;
+  reg [NCH-1:0] mark0_reg;
+  reg [NCH-1:0] mark1_reg;
+  reg [NCH-1:0] stale_reg;
+  reg restart_last_reg;
+  reg [4:0] restart_last_channel_reg;
+  reg read_stale_reg;
+  reg read_start_reg;
+  reg disp_stale_reg;
+  reg disp_start_reg;
+  reg [NCH-1:0] start0_next;
+  reg [NCH-1:0] start1_next;
+  reg [NCH-1:0] mark0_next;
+  reg [NCH-1:0] mark1_next;
+  reg [NCH-1:0] stale_next;
+
+  wire [NCH-1:0] restart_hit;
+  wire [NCH-1:0] restart_last_hit;
+  genvar mark;
+  generate
+    for (mark = 0; mark < NCH; mark = mark + 1) begin : g_restart
+      assign restart_hit[mark] = restart_valid && restart_channel == mark;
+      assign restart_last_hit[mark] = restart_last_reg && restart_last_channel_reg == mark;
+    end
+  endgenerate
+
   wire [ENGINES-1:0] ram_en;
   wire [ENGINES-1:0] ram_we;
   wire [4*ENGINES-1:0] ram_addr;
@@ -54,6 +89,10 @@ module dm_trk_slots #(
   wire                  pointer_entry = (occ0_reg[pointer_index] & occ1_reg[pointer_index]) ?
                                         older_reg[pointer_index] : occ1_reg[pointer_index];
   wire [1:0] pointer_engine = ENGINES == 1 ? 2'd0 : pointer_channel[4:3];
+  wire pointer_start = pointer_entry ? start1_reg[pointer_index] : start0_reg[pointer_index];
+  wire pointer_mark = pointer_entry ? mark1_reg[pointer_index] : mark0_reg[pointer_index];
+  wire pointer_stale = pointer_mark | restart_hit[pointer_index] |
+                       (stale_reg[pointer_index] & ~pointer_start);
   reg engine_busy;
   integer b;
   always @(*) begin
@@ -83,6 +122,7 @@ module dm_trk_slots #(
   end
 
   // entry allocation
+  wire [ENGINES-1:0] write_replace;
   genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
@@ -90,8 +130,17 @@ module dm_trk_slots #(
       wire           free0 = ~occ0_reg[channel];
       wire           free1 = ~occ1_reg[channel];
       wire           is_read = read_go & (pointer_engine == engine);
-      assign write_go[engine] = in_valid_reg[engine] & (free0 | free1);
-      assign write_entry[engine] = ~free0;
+      wire           start_in = in_entry_reg[EW*engine+START_BIT];
+      wire           older = older_reg[channel];
+      wire           newer_start = older ? start0_reg[channel] : start1_reg[channel];
+      wire           older_start = older ? start1_reg[channel] : start0_reg[channel];
+
+      // A START dump never waits for a free entry. It takes the newest entry that
+      // does not hold a START, so the restart always reaches the loops.
+      wire           victim = (newer_start & ~older_start) ? older : ~older;
+      assign write_replace[engine] = in_valid_reg[engine] & ~free0 & ~free1 & start_in;
+      assign write_go[engine] = in_valid_reg[engine] & (free0 | free1 | start_in);
+      assign write_entry[engine] = write_replace[engine] ? victim : ~free0;
       assign ram_en[engine] = write_go[engine] | is_read;
       assign ram_we[engine] = write_go[engine];
       assign ram_addr[4*engine+:4] = write_go[engine] ? {channel[2:0], write_entry[engine]} :
@@ -113,13 +162,25 @@ module dm_trk_slots #(
   endgenerate
 
   // occupancy update
-  integer e;
+  integer           e;
+  reg     [CHW-1:0] write_channel;
+  reg               write_mark;
   always @(*) begin
     occ0_next            = occ0_reg;
     occ1_next            = occ1_reg;
     older_next           = older_reg;
     overrun_next         = {ENGINES{1'b0}};
     overrun_channel_next = in_channel_reg;
+    start0_next          = start0_reg;
+    start1_next          = start1_reg;
+    mark0_next           = mark0_reg | restart_hit;
+    mark1_next           = mark1_reg | restart_hit;
+    stale_next           = stale_reg | restart_hit;
+    write_channel        = {CHW{1'b0}};
+    write_mark           = 1'b0;
+    if (disp_valid && disp_start_reg && !disp_stale) begin
+      stale_next[disp_channel[CHW-1:0]] = 1'b0;
+    end
     if (read_go) begin
       if (pointer_entry) begin
         occ1_next[pointer_index] = 1'b0;
@@ -129,15 +190,22 @@ module dm_trk_slots #(
     end
     for (e = 0; e < ENGINES; e = e + 1) begin
       if (in_valid_reg[e]) begin
+        write_channel = in_channel_reg[5*e+:CHW];
+        write_mark    = restart_hit[write_channel] | restart_last_hit[write_channel];
         if (write_go[e]) begin
           if (write_entry[e]) begin
-            occ1_next[in_channel_reg[5*e+:CHW]]  = 1'b1;
-            older_next[in_channel_reg[5*e+:CHW]] = 1'b0;
+            occ1_next[write_channel]   = 1'b1;
+            older_next[write_channel]  = 1'b0;
+            start1_next[write_channel] = in_entry_reg[EW*e+START_BIT];
+            mark1_next[write_channel]  = write_mark;
           end else begin
-            occ0_next[in_channel_reg[5*e+:CHW]]  = 1'b1;
-            older_next[in_channel_reg[5*e+:CHW]] = 1'b1;
+            occ0_next[write_channel]   = 1'b1;
+            older_next[write_channel]  = 1'b1;
+            start0_next[write_channel] = in_entry_reg[EW*e+START_BIT];
+            mark0_next[write_channel]  = write_mark;
           end
-        end else begin
+        end
+        if (!write_go[e] || write_replace[e]) begin
           overrun_next[e] = 1'b1;
         end
       end
@@ -158,12 +226,28 @@ module dm_trk_slots #(
       disp_channel     <= 5'd0;
       overrun          <= {ENGINES{1'b0}};
       overrun_channel  <= {5 * ENGINES{1'b0}};
+      start0_reg       <= {NCH{1'b0}};
+      start1_reg       <= {NCH{1'b0}};
+      mark0_reg        <= {NCH{1'b0}};
+      mark1_reg        <= {NCH{1'b0}};
+      stale_reg        <= {NCH{1'b0}};
+      restart_last_reg <= 1'b0;
+      read_stale_reg   <= 1'b0;
+      read_start_reg   <= 1'b0;
+      disp_stale_reg   <= 1'b0;
+      disp_start_reg   <= 1'b0;
     end else begin
-      occ0_reg        <= occ0_next;
-      occ1_reg        <= occ1_next;
-      older_reg       <= older_next;
-      overrun         <= overrun_next;
-      overrun_channel <= overrun_channel_next;
+      occ0_reg         <= occ0_next;
+      occ1_reg         <= occ1_next;
+      older_reg        <= older_next;
+      start0_reg       <= start0_next;
+      start1_reg       <= start1_next;
+      mark0_reg        <= mark0_next;
+      mark1_reg        <= mark1_next;
+      stale_reg        <= stale_next;
+      restart_last_reg <= restart_valid;
+      overrun          <= overrun_next;
+      overrun_channel  <= overrun_channel_next;
       if (read_go | scan_go) begin
         pointer_reg <= (pointer_reg == NCH - 1) ? 5'd0 : pointer_reg + 5'd1;
       end
@@ -176,6 +260,12 @@ module dm_trk_slots #(
       if (read_go) begin
         read_engine_reg <= pointer_engine;
         disp_channel    <= pointer_channel;
+        read_stale_reg  <= pointer_stale;
+        read_start_reg  <= pointer_start;
+      end
+      if (read_pending_reg) begin
+        disp_stale_reg <= read_stale_reg | restart_hit[disp_channel[CHW-1:0]];
+        disp_start_reg <= read_start_reg;
       end
       disp_valid <= read_pending_reg;
       if (read_go) begin
@@ -205,6 +295,14 @@ module dm_trk_slots #(
     end
   end
 
+  always @(posedge clk) begin
+    restart_last_channel_reg <= restart_channel;
+  end
+
+  // A restart in the dispatch cycle still counts, so no dump of the old run
+  // starts a full run once the command is on the bus.
+  assign disp_stale = disp_stale_reg | restart_hit[disp_channel[CHW-1:0]];
   assign disp_entry = entry_reg;
+  assign stale = stale_reg;
 
 endmodule

@@ -1,47 +1,53 @@
 module dm_regs_checker #(
     parameter int ENGINES = 4
 ) (
-    input        clk,
-    input        rst_n,
-    input        s_axil_awvalid,
-    input        s_axil_awready,
-    input [16:0] s_axil_awaddr,
-    input        s_axil_wvalid,
-    input        s_axil_wready,
-    input        s_axil_bvalid,
-    input        s_axil_bready,
-    input [ 1:0] s_axil_bresp,
-    input        s_axil_arvalid,
-    input        s_axil_arready,
-    input [16:0] s_axil_araddr,
-    input        s_axil_rvalid,
-    input        s_axil_rready,
-    input [31:0] s_axil_rdata,
-    input [ 1:0] s_axil_rresp,
-    input        cm_valid,
-    input        cm_ready,
-    input        cm_write,
-    input [13:0] cm_addr,
-    input [31:0] cm_wdata,
-    input        cm_rvalid,
-    input        irq,
-    input        sample_valid,
-    input [63:0] sample_index,
-    input        cmd_valid,
-    input [ 4:0] cmd_channel,
-    input [ 2:0] cmd_op,
-    input [63:0] cmd_index,
-    input [63:0] cmd_slew,
-    input        sync_slew_valid,
-    input        sync_slew_ready,
-    input [ 4:0] sync_slew_channel,
-    input [31:0] sync_slew_chips
+    input                  clk,
+    input                  rst_n,
+    input                  s_axil_awvalid,
+    input                  s_axil_awready,
+    input [          16:0] s_axil_awaddr,
+    input                  s_axil_wvalid,
+    input                  s_axil_wready,
+    input                  s_axil_bvalid,
+    input                  s_axil_bready,
+    input [           1:0] s_axil_bresp,
+    input                  s_axil_arvalid,
+    input                  s_axil_arready,
+    input [          16:0] s_axil_araddr,
+    input                  s_axil_rvalid,
+    input                  s_axil_rready,
+    input [          31:0] s_axil_rdata,
+    input [           1:0] s_axil_rresp,
+    input                  cm_valid,
+    input                  cm_ready,
+    input                  cm_write,
+    input [          13:0] cm_addr,
+    input [          31:0] cm_wdata,
+    input                  cm_rvalid,
+    input                  irq,
+    input                  sample_valid,
+    input [          63:0] sample_index,
+    input                  cmd_valid,
+    input [           4:0] cmd_channel,
+    input [           2:0] cmd_op,
+    input [          63:0] cmd_index,
+    input [          63:0] cmd_slew,
+    input                  sync_slew_valid,
+    input                  sync_slew_ready,
+    input [           4:0] sync_slew_channel,
+    input [          31:0] sync_slew_chips,
+    input                  chan_restart_valid,
+    input [           4:0] chan_restart_channel,
+    input [          31:0] trk_stale,
+    input [32*ENGINES-1:0] ch_state
 );
 
   localparam int CODE_WORDS = 13824;
   localparam int REGISTER_READ_CYCLES = 3;
   localparam int REGISTER_WRITE_CYCLES = 2;
   localparam int CHANNELS = 8 * ENGINES;
+  localparam logic [2:0] OP_START = 3'd1;
+  localparam logic [2:0] OP_STOP = 3'd2;
   localparam logic [2:0] OP_SLEW = 3'd3;
 
   // a sync slew goes out in cycle t0(c) + 9 of a sample c with no firmware command
@@ -200,10 +206,43 @@ module dm_regs_checker #(
       cmd_valid, 7
   ));
 
+  // requests voided by a restart of their channel or by a stale channel
+  logic request_void;
+  always @(posedge clk) begin
+    if (!rst_n || sync_slew_ready) request_void <= 1'b0;
+    else if (sync_slew_valid && chan_restart_valid && chan_restart_channel == sync_slew_channel)
+      request_void <= 1'b1;
+  end
+  wire void_now = request_void || trk_stale[sync_slew_channel] ||
+      (chan_restart_valid && chan_restart_channel == sync_slew_channel);
+  wire slew_pending_now = int'(sync_slew_channel) < CHANNELS &&
+      ch_state[4*(int'(sync_slew_channel)%CHANNELS)+2];
+
+  a_restart_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chan_restart_valid == (cmd_valid && (cmd_op == OP_START || cmd_op == OP_STOP)));
+
+  a_restart_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chan_restart_valid |-> chan_restart_channel == cmd_channel);
+
+  a_sync_slew_void :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && $past(
+      void_now
+  ) |-> !cmd_valid);
+
+  a_sync_slew_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && !$past(
+      void_now
+  ) |-> !$past(
+      slew_pending_now
+  ));
+
   a_sync_slew_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sync_slew_ready && sync_slew_valid && int'(sync_slew_channel) < CHANNELS |->
-      cmd_valid && cmd_op == OP_SLEW && cmd_channel == sync_slew_channel &&
+    sync_slew_ready && sync_slew_valid && int'(sync_slew_channel) < CHANNELS && !$past(
+      void_now
+  ) |-> cmd_valid && cmd_op == OP_SLEW && cmd_channel == sync_slew_channel &&
       cmd_slew == {sync_slew_chips, 32'd0} && cmd_index == $past(
       sample_index, WINDOW_LAST
   ));
@@ -214,6 +253,9 @@ module dm_regs_checker #(
 
   c_sync_slew :
   cover property (@(posedge clk) disable iff (!rst_n) sync_slew_valid && sync_slew_ready);
+
+  c_sync_slew_void :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && $past(void_now));
 
   c_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) ar_fire && write_paired);

@@ -21,8 +21,15 @@ module dm_trk_checker #(
     input                   lock_push,
     input [            7:0] lock_code,
     input                   lock_room,
-    input                   feed_valid
+    input                   feed_valid,
+    input                   disp_stale,
+    input                   restart_valid,
+    input [            4:0] restart_channel,
+    input [           31:0] trk_stale,
+    input [            6:0] step_reg
 );
+
+  localparam [6:0] S_PARTIAL = 7'd67;
 
   int rec_beat;
   int evt_beat;
@@ -76,11 +83,26 @@ module dm_trk_checker #(
   a_lock_code: assert property (@(posedge clk) disable iff (!rst_n)
       lock_push |-> lock_code >= 8'h10 && lock_code <= 8'h13);
 
-  // dump feed, one beat per dispatch and at least 16 cycles between beats
+  // dump feed, one beat per dispatch of a dump that is not stale and at least
+  // 16 cycles between beats
   a_feed_dispatch: assert property (@(posedge clk) disable iff (!rst_n)
-      feed_valid == $past(disp_valid));
+      feed_valid == $past(disp_valid && !disp_stale));
   a_feed_gap: assert property (@(posedge clk) disable iff (!rst_n)
       feed_valid |=> !feed_valid [* 15]);
+
+  // restarts: a stale dump takes the record path only, and no update leaves for
+  // a channel that was restarted before its run ended
+  a_restart_stale: assert property (@(posedge clk) disable iff (!rst_n)
+      restart_valid && int'(restart_channel) < 8 * ENGINES |=> trk_stale[$past(restart_channel)]);
+  a_stale_record_only: assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid && disp_stale |=> step_reg == S_PARTIAL);
+  generate
+    for (genvar e = 0; e < ENGINES; e++) begin : g_stale
+      a_update_fresh: assert property (@(posedge clk) disable iff (!rst_n)
+          upd_valid[e] |-> !$past(trk_stale[upd_channel[5*e+:5]]) &&
+          !($past(restart_valid) && $past(restart_channel) == upd_channel[5*e+:5]));
+    end
+  endgenerate
 
   // no unknowns on control outputs
   a_known: assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,6 +111,7 @@ module dm_trk_checker #(
   c_rec_stall: cover property (@(posedge clk) disable iff (!rst_n) m_rec_valid && !m_rec_ready);
   c_lock_event: cover property (@(posedge clk) disable iff (!rst_n) lock_push);
   c_feed_gap: cover property (@(posedge clk) disable iff (!rst_n) feed_valid ##16 feed_valid);
+  c_stale_dump: cover property (@(posedge clk) disable iff (!rst_n) disp_valid && disp_stale);
 
 endmodule
 
@@ -115,5 +138,10 @@ bind dm_trk dm_trk_checker #(
     .lock_push  (lock_push),
     .lock_code  (lock_code),
     .lock_room  (lock_room),
-    .feed_valid (feed_valid)
+    .feed_valid (feed_valid),
+    .disp_stale (disp_stale),
+    .restart_valid(restart_valid),
+    .restart_channel(restart_channel),
+    .trk_stale  (trk_stale),
+    .step_reg   (step_reg)
 );

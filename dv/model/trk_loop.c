@@ -172,6 +172,12 @@ void trk_loop_step(trk_loop_t *loop, int dir) {
   loop->step_dir = dir & 1;
 }
 
+/* a START or STOP sent for the channel drops the requests of the old run */
+void trk_loop_restart(trk_loop_t *loop) {
+  loop->jump_pending = 0;
+  loop->step_pending = 0;
+}
+
 void trk_loop_overrun(trk_loop_t *loop) { loop->break_flag = 1; }
 
 void trk_loop_verify(trk_loop_t *loop, int verified) { loop->unverified = !verified; }

@@ -126,6 +126,7 @@ typedef struct {
 void trk_loop_reset(trk_loop_t *loop);
 void trk_loop_bump(trk_loop_t *loop, int dir);
 void trk_loop_step(trk_loop_t *loop, int dir);
+void trk_loop_restart(trk_loop_t *loop);
 void trk_loop_overrun(trk_loop_t *loop);
 /* bj_verified bit of the channel at dispatch; a reset channel reads as verified */
 void trk_loop_verify(trk_loop_t *loop, int verified);

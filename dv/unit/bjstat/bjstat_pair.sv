@@ -102,6 +102,8 @@ module bjstat_pair #(
       .bj_channel       (bj_channel),
       .bj_dir           (bj_dir),
       .bj_verified      (bj_verified),
+      .restart_valid    (1'b0),
+      .restart_channel  (5'd0),
       .sync_done        (sync_done),
       .sync_polarity    (sync_polarity),
       .sync_step_valid  (sync_step_valid),

@@ -103,6 +103,10 @@ module tb_regs_sync;
   wire sync_slew_ready;
   logic [4:0] sync_slew_channel;
   logic [31:0] sync_slew_chips;
+  wire chan_restart_valid;
+  wire [4:0] chan_restart_channel;
+  logic [31:0] trk_stale;
+  logic [4*CHANNELS-1:0] ch_state;
 
   always #1 clk = ~clk;
 
@@ -174,7 +178,9 @@ module tb_regs_sync;
       .cmd_carr_rate       (cmd_carr_rate),
       .cmd_slew            (cmd_slew),
       .cmd_mode            (cmd_mode),
-      .ch_state            ('0),
+      .chan_restart_valid  (chan_restart_valid),
+      .chan_restart_channel(chan_restart_channel),
+      .ch_state            (ch_state),
       .ch_late_count       ('0),
       .mode_applied_valid  ('0),
       .mode_applied_channel('0),
@@ -202,6 +208,7 @@ module tb_regs_sync;
       .sync_slew_ready     (sync_slew_ready),
       .sync_slew_channel   (sync_slew_channel),
       .sync_slew_chips     (sync_slew_chips),
+      .trk_stale           (trk_stale),
       .meas_start          (),
       .meas_stop           (),
       .meas_origin         (),
@@ -305,6 +312,16 @@ module tb_regs_sync;
   logic [1:0] pilot_active[PAGES];
   command_t expected_cmd[longint];
   bit expected_ready[longint];
+  int expected_restart[longint];
+  longint fw_slew_sample[PAGES];
+  bit request_void;
+  longint sync_void_restart;
+  longint sync_void_stale;
+  longint sync_held;
+  int state_pct;
+  int stale_pct;
+  bit force_request;
+  logic [4:0] force_channel;
   bit fw_command_in[longint];
   longint fw_commands;
   longint sync_sent;
@@ -373,6 +390,8 @@ module tb_regs_sync;
       command.op = bits[0] ? 3'd1 : bits[1] ? 3'd2 : bits[2] ? 3'd3 : 3'd4;
       command.index = sample_index;
       expected_cmd[cycle+2] = command;
+      if (bits[0] || bits[1]) expected_restart[cycle+2] = channel;
+      if (bits[2]) fw_slew_sample[channel] = sample_now;
       fw_command_in[sample_now] = 1;
       fw_commands++;
       if (bits[0]) pilot_active[channel] = page_word(channel, OFF_MODE) [1:0];
@@ -401,6 +420,20 @@ module tb_regs_sync;
       sync_deferred++;
       return;
     end
+    // a restart since the request rose, or a stale channel, discards it
+    if (request_void || trk_stale[sync_slew_channel]) begin
+      expected_ready[cycle+1] = 1;
+      if (request_void) sync_void_restart++;
+      else sync_void_stale++;
+      return;
+    end
+    // a firmware SLEW pending in the engine, or sent in the previous sample, holds it
+    if (int'(sync_slew_channel) < CHANNELS) begin
+      if (ch_state[4*sync_slew_channel+2] || fw_slew_sample[sync_slew_channel] == sample - 1) begin
+        sync_held++;
+        return;
+      end
+    end
     expected_ready[cycle+1] = 1;
     if (request_since <= cycle - SAMPLE_CYCLES) sync_same_sample++;
     if (int'(sync_slew_channel) >= CHANNELS) begin
@@ -419,6 +452,13 @@ module tb_regs_sync;
   task automatic check_outputs();
     command_t want;
     bit ready_want;
+    bit restart_want;
+    restart_want = expected_restart.exists(cycle);
+    if (chan_restart_valid !== restart_want)
+      fail($sformatf("chan_restart_valid %0b, model %0b", chan_restart_valid, restart_want));
+    else if (restart_want && chan_restart_channel !== 5'(expected_restart[cycle]))
+      fail($sformatf(
+           "restart of channel %0d, model %0d", chan_restart_channel, expected_restart[cycle]));
     ready_want = expected_ready.exists(cycle);
     if (sync_slew_ready !== ready_want)
       fail($sformatf("sync_slew_ready %0b, model %0b", sync_slew_ready, ready_want));
@@ -462,8 +502,15 @@ module tb_regs_sync;
       if (reset_end < 0) reset_end = cycle;
       // outputs in the cycle that just ended
       check_outputs();
+      // a START or STOP on the bus voids a request that is up and not taken
+      if (expected_restart.exists(
+              cycle
+          ) && sync_slew_valid && !sync_slew_ready &&
+              int'(sync_slew_channel) == expected_restart[cycle])
+        request_void = 1;
       expected_cmd.delete(cycle);
       expected_ready.delete(cycle);
+      expected_restart.delete(cycle);
       if (cmd_valid === 1'b1 && cmd_op == 3'd1)
         if (ch_pilot_replica[2*cmd_channel+:2] !== pilot_active[cmd_channel])
           fail($sformatf(
@@ -476,7 +523,8 @@ module tb_regs_sync;
       // decisions of this cycle, before the write performed at its end
       sync_decision();
       if (sync_slew_valid && sync_slew_ready) begin
-        request_up = 0;
+        request_up   = 0;
+        request_void = 0;
         sync_slew_valid <= 1'b0;
       end
       begin
@@ -507,12 +555,21 @@ module tb_regs_sync;
         end
       end
 
+      // engine SLEW_PENDING and dm_trk stale bits
+      if (chance(state_pct)) ch_state[4*$urandom_range(CHANNELS-1, 0)+2] <= $urandom_range(1, 0);
+      if (chance(stale_pct)) trk_stale[$urandom_range(PAGES-1, 0)] <= chance(30);
+
       // a new request, held until it is taken
-      if (!request_up && chance(request_pct)) begin
+      if (!request_up && (force_request || chance(request_pct))) begin
         request_up = 1;
         request_since = cycle + 1;
         sync_slew_valid <= 1'b1;
-        sync_slew_channel <= chance(80) ? 5'($urandom_range(CHANNELS - 1, 0)) : 5'($urandom());
+        sync_slew_channel <= force_request ? force_channel : chance(
+            80
+        ) ? 5'($urandom_range(
+            CHANNELS - 1, 0
+        )) : 5'($urandom());
+        force_request = 0;
         sync_slew_chips <= chance(
             50
         ) ? 32'($urandom_range(
@@ -702,6 +759,85 @@ module tb_regs_sync;
     host_write(ADDR_IRQ_ENABLE, 32'd0, 4'hf, response);
   endtask
 
+  // directed requests
+  task automatic raise_request(input int channel);
+    force_channel = 5'(channel);
+    force_request = 1;
+    do @(posedge clk); while (!request_up);
+  endtask
+
+  task automatic wait_request_taken(input int limit, input string name);
+    int cycles;
+    cycles = 0;
+    while (request_up) begin
+      @(posedge clk);
+      if (++cycles > limit) begin
+        fail({name, ": the request was never taken"});
+        return;
+      end
+    end
+  endtask
+
+  task automatic write_command(input int channel, input logic [31:0] bits);
+    logic [1:0] response;
+    host_write(PAGE_BASE + PAGE_STRIDE * channel + OFF_CMD, bits, 4'hf, response);
+  endtask
+
+  // firmware writes to another channel in every sample keep a request waiting
+  task automatic hold_with_writes(input int channel, input int samples);
+    logic [1:0] response;
+    for (int n = 0; n < samples; n++)
+      host_write(PAGE_BASE + PAGE_STRIDE * channel + OFF_CMD, 32'h8, 4'hf, response);
+  endtask
+
+  task automatic restart_cases();
+    longint voided;
+    longint held;
+    longint sent;
+
+    // a request held across a START, then across a STOP, of its channel
+    for (int k = 0; k < 2; k++) begin
+      voided = sync_void_restart;
+      fork
+        hold_with_writes(11, 6);
+        raise_request(3);
+      join
+      if (!request_up) fail("directed request went out before the restart");
+      write_command(3, k == 0 ? 32'h1 : 32'h2);
+      wait_request_taken(400, "request across a restart");
+      if (sync_void_restart != voided + 1)
+        fail($sformatf("request across a %s was not discarded", k == 0 ? "START" : "STOP"));
+    end
+
+    // a request while the engine holds a firmware SLEW of the channel
+    held = sync_held;
+    sent = sync_sent;
+    ch_state[4*5+2] <= 1'b1;
+    raise_request(5);
+    repeat (10 * SAMPLE_CYCLES) @(posedge clk);
+    if (!request_up || sync_held < held + 5) fail("request not held by SLEW_PENDING");
+    ch_state[4*5+2] <= 1'b0;
+    wait_request_taken(400, "request after SLEW_PENDING");
+    if (sync_sent != sent + 1) fail("request after SLEW_PENDING was not sent");
+
+    // a request right after a firmware SLEW, before the engine shows it pending
+    held = sync_held;
+    sent = sync_sent;
+    write_command(6, 32'h4);
+    raise_request(6);
+    wait_request_taken(400, "request after a firmware SLEW");
+    if (sync_held == held) fail("request not held after a firmware SLEW");
+    if (sync_sent != sent + 1) fail("request after a firmware SLEW was not sent");
+
+    // a request for a channel that dm_trk still holds stale
+    voided = sync_void_stale;
+    trk_stale[7] <= 1'b1;
+    raise_request(7);
+    wait_request_taken(400, "request on a stale channel");
+    trk_stale[7] <= 1'b0;
+    if (sync_void_stale != voided + 1) fail("request on a stale channel was not discarded");
+  endtask
+
   initial begin
     mode = "random";
     void'($value$plusargs("mode=%s", mode));
@@ -735,7 +871,14 @@ module tb_regs_sync;
     sync_slew_valid = 1'b0;
     sync_slew_channel = '0;
     sync_slew_chips = '0;
+    trk_stale = '0;
+    ch_state = '0;
+    request_void = 0;
+    force_request = 0;
+    state_pct = 1;
+    stale_pct = 1;
     for (int c = 0; c < PAGES; c++) pilot_active[c] = 2'd0;
+    for (int c = 0; c < PAGES; c++) fw_slew_sample[c] = -2;
 
     case (mode)
       // firmware commands in most samples, so requests often wait
@@ -748,6 +891,13 @@ module tb_regs_sync;
         request_pct = 5;
         gap_max = 12;
       end
+      // requests across restarts, pending slews and stale channels
+      "restart": begin
+        request_pct = 0;
+        gap_max = 0;
+        state_pct = 0;
+        stale_pct = 0;
+      end
       default: fail({"unknown mode ", mode});
     endcase
 
@@ -755,7 +905,8 @@ module tb_regs_sync;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     register_checks();
-    command_traffic();
+    if (mode == "restart") restart_cases();
+    else command_traffic();
 
     // let the last request go out
     request_pct = 0;
@@ -769,8 +920,13 @@ module tb_regs_sync;
              sync_sent, sync_absent);
     $display("sync requests deferred by a firmware command %0d times, %0d held over a sample",
              sync_deferred, sync_same_sample);
-    if (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0)
+    $display(
+        "sync requests discarded after a restart %0d, on a stale channel %0d, held by a SLEW %0d",
+        sync_void_restart, sync_void_stale, sync_held);
+    if (mode != "restart" && (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0))
       fail("a sync slew case was not reached");
+    if (sync_void_restart == 0 || sync_void_stale == 0 || sync_held == 0)
+      fail("a discarded or held sync slew case was not reached");
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end

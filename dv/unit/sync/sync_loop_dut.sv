@@ -93,6 +93,8 @@ module sync_loop_dut #(
       .bj_channel       (5'd0),
       .bj_dir           (2'd0),
       .bj_verified      (32'hffffffff),
+      .restart_valid    (1'b0),
+      .restart_channel  (5'd0),
       .sync_done        (sync_done),
       .sync_polarity    (sync_polarity),
       .sync_step_valid  (sync_step_valid),

@@ -21,6 +21,7 @@ module tb_trk;
   import "DPI-C" function void tb_requests(output int bj_valid, output int bj_channel, output int bj_dir,
                                            output int step_valid, output int step_channel,
                                            output int step_dir);
+  import "DPI-C" function void tb_restart(output int valid, output int channel);
   import "DPI-C" function int tb_engine_event(input int engine, output int channel, output int code,
                                               output longint index);
   import "DPI-C" function void tb_ready(output int rec_ready, output int evt_ready);
@@ -69,6 +70,9 @@ module tb_trk;
   logic                      sync_step_valid;
   logic [               4:0] sync_step_channel;
   logic                      sync_step_dir;
+  logic                      restart_valid;
+  logic [               4:0] restart_channel;
+  logic [              31:0] trk_stale;
   logic [              24:0] sec_code;
   logic [          4*25-1:0] sec_codes;
   logic [          32*2-1:0] ch_sec_sel;
@@ -133,6 +137,8 @@ module tb_trk;
       .sync_step_valid  (sync_step_valid),
       .sync_step_channel(sync_step_channel),
       .sync_step_dir    (sync_step_dir),
+      .restart_valid    (restart_valid),
+      .restart_channel  (restart_channel),
       .sec_codes        (sec_codes),
       .ch_sec_sel       (ch_sec_sel),
       .ev_valid         (ev_valid),
@@ -150,6 +156,7 @@ module tb_trk;
       .trk_status       (trk_status),
       .trk_dump_overrun (trk_dump_overrun),
       .trk_evt_overrun  (trk_evt_overrun),
+      .trk_stale        (trk_stale),
       .feed_valid       (feed_valid),
       .feed_channel     (feed_channel),
       .feed_flags       (feed_flags),
@@ -197,6 +204,8 @@ module tb_trk;
     sync_step_valid = 1'b0;
     sync_step_channel = '0;
     sync_step_dir = 1'b0;
+    restart_valid = 1'b0;
+    restart_channel = '0;
     sec_code = '0;
     ch_sec_sel = {$urandom(), $urandom()};
     ev_valid = '0;
@@ -229,6 +238,7 @@ module tb_trk;
       int done, polarity, secondary, verified;
       int rec_ready, evt_ready;
       int bj_v, bj_c, bj_d, step_v, step_c, step_d;
+      int restart_v, restart_c;
 
       cycle <= cycle + 1;
 
@@ -305,6 +315,9 @@ module tb_trk;
       sync_step_valid <= step_v[0];
       sync_step_channel <= step_c[4:0];
       sync_step_dir <= step_d[0];
+      tb_restart(restart_v, restart_c);
+      restart_valid <= restart_v[0];
+      restart_channel <= restart_c[4:0];
 
       tb_ready(rec_ready, evt_ready);
       m_rec_ready <= rec_ready[0];

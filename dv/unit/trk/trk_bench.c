@@ -28,7 +28,7 @@
 #define JITTER_ROUNDS 2000
 #define JITTER_BLOCKS 16
 
-enum { TEST_EXACT = 1, TEST_PULLIN, TEST_WORST, TEST_JITTER, TEST_S4, TEST_COH, TEST_COH_GPS, TEST_CN0 };
+enum { TEST_EXACT = 1, TEST_PULLIN, TEST_WORST, TEST_JITTER, TEST_S4, TEST_COH, TEST_COH_GPS, TEST_CN0, TEST_RESTART };
 
 typedef struct {
   trk_dump_t dump;
@@ -37,6 +37,8 @@ typedef struct {
   int record_seen;
   int update_seen;
   int feed_seen;
+  int stale;
+  int withheld;
   trk_result_t result;
 } entry_t;
 
@@ -62,6 +64,8 @@ typedef struct {
   uint32_t next_second;
   int gps;
   int started;
+  int stale;
+  int arrival_stale;
 
   signal_channel_t signal;
   int active;
@@ -139,6 +143,13 @@ static struct {
 
   request_t requests[REQUEST_QUEUE];
   int request_count;
+  request_t restarts[REQUEST_QUEUE];
+  int restart_count;
+  int restart_on_feed;
+  uint64_t rec_block_until;
+  int stale_records;
+  int withheld_records;
+  int ignored_requests;
   int hold_active;
   int hold_channel;
   int hold_dir;
@@ -307,7 +318,7 @@ static void evaluate(int channel_index, int position) {
     trk_loop_overrun(&channel->model);
     channel->break_next = 0;
   }
-  if (entry->partial) {
+  if (entry->partial || entry->stale) {
     trk_loop_partial(&channel->model, &entry->dump);
   } else {
     trk_sync_t sync = channel_sync(channel_index);
@@ -341,8 +352,8 @@ static void evaluate(int channel_index, int position) {
 static void retire(channel_t *channel) {
   while (channel->count > 0) {
     entry_t *entry = &channel->entries[channel->head];
-    if (!entry->record_seen || (!entry->partial && !entry->update_seen)) break;
-    if (!entry->feed_seen)
+    if (!entry->record_seen || (!entry->partial && !entry->stale && !entry->withheld && !entry->update_seen)) break;
+    if (!entry->feed_seen && !entry->stale)
       fail("channel %d: dump at %llu left without a feed beat", entry->dump.channel,
            (unsigned long long)entry->dump.first_index);
     channel->head = (channel->head + 1) % QUEUE;
@@ -361,6 +372,10 @@ static void expect_dump(const trk_dump_t *dump) {
   memset(entry, 0, sizeof(*entry));
   entry->dump = *dump;
   entry->partial = (dump->flags & TRK_FLAG_PARTIAL) != 0;
+
+  /* a dump that arrives after a restart and before the START dump belongs to the old run */
+  if (dump->flags & TRK_FLAG_START) channel->arrival_stale = 0;
+  else entry->stale = channel->arrival_stale;
 }
 
 static void schedule_dump(const trk_dump_t *dump, uint64_t release, int drop) {
@@ -396,6 +411,41 @@ static void schedule_engine_event(int channel, int code, uint64_t index, uint64_
   event->release = release;
 }
 
+static void schedule_restart(int channel, uint64_t release) {
+  if (bench.restart_count == REQUEST_QUEUE) return;
+  bench.restarts[bench.restart_count].kind = 0;
+  bench.restarts[bench.restart_count].channel = channel;
+  bench.restarts[bench.restart_count].dir = 0;
+  bench.restarts[bench.restart_count].release = release;
+  bench.restart_count++;
+}
+
+/* The pulse reaches dm_trk in the next cycle. Dumps still waiting become
+   stale, and a full run in service keeps its record but withholds its update,
+   with the jump cleared because it is read when the run ends. */
+static void restart_channel(int channel_index) {
+  channel_t *channel = &bench.channels[channel_index];
+  for (int i = 0; i < channel->count; i++) {
+    entry_t *entry = &channel->entries[(channel->head + i) % QUEUE];
+    if (entry->record_seen) continue;
+    if (!entry->feed_seen) {
+      entry->stale = 1;
+    } else if (!entry->partial && !entry->stale && !entry->update_seen) {
+      int first_event = channel->event_count;
+      evaluate(channel_index, i);
+      entry->withheld = 1;
+      entry->result.update.jump = 0;
+      entry->result.words[3] &= ~(3ull << 51);
+      entry->result.words[3] |= 1ull << 54;
+      for (int k = first_event; k < channel->event_count; k++)
+        channel->events[(channel->event_head + k) % EVENT_QUEUE].words[2] = entry->result.words[3];
+    }
+  }
+  trk_loop_restart(&channel->model);
+  channel->stale = 1;
+  channel->arrival_stale = 1;
+}
+
 static void check_update(int engine, int channel_index, uint32_t code_rate, uint32_t carr_rate, int jump,
                          uint64_t not_before) {
   channel_t *channel;
@@ -412,7 +462,7 @@ static void check_update(int engine, int channel_index, uint32_t code_rate, uint
   channel = &bench.channels[channel_index];
   for (int i = 0; i < channel->count; i++) {
     entry_t *candidate = &channel->entries[(channel->head + i) % QUEUE];
-    if (!candidate->partial && !candidate->update_seen) {
+    if (!candidate->partial && !candidate->stale && !candidate->withheld && !candidate->update_seen) {
       position = i;
       break;
     }
@@ -481,7 +531,9 @@ static void check_record(const uint64_t *words) {
   evaluate(channel_index, position);
   entry->record_seen = 1;
   if (!entry->partial) channel->last_cn0 = (double)(words[14] & 0x3ff) / 16.0;
-  trk_dump_record(&entry->dump, entry->partial ? NULL : &entry->result, expected);
+  trk_dump_record(&entry->dump, entry->partial || entry->stale ? NULL : &entry->result, expected);
+  if (entry->stale) bench.stale_records++;
+  if (entry->withheld) bench.withheld_records++;
   bench.checks++;
   {
     char text[400];
@@ -557,6 +609,7 @@ static int outstanding(void) {
   for (int e = 0; e < ENGINES; e++)
     if (bench.send_count[e] || bench.inject_count[e]) return 1;
   if (bench.request_count || bench.record_beats || bench.event_beats || bench.hold_active) return 1;
+  if (bench.restart_count || bench.restart_on_feed || bench.cycle < bench.rec_block_until) return 1;
   if (bench.evt_hold_low) return 1;
   for (int e = 0; e < ENGINES; e++)
     if (bench.expected_engine_count[e] > bench.seen_event_drops[e]) return 1;
@@ -1525,6 +1578,115 @@ static int finish_cn0(void) {
   return 0;
 }
 
+/* restarts */
+
+#define RESTART_TARGET 9
+#define RESTART_RUNNING 25
+#define RESTART_BLOCK_A 1
+#define RESTART_BLOCK_B 17
+
+static void restart_dump(int c, int partial, int start, uint64_t release, int drop) {
+  trk_dump_t dump;
+  random_dump(c, partial, start, &dump);
+  dump.flags &= ~TRK_FLAG_START;
+  if (start) dump.flags |= TRK_FLAG_START | TRK_FLAG_PARTIAL;
+  if (partial) dump.flags |= TRK_FLAG_PARTIAL;
+  schedule_dump(&dump, release, drop);
+}
+
+static void setup_restart(void) {
+  exact_config();
+  bench.rec_ready_percent = 100;
+  bench.evt_ready_percent = 100;
+}
+
+/* Two blocking runs hold the sequencer with the record port stalled, so the
+   target's dumps wait in their slot while the restart arrives. */
+static void restart_block(uint64_t release, uint64_t unblock) {
+  restart_dump(RESTART_BLOCK_A, 0, 0, release, 0);
+  restart_dump(RESTART_BLOCK_B, 0, 0, release + 1, 0);
+  bench.rec_block_until = unblock;
+}
+
+static int scenario_restart(uint64_t now) {
+  int round = bench.round++;
+  uint64_t release = now + 1;
+  const int used[4] = {RESTART_BLOCK_A, RESTART_TARGET, RESTART_BLOCK_B, RESTART_RUNNING};
+
+  switch (round) {
+    /* every channel of the test runs and is initialized */
+    case 0:
+    case 1:
+      for (int i = 0; i < 4; i++) restart_dump(used[i], round == 0, round == 0, release + 40 * (uint64_t)i, 0);
+      return 0;
+
+    /* a dump waiting with a jump and a carrier step pending, then a run in
+       service with a jump pending, each meeting a restart */
+    case 2:
+      restart_block(release, release + 1500);
+      restart_dump(RESTART_TARGET, 0, 0, release + 700, 0);
+      schedule_request(1, RESTART_TARGET, 1, release + 720);
+      schedule_request(2, RESTART_TARGET, 0, release + 730);
+      schedule_restart(RESTART_TARGET, release + 900);
+      schedule_request(1, RESTART_TARGET, 2, release + 1000);
+      schedule_request(2, RESTART_TARGET, 1, release + 1010);
+      schedule_request(1, RESTART_RUNNING, 2, release + 1600);
+      restart_dump(RESTART_RUNNING, 0, 0, release + 1700, 0);
+      bench.restart_on_feed = RESTART_RUNNING + 1;
+      bench.directed_done[0] = 1;
+      return 0;
+
+    /* the new runs: the requests of the old run and those made while the
+       channel was stale never apply, a request after the START does */
+    case 3:
+      restart_dump(RESTART_TARGET, 1, 1, release, 0);
+      restart_dump(RESTART_RUNNING, 1, 1, release + 1, 0);
+      schedule_request(1, RESTART_RUNNING, 1, release + 1000);
+      restart_dump(RESTART_TARGET, 0, 0, release + 2000, 0);
+      restart_dump(RESTART_RUNNING, 0, 0, release + 2001, 0);
+      return 0;
+
+    /* a START dump that finds both entries occupied replaces the jump partial */
+    case 4:
+      restart_block(release, release + 1300);
+      restart_dump(RESTART_TARGET, 0, 0, release + 700, 0);
+      {
+        trk_dump_t dump;
+        random_dump(RESTART_TARGET, 1, 0, &dump);
+        dump.flags = (dump.flags & ~TRK_FLAG_START) | TRK_FLAG_PARTIAL | TRK_FLAG_JUMPED;
+        schedule_dump(&dump, release + 710, 1);
+      }
+      schedule_restart(RESTART_TARGET, release + 900);
+      restart_dump(RESTART_TARGET, 1, 1, release + 1000, 0);
+      bench.expected_dump_drops[RESTART_TARGET >> 3]++;
+      restart_dump(RESTART_TARGET, 0, 0, release + 2500, 0);
+      bench.directed_done[1] = 1;
+      return 0;
+
+    /* a restart with no START after it leaves the channel stale */
+    case 5:
+      schedule_restart(RESTART_RUNNING, release);
+      restart_dump(RESTART_RUNNING, 0, 0, release + 100, 0);
+      schedule_request(2, RESTART_RUNNING, 0, release + 200);
+      bench.directed_done[2] = 1;
+      return 0;
+
+    default:
+      return 1;
+  }
+}
+
+static int finish_restart(void) {
+  for (int i = 0; i < 3; i++)
+    if (!bench.directed_done[i]) fail("restart case %d did not run", i);
+  printf("trk_restart: %d stale dump records, %d runs with the update withheld, %d requests ignored\n",
+         bench.stale_records, bench.withheld_records, bench.ignored_requests);
+  if (bench.stale_records < 3) fail("%d stale dump records, at least 3 expected", bench.stale_records);
+  if (bench.withheld_records != 1) fail("%d withheld updates, 1 expected", bench.withheld_records);
+  if (bench.ignored_requests < 3) fail("%d requests ignored, at least 3 expected", bench.ignored_requests);
+  return 0;
+}
+
 /* dpi */
 
 #ifdef __cplusplus
@@ -1541,6 +1703,7 @@ int tb_init(const char *test, int seed) {
   else if (!strcmp(test, "trk_coh")) bench.test = TEST_COH;
   else if (!strcmp(test, "trk_coh_gps")) bench.test = TEST_COH_GPS;
   else if (!strcmp(test, "trk_cn0")) bench.test = TEST_CN0;
+  else if (!strcmp(test, "trk_restart")) bench.test = TEST_RESTART;
   else return 1;
   signal_rng_seed(&bench.rng, (uint64_t)(uint32_t)seed + 0x5eedull * bench.test);
   signal_rng_seed(&bench.verify_rng, (uint64_t)(uint32_t)seed + 0x7e11f1edull);
@@ -1556,6 +1719,7 @@ int tb_init(const char *test, int seed) {
   if (bench.test == TEST_COH) setup_coh(0);
   if (bench.test == TEST_COH_GPS) setup_coh(1);
   if (bench.test == TEST_CN0) setup_cn0();
+  if (bench.test == TEST_RESTART) setup_restart();
   bench.cfg_changed = 1;
   return 0;
 }
@@ -1571,6 +1735,7 @@ static int scenario(uint64_t now) {
     case TEST_COH:
     case TEST_COH_GPS: return scenario_coh(now);
     case TEST_CN0: return scenario_cn0(now);
+    case TEST_RESTART: return scenario_restart(now);
     default: return scenario_jitter(now);
   }
 }
@@ -1598,6 +1763,7 @@ int tb_cycle(long long cycle) {
     random_dump(target, 1, 0, &dump);
     schedule_dump(&dump, bench.cycle + 1, 0);
     random_dump(target, chance(50), 0, &dump);
+    dump.flags &= ~TRK_FLAG_START;
     schedule_dump(&dump, bench.cycle + 2, 1);
     bench.expected_dump_drops[target >> 3]++;
     channel->break_next = 1;
@@ -1738,7 +1904,7 @@ void tb_feed(int channel_index, int flags, const svBitVecVal *sums, long long fi
   channel = &bench.channels[channel_index];
   for (int i = 0; i < channel->count; i++) {
     entry_t *candidate = &channel->entries[(channel->head + i) % QUEUE];
-    if (!candidate->feed_seen) {
+    if (!candidate->feed_seen && !candidate->stale) {
       entry = candidate;
       break;
     }
@@ -1759,6 +1925,11 @@ void tb_feed(int channel_index, int flags, const svBitVecVal *sums, long long fi
   if (!same)
     fail("channel %d: feed beat for first index %llu flags %02x does not match the dump at %llu flags %02x",
          channel_index, (unsigned long long)first_index, flags, (unsigned long long)dump->first_index, dump->flags);
+  if (dump->flags & TRK_FLAG_START) channel->stale = 0;
+  if (bench.restart_on_feed == channel_index + 1 && !entry->partial) {
+    schedule_restart(channel_index, bench.cycle + 10);
+    bench.restart_on_feed = 0;
+  }
 }
 
 void tb_requests(int *bj_valid, int *bj_channel, int *bj_dir, int *step_valid, int *step_channel, int *step_dir) {
@@ -1778,17 +1949,19 @@ void tb_requests(int *bj_valid, int *bj_channel, int *bj_dir, int *step_valid, i
     int take = request->release <= bench.cycle &&
                ((request->kind == 1 && !bump_taken) || (request->kind == 2 && !step_taken));
     if (take) {
+      int ignored = bench.channels[request->channel].stale;
+      bench.ignored_requests += ignored;
       if (request->kind == 1) {
         *bj_valid = 1;
         *bj_channel = request->channel;
         *bj_dir = request->dir;
-        trk_loop_bump(&bench.channels[request->channel].model, request->dir);
+        if (!ignored) trk_loop_bump(&bench.channels[request->channel].model, request->dir);
         bump_taken = 1;
       } else {
         *step_valid = 1;
         *step_channel = request->channel;
         *step_dir = request->dir;
-        trk_loop_step(&bench.channels[request->channel].model, request->dir);
+        if (!ignored) trk_loop_step(&bench.channels[request->channel].model, request->dir);
         step_taken = 1;
       }
       bench.requests[i] = bench.requests[--bench.request_count];
@@ -1817,8 +1990,22 @@ int tb_engine_event(int engine, int *channel, int *code, long long *index) {
   return 1;
 }
 
+void tb_restart(int *valid, int *channel_index) {
+  *valid = *channel_index = 0;
+  if (bench.reset_cycles > 0) return;
+  for (int i = 0; i < bench.restart_count; i++) {
+    if (bench.restarts[i].release > bench.cycle) continue;
+    *valid = 1;
+    *channel_index = bench.restarts[i].channel;
+    restart_channel(bench.restarts[i].channel);
+    bench.restarts[i] = bench.restarts[--bench.restart_count];
+    bench.last_activity = bench.cycle;
+    return;
+  }
+}
+
 void tb_ready(int *rec_ready, int *evt_ready) {
-  *rec_ready = chance(bench.rec_ready_percent);
+  *rec_ready = bench.cycle < bench.rec_block_until ? 0 : chance(bench.rec_ready_percent);
   *evt_ready = bench.evt_hold_low ? 0 : chance(bench.evt_ready_percent);
 }
 
@@ -1868,6 +2055,7 @@ int tb_finish(void) {
   if (bench.test == TEST_S4) finish_s4();
   if (bench.test == TEST_COH || bench.test == TEST_COH_GPS) finish_coh();
   if (bench.test == TEST_CN0) finish_cn0();
+  if (bench.test == TEST_RESTART) finish_restart();
   if (bench.test == TEST_EXACT) {
     for (int i = 0; i < 4; i++)
       if (!bench.directed_done[i]) fail("directed case %d did not run", i);
