@@ -265,8 +265,62 @@ after every reset, one entry each 20 cycles, which takes ``20 N / 8`` cycles
 (40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
 stages use constant tables of 128, 32, 8 and 2 entries, which
 ``syn/gen_twiddle.py`` writes into ``rtl/dm_acq_twiddle_rom.v``. The same
-script writes the prerotation table ``rtl/dm_acq_sine_rom.v``. CORDIC and
-table values may differ by one LSB.
+script writes the prerotation table ``rtl/dm_acq_sine_rom.v``.
+
+Entry a of the RAM of a stage pair of span N_s holds the angle
+``2 pi a / N_s``, and the second RAM holds every fourth entry of the first.
+The CORDIC starts with x = 159,183, y = 0 and ``z = a 2^24 / N_s`` (in 2^-24
+turn). Step k, for k = 0 to 17, sets x to ``x - (y >> k)``, y to
+``y + (x >> k)`` and z to ``z - A_k`` when z is not negative, and uses the
+opposite signs otherwise. The cosine and sine are ``(x + 4) >> 3`` and
+``(y + 4) >> 3``, limited to [0, 32767]. A_k is atan(2^-k) in 2^-24 turn:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - A_k
+     - 2097152
+     - 1238021
+     - 654136
+     - 332050
+     - 166669
+     - 83416
+     - 41718
+     - 20860
+     - 10430
+   * - k
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+     - 17
+   * - A_k
+     - 5215
+     - 2608
+     - 1304
+     - 652
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+
+A constant table entry is ``round(32767 cos)`` and ``round(32767 sin)`` of
+its angle, so the two kinds of stage may differ by one LSB at the same angle.
 
 A delay line of 256 samples or more is a single-port RAM two samples wide that
 writes a pair in one cycle and reads a pair in the next, with ``N_s / 2 - 1``
@@ -408,8 +462,27 @@ record still carries the start index of the snapshot that it used.
 Every refused command writes a refused record, and ``cmd_refused`` pulses one
 cycle after the decision (once for two refusals in the same cycle).
 ``capture_late`` pulses with it for a late capture. Refused records wait in a
-queue of four and go out ahead of a waiting search record. A refusal that
-finds the queue full is not recorded, although ``cmd_refused`` still pulses.
+queue of four and go out ahead of a waiting search record.
+
+The command source must wait while ``cmd_hold`` is high, so that no refusal
+can find the queue full: a command pulse may come in cycle c + 1 only if
+``cmd_hold`` is low in cycle c. ``cmd_hold`` comes from a register, and it is
+high in cycle c + 1 exactly when ``Q + P + 2 + H > 4``, where, in cycle c:
+
+* Q is the number of refused records in the queue, less one when the record
+  writer takes a record from the queue in that cycle (its beat 0 is then
+  valid in cycle c + 1),
+* P is the number of command pulses in cycles c - 2, c - 1 and c, a capture
+  and a search in the same cycle counting as two,
+* H is 2 when ``cmd_hold`` is low in cycle c, and 0 when it is high.
+
+The terms 2 and H stand for the commands that may still arrive in cycles
+c + 1 and c + 2 before the source sees the hold. With the record port held,
+the queue and the commands in flight reach three or four entries, and
+``cmd_hold`` then stays high until the port moves. In the register file
+an ``ACQ_CMD`` write waits for its response while ``cmd_hold`` is high, and
+its command index is the sample index of the cycle in which it takes
+effect. A reset clears ``cmd_hold``.
 
 Status
 ------
@@ -641,6 +714,10 @@ Ports
      - out
      - 1
      - pulses, see Commands
+   * - ``cmd_hold``
+     - out
+     - 1
+     - no command pulse in the next cycle, see Commands
    * - ``m_code_valid``, ``m_code_ready``
      - out, in
      - 1
@@ -692,9 +769,43 @@ testbench with Verilator and compare with NumPy, and they are not part of
 
 ``dv/checkers/dm_acq_checker.sv``, bound by ``dv/checkers/dm_acq_bind.sv``,
 checks the code and record handshakes, the record length and type, the command
-rules, the frame sources and descriptor queue, and that no single-port RAM
-sees two accesses in a cycle.
+rules, the frame sources and descriptor queue, that no single-port RAM sees
+two accesses in a cycle, that no command pulse follows a cycle with
+``cmd_hold`` high, and that every refusal finds a queue entry.
 
-The accuracy target and the +/-6 kHz cycle count are measured by the unit
-testbench, ``dv/unit/acq/tb_acq.sv``, in its ``acq_accuracy`` and
-``acq_cycles`` tests.
+The unit testbench, ``dv/unit/acq/tb_acq.sv``, compares the transform output
+of every code frame, output by output, with ``dv/unit/acq/acq_spectrum.c``, a
+fixed-point model of the replica, the CORDIC and constant twiddles and the
+transform written from this document. ``acq_spectrum`` and
+``acq_spectrum_layout`` make code frames of both code lengths, both replicas
+and both slots, and every other unit test checks the code frames of its own
+searches. ``acq_refuse`` holds the record port while eight refused commands
+are given two cycles apart, checks ``cmd_hold`` in every cycle against the
+rule above, expects exactly four commands to be taken while the port is held
+(one record in the writer and three in the queue), and expects all eight
+records in order once the port is released. It also resets
+the engine in the cycle of a code frame's end pulse and then expects a whole
+search. ``acq_accuracy`` (``make stats``) and ``acq_cycles`` measure the
+accuracy target and the +/-6 kHz cycle count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured
+     - Test (make target)
+   * - one-code +/-6 kHz four-dwell search in at most 7,200,000 cycles
+     - 6,537,477 cycles
+     - ``acq_cycles`` (``make test``)
+   * - peak within one sample and 125 Hz in 95 of 100 snapshots at 38 dB-Hz
+     - 94 of 100 (seed 1), target missed
+     - ``acq_accuracy`` (``make stats``)
+
+Of the six misses of ``acq_accuracy``, four have the right delay and a
+Doppler one and a half or two steps off, and two have the wrong delay. A data
+or secondary-code sign change at the code epoch inside a dwell cancels that
+dwell's power at the true frequency and moves it to either side, so the
+largest sum over the dwells can fall a step or more away. The fixed-point
+datapath loses almost nothing against the floating-point map of
+``dv/scripts/acq_map.py``: in ``acq_map`` every peak, second peak and mean is
+within 0.3% of the map.

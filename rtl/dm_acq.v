@@ -27,6 +27,7 @@ module dm_acq #(
     output        search_done,
     output        cmd_refused,
     output        capture_late,
+    output        cmd_hold,
     output        m_code_valid,
     input         m_code_ready,
     output [13:0] m_code_addr,
@@ -134,6 +135,7 @@ module dm_acq #(
   wire [            5:0] run_span;
   wire [            2:0] run_dwells;
   wire                   result_sent;
+  wire [            2:0] cmd_in_flight;
 
   dm_acq_ctrl #(
       .POINTS        (FFT_POINTS),
@@ -216,7 +218,8 @@ module dm_acq #(
       .search_busy           (search_busy),
       .search_done           (search_done),
       .cmd_refused           (cmd_refused),
-      .capture_late          (capture_late)
+      .capture_late          (capture_late),
+      .cmd_in_flight         (cmd_in_flight)
   );
 
   // transform sources, each SOURCE_LATENCY cycles from its start pulse
@@ -405,6 +408,8 @@ module dm_acq #(
       .result_second_bin  (second_bin),
       .result_mean        (mean_power),
       .result_cycles      (result_cycles),
+      .cmd_in_flight      (cmd_in_flight),
+      .cmd_hold           (cmd_hold),
       .result_sent        (result_sent),
       .m_rec_valid        (m_rec_valid),
       .m_rec_ready        (m_rec_ready),

@@ -79,7 +79,8 @@ module dm_acq_ctrl #(
     output        search_busy,
     output        search_done,
     output        cmd_refused,
-    output        capture_late
+    output        capture_late,
+    output [ 2:0] cmd_in_flight
 );
 
   `include "dm_defs.vh"
@@ -191,6 +192,12 @@ module dm_acq_ctrl #(
         cmd_slot_b_reg[0]
     ))));
   end
+
+  // commands from their pulse to their decision, each of which may still
+  // need a refusal queue entry
+  assign cmd_in_flight = {2'd0, capture_start} + {2'd0, search_start} +
+      {2'd0, capture_valid_reg[0]} + {2'd0, capture_valid_reg[1]} + {2'd0, search_valid_reg[0]} +
+      {2'd0, search_valid_reg[1]};
 
   // decision, the search ahead of a capture in the same cycle
   reg         search_busy_reg;

@@ -31,6 +31,8 @@ module dm_acq_rec (
     input  [ 7:0] result_second_bin,
     input  [31:0] result_mean,
     input  [31:0] result_cycles,
+    input  [ 2:0] cmd_in_flight,
+    output        cmd_hold,
     output        result_sent,
     output        m_rec_valid,
     input         m_rec_ready,
@@ -42,6 +44,8 @@ module dm_acq_rec (
 
   localparam [15:0] STAGGER_MS = 16'd6;
   localparam DEPTH = 4;
+  localparam [3:0] DEPTH_LIMIT = DEPTH;
+  localparam [3:0] BURST = 4'd2;
 
   // refused commands wait in a small queue and go ahead of a search result
   reg         capture_q_reg [0:DEPTH-1];
@@ -104,6 +108,25 @@ module dm_acq_rec (
       centre_q_reg[capture_slot]  <= 32'd0;
       span_q_reg[capture_slot]    <= 6'd0;
       dwells_q_reg[capture_slot]  <= capture_dwells;
+    end
+  end
+
+  // command hold
+  // The hold is a register and its source reacts one cycle late, so up to
+  // two more cycles of commands can arrive after the count below. Each cycle
+  // can bring a capture and a search, so two entries are kept per cycle.
+  reg        hold_reg;
+  wire [3:0] reserved;
+  wire [3:0] unseen;
+
+  assign reserved = {1'b0, count_reg} - {3'd0, pop} + {1'b0, cmd_in_flight};
+  assign unseen   = hold_reg ? BURST : BURST + BURST;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 1'b0;
+    end else begin
+      hold_reg <= (reserved + unseen) > DEPTH_LIMIT;
     end
   end
 
@@ -252,6 +275,7 @@ module dm_acq_rec (
     end
   end
 
+  assign cmd_hold    = hold_reg;
   assign result_sent = sent_reg;
   assign m_rec_valid = busy_reg;
   assign m_rec_data  = word_reg[0];

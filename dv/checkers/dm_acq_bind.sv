@@ -37,5 +37,12 @@ bind dm_acq dm_acq_checker #(
     .profile_read   (u_ncoh.profile_read),
     .profile_write  (u_ncoh.profile_write),
     .peak_read      (peak_read),
-    .refusal_count  (u_rec.count_reg)
+    .refusal_count  (u_rec.count_reg),
+    .capture_start  (capture_start),
+    .search_start   (search_start),
+    .cmd_hold       (cmd_hold),
+    .search_refused (u_rec.search_refused),
+    .search_queued  (u_rec.push_search),
+    .capture_refused(u_rec.capture_refused),
+    .capture_queued (u_rec.push_capture)
 );

@@ -37,7 +37,14 @@ module dm_acq_checker #(
     input logic              profile_read,
     input logic              profile_write,
     input logic              peak_read,
-    input logic [       2:0] refusal_count
+    input logic [       2:0] refusal_count,
+    input logic              capture_start,
+    input logic              search_start,
+    input logic              cmd_hold,
+    input logic              search_refused,
+    input logic              search_queued,
+    input logic              capture_refused,
+    input logic              capture_queued
 );
 
   // code read port
@@ -166,5 +173,17 @@ module dm_acq_checker #(
 
   refusal_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) refusal_count <= 3'd4);
+
+  // the source keeps the hold, and then every refusal finds a queue entry
+  command_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_start || search_start |-> !$past(
+      cmd_hold
+  ));
+
+  search_refusal_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) search_refused |-> search_queued);
+
+  capture_refusal_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_refused |-> capture_queued);
 
 endmodule

@@ -64,6 +64,9 @@ EOF
     verdict="no kill (build error or crash)"
   elif grep -q '^PASS ' "$copy/test.log"; then
     verdict=survived
+    if bash dv/mutants/equiv.sh --build "$build" --table "$table" "$id" > "$copy/equiv.log" 2>&1; then
+      verdict="proved equivalent"
+    fi
   else
     verdict="no kill (no result)"
   fi
@@ -113,7 +116,7 @@ missed=0
 for id in "${ids[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "no kill (no result) $id")
   case $result in
-    killed*) killed=$((killed + 1)) ;;
+    killed* | proved*) killed=$((killed + 1)) ;;
     survived*)
       if echo "$waived_ids" | grep -qx "$id"; then
         result="waived $result: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"

@@ -25,6 +25,9 @@ module tb_acq #(
     output int sample_q
   );
   import "DPI-C" function real acq_signal_delay(input longint start);
+  import "DPI-C" function int acq_spectrum_build(input int slot, input int bpsk, input int points);
+  import "DPI-C" function int acq_spectrum_re(input int position);
+  import "DPI-C" function int acq_spectrum_im(input int position);
   import "DPI-C" function int acq_map_run(
     input string script,
     input longint start,
@@ -95,6 +98,7 @@ module tb_acq #(
   logic search_done;
   logic cmd_refused;
   logic capture_late;
+  logic cmd_hold;
   logic m_code_valid;
   logic m_code_ready;
   logic [13:0] m_code_addr;
@@ -134,6 +138,7 @@ module tb_acq #(
       .search_done     (search_done),
       .cmd_refused     (cmd_refused),
       .capture_late    (capture_late),
+      .cmd_hold        (cmd_hold),
       .m_code_valid    (m_code_valid),
       .m_code_ready    (m_code_ready),
       .m_code_addr     (m_code_addr),
@@ -310,6 +315,35 @@ module tb_acq #(
     end
   end
 
+  // cmd_hold against its rule, while every command is refused: high in cycle
+  // k when the commands pulsed up to cycle k - 1, less the refused records
+  // begun up to cycle k, plus two, plus two more when cmd_hold was low in
+  // cycle k - 1, exceed the four queue entries
+  logic hold_model;
+  logic hold_seen;
+  logic hold_before;
+  logic record_before;
+  int hold_pulses;
+  int hold_begun;
+
+  always @(posedge clk) begin
+    if (!hold_model) begin
+      hold_pulses = 0;
+      hold_begun = 0;
+      hold_before = 1'b0;
+    end else begin
+      if (m_rec_valid && !record_before && m_rec_data[9]) hold_begun++;
+      if (cmd_hold != (hold_pulses - hold_begun + 2 + (hold_before ? 0 : 2) > 4)) begin
+        fail($sformatf("cmd_hold %b after %0d commands and %0d refused records begun", cmd_hold,
+                       hold_pulses, hold_begun));
+      end
+      if (cmd_hold) hold_seen = 1'b1;
+      hold_pulses += int'(capture_start) + int'(search_start);
+      hold_before = cmd_hold;
+    end
+    record_before = rst_n && m_rec_valid;
+  end
+
   task automatic settle(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -398,7 +432,82 @@ module tb_acq #(
   longint snapshot_start;
   int snapshot_dwells;
 
+  // code spectra: every code frame's transform output against the
+  // fixed-point model of dv/unit/acq/acq_spectrum.c, the code frames of a
+  // search being those of slot A and then slot B
+  search_t driven_searches[$];
+  search_t running_search;
+  logic spectrum_busy_before;
+  logic spectrum_active;
+  int spectrum_code;
+  int spectrum_position;
+  int spectrum_errors;
+  int spectrum_frames;
+  int spectrum_frame_errors;
+  int spectrum_slot;
+  int expected_re;
+  int expected_im;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spectrum_active = 1'b0;
+      spectrum_code = 0;
+    end else begin
+      if (search_busy && !spectrum_busy_before) begin
+        while (driven_searches.size() > 0 && driven_searches[0].pulse + 3 < cycle) begin
+          void'(driven_searches.pop_front());
+        end
+        if (driven_searches.size() == 0 || driven_searches[0].pulse + 3 != cycle) begin
+          fail("search_busy rose without a search pulse three cycles before");
+        end else begin
+          running_search = driven_searches.pop_front();
+        end
+        spectrum_code = 0;
+      end
+      if (dut.fft_out_sync && dut.frame_kind == 2'd1) begin
+        spectrum_slot = spectrum_code == 0 ? running_search.slot_a : running_search.slot_b;
+        if (acq_spectrum_build(spectrum_slot, running_search.bpsk, FFT_POINTS) != 0) begin
+          fail($sformatf("no model spectrum for slot %0d", spectrum_slot));
+        end
+        spectrum_active = 1'b1;
+        spectrum_position = 0;
+        spectrum_frame_errors = 0;
+      end
+      if (spectrum_active) begin
+        expected_re = acq_spectrum_re(spectrum_position);
+        expected_im = acq_spectrum_im(spectrum_position);
+        if (int'(signed'(dut.fft_out_re)) != expected_re ||
+            int'(signed'(dut.fft_out_im)) != expected_im) begin
+          if (spectrum_frame_errors < 4) begin
+            fail($sformatf("code spectrum of slot %0d at output %0d: (%0d, %0d), model (%0d, %0d)",
+                           spectrum_slot, spectrum_position, signed'(dut.fft_out_re),
+                           signed'(dut.fft_out_im), expected_re, expected_im));
+          end
+          spectrum_frame_errors++;
+        end
+        spectrum_position++;
+        if (spectrum_position == FFT_POINTS) begin
+          spectrum_active = 1'b0;
+          spectrum_frames++;
+          spectrum_errors += spectrum_frame_errors;
+          $display("code spectrum of slot %0d (%s): %0d of %0d outputs differ from the model",
+                   spectrum_slot, running_search.bpsk != 0 ? "BPSK" : "BOC(1,1)",
+                   spectrum_frame_errors, FFT_POINTS);
+          spectrum_code++;
+        end
+      end
+    end
+    spectrum_busy_before = rst_n && search_busy;
+  end
+
+  // a pulse follows only a cycle without cmd_hold, as the register file keeps
+  // the ACQ_CMD write waiting
+  task automatic wait_hold();
+    while (cmd_hold) @(posedge clk);
+  endtask
+
   task automatic drive_capture(input longint start, input int dwells, output capture_t command);
+    wait_hold();
     capture_start  <= 1'b1;
     capture_index  <= start;
     capture_dwells <= 3'(dwells);
@@ -410,6 +519,7 @@ module tb_acq #(
   endtask
 
   task automatic drive_search(input search_t request, output search_t command);
+    wait_hold();
     command = request;
     search_start     <= 1'b1;
     search_slot_a    <= 8'(request.slot_a);
@@ -421,6 +531,7 @@ module tb_acq #(
     acq_dwells       <= 3'(request.dwells_setting);
     command.pulse = cycle + 1;
     command.wait_before = code_wait;
+    driven_searches.push_back(command);
   endtask
 
   task automatic end_commands();
@@ -923,6 +1034,27 @@ module tb_acq #(
              1'b0);
   endtask
 
+  // code frames of both code lengths and replicas, from slot A and slot B
+  task automatic test_spectrum();
+    capture_t command;
+    int long_a = pick(0, 99);
+    int long_b = pick(0, 99);
+    int short_a = pick(100, 131);
+    int short_b = pick(100, 131);
+
+    start_up();
+    capture_early_slot(bus_index() + 200 + longint'(pick(0, 1000)), 1, command);
+    capture_accepted(command);
+    wait_capture(command);
+    searched("spectrum, 4,092 chips", request(long_a, 0, 0, 0, 0.0, 0, 1), 0.0, 0.0, 1'b0, 1'b0);
+    searched("spectrum, 4,092 chips, two codes, BPSK", request(long_a, long_b, 1, 1, 0.0, 0, 1), 0.0,
+             0.0, 1'b0, 1'b0);
+    searched("spectrum, 1,023 chips", request(short_a, 0, 0, 0, 0.0, 0, 1), 0.0, 0.0, 1'b0, 1'b0);
+    searched("spectrum, 1,023 chips, two codes, BPSK", request(short_a, short_b, 1, 1, 0.0, 0, 1), 0.0,
+             0.0, 1'b0, 1'b0);
+    if (spectrum_frames != 6) fail($sformatf("%0d code frames compared, expected 6", spectrum_frames));
+  endtask
+
   task automatic refusal_record(input string what, output record_t record, output logic found);
     for (int count = 0; count < 200 && records.size() == 0; count++) @(posedge clk);
     found = records.size() != 0;
@@ -963,8 +1095,9 @@ module tb_acq #(
     int prn = pick(0, 49);
     search_t pilot_search = request(2 * prn + 1, pick(0, 131), 0, 0, 250.0, 2, 3);
     real delay = uniform() * FFT_POINTS;
-    capture_t queued[6];
+    capture_t queued[8];
     int done_before;
+    int taken;
 
     // the signal stays the same for the whole test
     acq_signal_setup(seed, 1, 0, 2 * prn, 2 * prn + 1, 45.0, 250.0, phase_for_delay(delay, 250.0, 4092),
@@ -1079,24 +1212,38 @@ module tb_acq #(
     settle(4);
     check_pulses("search and capture in one cycle");
 
-    // refusals while the record port is held: a queue of four, then loss
+    // refusals while the record port is held: the writer holds one record,
+    // three more commands get in before cmd_hold keeps the rest back, and
+    // every command gets its record once the port is released
+    settle(20);
     record_hold = 1'b1;
-    for (int count = 0; count < 6; count++) begin
-      capture(bus_index() + 100, 0, queued[count]);
-      expect_refused(queued[count].pulse, 1'b0);
-    end
-    settle(50);
-    check_pulses("refusals while the record port is held");
+    hold_model = 1'b1;
+    hold_seen = 1'b0;
+    taken = 0;
+    fork
+      for (int count = 0; count < 8; count++) begin
+        capture(bus_index() + 100, 0, queued[count]);
+        expect_refused(queued[count].pulse, 1'b0);
+        taken++;
+      end
+    join_none
+    settle(400);
+    $display("acq_refuse: %0d of eight refused commands taken with the record port held", taken);
+    if (!hold_seen) fail("cmd_hold not raised with the record port held");
+    if (taken != 4) fail($sformatf("%0d commands taken with the record port held, expected 4", taken));
+    if (records.size() != 0) fail("a record with the record port held");
     record_hold = 1'b0;
-    settle(200);
-    $display("acq_refuse: six refusals with the record port held gave %0d records", records.size());
-    if (records.size() < 4 || records.size() > 5) begin
-      fail($sformatf("six refusals with the record port held gave %0d records, expected 4 (or 5 with one in the writer)",
-                     records.size()));
+    while (taken < 8) @(posedge clk);
+    settle(400);
+    hold_model = 1'b0;
+    check_pulses("refusals while the record port is held");
+    if (cmd_hold) fail("cmd_hold high with the queue empty");
+    if (records.size() != 8) begin
+      fail($sformatf("eight refused commands with the record port held gave %0d records", records.size()));
     end
     for (int count = 0; records.size() > 0; count++) begin
       record = records.pop_front();
-      check_refused_capture("queued refusal", record, queued[count], 1'b0);
+      check_refused_capture("held refusal", record, queued[count], 1'b0);
     end
 
     // reset in mid-search: no record, the fill again, a capture in the first
@@ -1123,6 +1270,34 @@ module tb_acq #(
     if (records.size() != 0) fail("a record after the reset in mid-search");
     if (search_done_count != done_before) fail("search_done after a reset in mid-search");
     check_pulses("resets");
+
+    // a reset in the cycle of the code frame's end pulse, which must not be
+    // counted after the reset, then a whole search
+    capture_early_slot(bus_index() + 200, 1, command);
+    capture_accepted(command);
+    wait_capture(command);
+    search(pilot_search, issued);
+    expect_busy_rise(issued.pulse, 1'b0);
+    while (!(dut.u_mul.sink_writing && (&dut.u_mul.sink_pos) && dut.u_mul.sink_kind_reg == 2'd1)) begin
+      @(posedge clk);
+    end
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    accepted_start = 0;
+    if (records.size() != 0) fail("a record after the reset at the end of a code frame");
+    wait_twiddle(release_cycle);
+    capture_early_slot(bus_index() + 200, 1, command);
+    capture_accepted(command);
+    wait_capture(command);
+    search(pilot_search, issued);
+    expect_busy_rise(issued.pulse, 1'b0);
+    wait_record(record);
+    check_search_record("search after a reset at the end of a code frame", record, issued, command.start,
+                        1'b1);
+    settle(4);
+    check_pulses("reset at the end of a code frame");
   endtask
 
   initial begin
@@ -1155,6 +1330,16 @@ module tb_acq #(
     m_rec_ready = 1'b1;
     record_stalls = 1'b0;
     record_hold = 1'b0;
+    hold_model = 1'b0;
+    hold_seen = 1'b0;
+    record_before = 1'b0;
+    spectrum_busy_before = 1'b0;
+    spectrum_active = 1'b0;
+    spectrum_code = 0;
+    spectrum_position = 0;
+    spectrum_errors = 0;
+    spectrum_frames = 0;
+    spectrum_frame_errors = 0;
     capture_done_count = 0;
     search_done_count = 0;
     capture_done_index = 0;
@@ -1179,6 +1364,7 @@ module tb_acq #(
       "acq_map": watchdog = 120000000;
       "acq_refuse": watchdog = 40000000;
       "acq_layout": watchdog = 10000000;
+      "acq_spectrum": watchdog = 10000000;
       default: watchdog = 64'd4000000000;
     endcase
     case (test)
@@ -1187,10 +1373,14 @@ module tb_acq #(
       "acq_refuse": test_refuse();
       "acq_accuracy": test_accuracy();
       "acq_layout": test_layout();
+      "acq_spectrum": test_spectrum();
       default: fail($sformatf("unknown test '%s'", test));
     endcase
 
     settle(10);
+    $display("code spectra: %0d frames compared, %0d outputs differ from the model", spectrum_frames,
+             spectrum_errors);
+    if (spectrum_frames == 0) fail("no code frame compared with the model");
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %s (%0d mismatches)", first_error, errors);
     $finish;
