@@ -76,6 +76,22 @@ int model_meas_running(void);
 int model_meas_epoch(void);
 int model_meas_dropped(void);
 int model_meas_period(void);
+int model_reg_write_cycle(int address, int data, int strb, long long index, long long handshake);
+int model_pps_level(long long cycle);
+int model_tm_mark(long long edge);
+int model_pps_quiet(long long first, long long last);
+int model_pps_fired(void);
+int model_pps_rises(void);
+int model_pps_skipped(void);
+int model_pps_mode(long long cycle);
+long long model_pps_origin(void);
+void model_chan_command(int channel, int command);
+int model_bj_status(int channel);
+int model_bj_failures(void);
+int model_sync_status(int channel);
+int model_sync_slews(void);
+int model_chan_faults(void);
+const char *model_chan_fault_reason(void);
 
 #ifdef __cplusplus
 }

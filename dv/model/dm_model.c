@@ -11,6 +11,13 @@ typedef struct {
   int capacity;
 } record_list_t;
 
+/* the bump-jump and sync models are linked only into the tests that list them */
+extern void chan_reset(void) __attribute__((weak));
+extern void chan_dump_record(record_t *record) __attribute__((weak));
+extern void chan_update(update_t *update) __attribute__((weak));
+extern void chan_event(int channel, int code, uint64_t *words) __attribute__((weak));
+extern void chan_mode_applied(int channel) __attribute__((weak));
+
 static record_list_t expected[MODEL_RINGS];
 static latch_t *latches;
 static int latch_count;
@@ -27,7 +34,16 @@ static void push_record(record_list_t *list, const record_t *record) {
   list->count++;
 }
 
-void model_emit_dump_record(const record_t *record) { push_record(&expected[RING_DUMP], record); }
+void model_emit_dump_record(const record_t *record) {
+  record_t copy = *record;
+  if (chan_dump_record) chan_dump_record(&copy);
+  push_record(&expected[RING_DUMP], &copy);
+}
+
+void model_emit_stale_dump_record(const record_t *record) { push_record(&expected[RING_DUMP], record); }
+
+/* records of the bump-jump and sync units on the event ring */
+void model_emit_chan_record(const record_t *record) { push_record(&expected[RING_EVENT], record); }
 
 void model_emit_meas_record(const record_t *record) { push_record(&expected[RING_MEAS], record); }
 
@@ -42,11 +58,16 @@ void model_emit_event(int channel, int code, uint64_t index, const uint64_t *wor
   if (words) {
     for (k = 0; k < 6; k++) record.word[2 + k] = words[k];
   }
+  if (chan_event) chan_event(channel, code, &record.word[2]);
   push_record(&expected[RING_EVENT], &record);
 }
 
 /* the loop processor finishes far inside UPDATE_LEAD, so every update is at its engine in time */
-void model_emit_update(const update_t *update) { engine_update(update); }
+void model_emit_update(const update_t *update) {
+  update_t copy = *update;
+  if (chan_update) chan_update(&copy);
+  engine_update(&copy);
+}
 
 void model_emit_latch(const latch_t *latch) {
   if (latch_count == latch_capacity) {
@@ -57,7 +78,10 @@ void model_emit_latch(const latch_t *latch) {
   time_latch(latch);
 }
 
-void model_emit_mode_applied(int channel) { regs_mode_applied(channel); }
+void model_emit_mode_applied(int channel) {
+  regs_mode_applied(channel);
+  if (chan_mode_applied) chan_mode_applied(channel);
+}
 
 void model_reset(void) {
   int ring;
@@ -67,6 +91,7 @@ void model_reset(void) {
   time_reset(MODEL_CHANNELS);
   engine_reset();
   trk_reset();
+  if (chan_reset) chan_reset();
 }
 
 void model_code_write(int word, int value) { model_code_store(word, (uint32_t)value); }

@@ -118,10 +118,12 @@ void trk_set_sync(int channel, int done, int polarity);
 void trk_set_secondary_code(int index, uint32_t code);
 void trk_set_secondary_select(int channel, int index);
 void trk_dump(const dump_t *dump);
+void trk_restart(int channel);
 uint32_t trk_status(int channel);
 
 /* outputs of the units, consumed by the top */
 void model_emit_dump_record(const record_t *record);
+void model_emit_stale_dump_record(const record_t *record);
 void model_emit_event(int channel, int code, uint64_t index, const uint64_t *words);
 void model_emit_update(const update_t *update);
 void model_emit_latch(const latch_t *latch);
@@ -141,6 +143,33 @@ void model_emit_meas_record(const record_t *record);
 void regs_mode_applied(int channel);
 void regs_meas_event(int late, int epoch, int dropped);
 void regs_start_late(int channel);
+uint32_t regs_value(uint32_t address);
+void regs_pps_fired(uint32_t qerr);
+void regs_pps_skipped(void);
+void regs_pps_armed(int armed);
+void regs_tm_mark(uint64_t index, uint32_t fraction);
+void regs_tm_missed(uint32_t missed);
+
+/* bump-jump and sync units */
+#define DM_MODEL_JUMP_LATE 1
+#define DM_MODEL_JUMP_EARLY 2
+void model_emit_chan_record(const record_t *record);
+void bj_reset(void);
+int bj_feed(const dump_t *dump, uint32_t trk_word);
+int bj_verified(int channel);
+uint32_t bj_status(int channel);
+void sync_reset(void);
+void sync_feed(const dump_t *dump, uint32_t trk_word);
+uint32_t sync_status(int channel);
+int sync_slews_sent(void);
+int chan_secondary_select(int channel);
+void chan_set_step(int channel, int dir);
+int chan_fault_count(void);
+const char *chan_fault_reason(void);
+
+/* PPS and time mark */
+void pps_global_apply(int mode, long long cycle);
+void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long handshake);
 
 #ifdef __cplusplus
 }

@@ -454,6 +454,12 @@ void engine_command(int op, int channel, uint64_t index, uint64_t start_index, c
     case OP_MODE: {
       uint64_t before = (ch->start.valid) ? ch->start.mode : ch->mode;
       mode = clamp_mode(mode);
+
+      /* the swap set of the replaced slots is fetched again, so the pending slew waits for it */
+      if (ch->mode_cmd.valid && ch->mode_cmd.slot_change && ch->mode_cmd.index < index && ch->slew.valid &&
+          ch->slew.index < index) {
+        ch->slew.index = index;
+      }
       ch->mode_cmd.valid = 1;
       ch->mode_cmd.older = 0;
       ch->mode_cmd.index = index;

@@ -63,8 +63,8 @@ static void build(void) {
   add(0x10004, 0x00010000u, 0, 0, REG_RO);
   add(0x10008, caps, 0, 0, REG_RO);
   add(0x1000C, 0, 0, 0, REG_UNDEFINED);
-  add(0x10010, 0, 0, 0x3ffff, 0);
-  add(0x10014, 0, 0x3ffff, 0, 0);
+  add(0x10010, 0, 0, 0x1fffff, 0);
+  add(0x10014, 0, 0x1fffff, 0, 0);
   add(0x10018, 0, 0, 0, REG_RO | REG_VOLATILE);
   add(0x1001C, 0, 0, 0, REG_RO);
   add(0x10020, 0, 0x1ffffff, 0, 0);
@@ -72,6 +72,7 @@ static void build(void) {
   add(0x10028, 0, 0x1ffffff, 0, 0);
   add(0x1002C, 0, 0x1ffffff, 0, 0);
   add(0x10030, 0, 0, 0, REG_RO | REG_VOLATILE);
+  add(0x10034, 0, 0xffffffffu, 0, 0);
 
   /* front end; the status, estimate, count and gain follow the signal */
   add(0x10040, 0x4, 0x7, 0, REG_SIDE_EFFECT);
@@ -105,6 +106,7 @@ static void build(void) {
   add(0x10244, 0, 0, 0, REG_RO);
   add(0x10248, 0, 0, 0, REG_RO);
   add(0x1024C, 0, 0, 0, REG_RO);
+  add(0x10250, 0, 0xffffffffu, 0, 0);
 
   /* acquisition; TWIDDLE_READY rises once the tables are filled after reset */
   add(0x10400, 0, 0, 0, REG_WO | REG_COMMAND);
@@ -140,7 +142,7 @@ static void build(void) {
     int flags = absent ? REG_RO : 0;
     add(base + 0x00, 0, 0, 0, REG_WO | REG_COMMAND);
     add(base + 0x04, 0, 0, absent ? 0 : 0x300, 0);
-    add(base + 0x08, 0, keep & 0x1ffffff, 0, flags);
+    add(base + 0x08, 0, keep & 0x13fffff, 0, flags);
     add(base + 0x0C, 0, keep, 0, flags);
     add(base + 0x10, 0, keep & 0xffff, 0, flags);
     add(base + 0x14, 0, keep & 0x0fff077f, 0, flags);
@@ -166,6 +168,8 @@ static void build(void) {
     add(base + 0x64, 0, 0, 0, REG_RO);
     add(base + 0x68, 0, 0, 0, REG_RO);
     add(base + 0x6C, 0, 0, 0, REG_RO);
+    add(base + 0x70, 0, 0, 0, REG_RO);
+    add(base + 0x74, 0, 0, 0, REG_RO);
   }
 }
 
@@ -284,6 +288,49 @@ void regs_start_late(int channel) {
   set_bits(0x10010, 1u << 12);
 }
 
+uint32_t regs_value(uint32_t address) { return value_at(address); }
+
+static void set_value(uint32_t address, uint32_t value) {
+  reg_t *r = find(address);
+  if (r) r->value = value;
+}
+
+void regs_pps_fired(uint32_t qerr) {
+  set_bits(0x10238, 1u << 8);
+  set_bits(0x10010, 1u << 13);
+  set_value(0x1023C, qerr);
+}
+
+void regs_pps_skipped(void) {
+  set_bits(0x10238, 1u << 9);
+  set_bits(0x10010, 1u << 14);
+}
+
+void regs_pps_armed(int armed) {
+  reg_t *r = find(0x10238);
+  if (r) r->value = (r->value & ~1u) | (armed ? 1u : 0u);
+}
+
+/* TM_TIME keeps the first mark until firmware clears CAPTURED */
+void regs_tm_mark(uint64_t index, uint32_t fraction) {
+  reg_t *status = find(0x10240);
+  set_bits(0x10010, 1u << 15);
+  if (!status) return;
+  if (status->value & (1u << 8)) {
+    status->value |= 1u << 9;
+    return;
+  }
+  status->value |= 1u << 8;
+  set_value(0x10244, (uint32_t)index);
+  set_value(0x10248, (uint32_t)(index >> 32));
+  set_value(0x1024C, fraction);
+}
+
+void regs_tm_missed(uint32_t missed) {
+  reg_t *status = find(0x10240);
+  if (status) status->value = (status->value & ~0xff0000u) | ((missed & 0xff) << 16);
+}
+
 static void load_loop_words(int channel, uint32_t base) {
   int word;
   for (word = 0; word < 10; word++) trk_config(channel, word, value_at(base + 0x14 + 4 * (uint32_t)word));
@@ -337,7 +384,10 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
   }
   engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
                  (int32_t)value_at(base + 0x58), mode, slew);
+  if (op == OP_START || op == OP_STOP) trk_restart(channel);
 }
+
+static long long write_cycle = -1;
 
 /* a write with the sample index of its handshake; commands act on the page as it was */
 int model_reg_write_at(int address, int data, int strb, long long index) {
@@ -351,10 +401,26 @@ int model_reg_write_at(int address, int data, int strb, long long index) {
     uint64_t origin = ((uint64_t)value_at(0x10208) << 32) | value_at(0x10204);
     if (data & 1) time_start(origin, (uint64_t)index);
     if (data & 2) time_stop((uint64_t)index);
-    if (data & 4) time_apply(value_at(0x1020C), (uint64_t)index);
+    if (data & 4) {
+      pps_global_apply((int)(value_at(0x10220) & 3), write_cycle);
+      time_apply(value_at(0x1020C), (uint64_t)index);
+    }
   }
   resp = model_reg_write(address, data, strb);
+  if (resp == RESP_OKAY && a == 0x1022C) {
+    pps_arm((uint64_t)(uint32_t)data, value_at(0x10228), value_at(0x10224),
+            write_cycle >= 0 ? write_cycle : model_fe_input_cycle(index) + 1);
+  }
   if (resp == RESP_OKAY && a >= 0x10020 && a <= 0x1002C) trk_set_secondary_code((int)((a - 0x10020) >> 2), (uint32_t)data);
+  return resp;
+}
+
+/* as model_reg_write_at, with the handshake cycle for the units that count cycles */
+int model_reg_write_cycle(int address, int data, int strb, long long index, long long handshake) {
+  int resp;
+  write_cycle = handshake;
+  resp = model_reg_write_at(address, data, strb, index);
+  write_cycle = -1;
   return resp;
 }
 

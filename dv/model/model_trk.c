@@ -9,12 +9,29 @@ static int sync_done[MODEL_CHANNELS];
 static int sync_polarity[MODEL_CHANNELS];
 static uint32_t secondary_codes[4];
 static int secondary_select[MODEL_CHANNELS];
+static int stale[MODEL_CHANNELS];
 
 void trk_reset(void) {
   int channel;
   for (channel = 0; channel < MODEL_CHANNELS; channel++) trk_loop_reset(&loops[channel]);
   memset(sync_done, 0, sizeof(sync_done));
   memset(sync_polarity, 0, sizeof(sync_polarity));
+  memset(stale, 0, sizeof(stale));
+}
+
+void trk_set_verified(int channel, int verified) {
+  if (channel >= 0 && channel < MODEL_CHANNELS) trk_loop_verify(&loops[channel], verified);
+}
+
+void trk_set_step(int channel, int dir) {
+  if (channel >= 0 && channel < MODEL_CHANNELS) trk_loop_step(&loops[channel], dir);
+}
+
+/* a START or STOP keeps the old run away from the loops until the START dump */
+void trk_restart(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return;
+  stale[channel] = 1;
+  trk_loop_restart(&loops[channel]);
 }
 
 void trk_config(int channel, int word, uint32_t value) {
@@ -65,6 +82,16 @@ static void emit_record(const uint64_t *words, int count, int ring) {
   }
 }
 
+/* a stale dump is recorded but never reaches the bump-jump and sync units */
+static void emit_record_unfed(const uint64_t *words) {
+  record_t record;
+  memset(&record, 0, sizeof(record));
+  record.ring = RING_DUMP;
+  record.words = TRK_RECORD_WORDS;
+  memcpy(record.word, words, sizeof(uint64_t) * TRK_RECORD_WORDS);
+  model_emit_stale_dump_record(&record);
+}
+
 /* the loop arithmetic is the loop processor's own model */
 void trk_dump(const dump_t *dump) {
   int channel = dump->channel;
@@ -78,6 +105,14 @@ void trk_dump(const dump_t *dump) {
   int k;
 
   convert(dump, &in);
+  if (stale[channel] && (dump->flags & DUMP_START)) stale[channel] = 0;
+  if (stale[channel]) {
+    trk_loop_partial(loop, &in);
+    trk_dump_record(&in, NULL, record);
+    emit_record_unfed(record);
+    model_status_changed(channel, dump->first_index + dump->length, trk_loop_status(loop));
+    return;
+  }
   if (dump->flags & DUMP_PARTIAL) {
     trk_loop_partial(loop, &in);
     trk_dump_record(&in, NULL, record);

@@ -234,3 +234,75 @@
       fail($sformatf("%0d records differ from the model in %0d words", record_mismatches, word_mismatches));
     end
   endfunction
+
+  // pps against the model in every cycle while a test asks for it
+  import "DPI-C" function int model_pps_level(input longint cycle);
+  import "DPI-C" function int model_pps_fired();
+  import "DPI-C" function int model_pps_rises();
+  import "DPI-C" function int model_pps_skipped();
+  import "DPI-C" function longint model_pps_origin();
+
+  bit pps_check;
+  longint pps_cycles_checked;
+  int pps_rises;
+  logic pps_before;
+
+  always @(negedge clk) begin
+    if (pps_check && rst_n) begin
+      automatic int expected = model_pps_level(longint'(cycle));
+      if (pps !== 1'(expected)) begin
+        fail($sformatf("pps is %b in cycle %0d (sample %0d, slot %0d), model %0d", pps, cycle,
+                       (longint'(cycle) - model_pps_origin()) >>> 3, (longint'(cycle) - model_pps_origin()) & 7,
+                       expected));
+      end
+      if (pps === 1'b1 && pps_before !== 1'b1) pps_rises <= pps_rises + 1;
+      pps_cycles_checked <= pps_cycles_checked + 1;
+    end
+    pps_before <= pps;
+  end
+
+  // a record of a ring as it stands in memory
+  task automatic ring_record(input int ring, input int index, output logic [63:0] words[16]);
+    int slot = index & ((1 << ring_log2[ring]) - 1);
+    longint unsigned address = ring_base[ring] + longint'(slot) * longint'(ring_slot_bytes(ring));
+    foreach (words[w]) words[w] = w < ring_words(ring) ? memory.read64(address + 8 * w) : 64'd0;
+  endtask
+
+  // every time-mark stamp against the true time of its mark: 0 <= stamp - t < 1/8 sample
+  typedef struct {
+    longint stamp_edge;
+    real time_cycles;
+  } mark_sent_t;
+
+  mark_sent_t marks_sent[$];
+  int marks_bounded;
+  int marks_scanned;
+
+  task automatic check_mark_stamps();
+    logic [63:0] words[16];
+    while (marks_scanned < ring_checked[3]) begin
+      ring_record(3, marks_scanned, words);
+      if (words[0][3:0] == 4'd4 && words[0][23:16] == 8'h22) begin
+        longint edge_cycle = model_pps_origin() + 8 * longint'(words[1]) + longint'(words[3][31:29]);
+        bit found = 0;
+        if (words[2] !== words[1] || words[3][28:0] != 29'd0 || words[3][63:32] != 32'd0) begin
+          fail($sformatf("time-mark record %0d has words %h %h %h", marks_scanned, words[1], words[2], words[3]));
+        end
+        foreach (marks_sent[k]) begin
+          if (marks_sent[k].stamp_edge == edge_cycle) begin
+            real late = real'(edge_cycle) - marks_sent[k].time_cycles;
+            found = 1;
+            if (late < 0.0 || late >= 1.0) begin
+              fail($sformatf("time-mark stamp %0d.%0d/8 is %0.4f sample after its mark", words[1], words[3][31:29],
+                             late / 8.0));
+            end
+            marks_bounded++;
+          end
+        end
+        if (!found) fail($sformatf("time-mark record %0d stamps cycle %0d, where no mark was sent", marks_scanned, edge_cycle));
+      end
+      marks_scanned++;
+    end
+  endtask
+
+  `include "scoreboard_chan.svh"

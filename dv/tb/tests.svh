@@ -12,21 +12,21 @@
   int unmapped[] = '{
       'h0D800,
       'h0FFFC,
-      'h10034,
+      'h10038,
       'h1003C,
       'h10068,
       'h1007C,
       'h10080,
       'h101FC,
       'h1021C,
-      'h10250,
+      'h10254,
       'h10424,
       'h105FC,
       'h10630,
       'h106FC,
       'h10700,
       'h10FFC,
-      'h11070,
+      'h11078,
       'h1107C,
       'h11FFC,
       'h12000,
@@ -1337,6 +1337,9 @@
              epochs[1], epochs[2], freed, EPOCH_RECORDS - freed);
   endtask
 
+  `include "tests_pps.svh"
+  `include "tests_chan.svh"
+
   task automatic run_test(input string name);
     case (name)
       "reg_reset": test_reg_reset();
@@ -1353,6 +1356,8 @@
       "acq_irq": test_acq_irq();
       "acq_e1": test_acq_e1();
       "ring_full_32": test_ring_full_32();
+      "chan_gps_track", "chan_replicas", "chan_mode_regs", "chan_acq_gps", "bj_top_early", "bj_top_queue", "bj_top_late", "bj_top_fail", "bj_top_meet", "sync_coh": run_chan_test(name);
+      "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced": run_pps_ring_test(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
     scoreboard_verdict();
