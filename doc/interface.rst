@@ -559,7 +559,9 @@ global span and dwell settings. A search is refused while the twiddle tables
 are being filled after reset, while a capture runs, and while another search
 runs. A capture is refused while a search still reads the snapshot.
 ``acq.rst`` states the rules exactly. A refused command sets a status flag and
-writes an acquisition record with REFUSED set.
+writes an acquisition record with REFUSED set. The response to an ACQ_CMD
+write can be delayed while the engine's queue of refused records is full, and
+the command then takes the sample index of the cycle in which it is performed.
 
 Requests that meet
 ------------------

@@ -105,6 +105,9 @@ handshake.
    * - code memory read
      - ``s_axil_rvalid`` in the cycle after ``cm_rvalid``, at least 7 cycles
        after the address handshake
+   * - ACQ_CMD write
+     - ``s_axil_bvalid`` 2 cycles after the handshake cycle, one cycle later
+       for each cycle that the write waits
    * - unmapped or refused code memory access
      - as a register access
 
@@ -118,6 +121,17 @@ a write accepted in a later cycle is not seen. The same order holds in the code
 memory window, where a read and a write accepted in the same cycle are passed
 to ``dm_codemem`` read first, and requests accepted in different cycles are
 passed in the order of their acceptance.
+
+A write to ACQ_CMD can wait before it is performed. ``dm_acq`` raises
+``acq_cmd_hold`` while a further command could overflow its queue of refused
+records, and no command pulse may follow a cycle in which ``acq_cmd_hold`` is
+high. A write to ACQ_CMD, whatever its data and strobes, is therefore
+performed at the end of the first cycle after its handshake cycle in which
+``acq_cmd_hold`` is low, and its response follows in the next cycle. While
+the write waits, ``s_axil_awready`` and ``s_axil_wready`` stay low as for any
+write in progress, no command pulse is given and reads are served as usual. A
+write that has waited takes as its sample index the value of ``sample_index``
+in the cycle in which it is performed.
 
 Reset
 ~~~~~
@@ -680,7 +694,7 @@ Acquisition registers
      - ACQ_CMD
      - WO
      -
-     - [0] CAPTURE, [1] SEARCH
+     - [0] CAPTURE, [1] SEARCH, a write waits while ``acq_cmd_hold`` is high
    * - 0x10404
      - ACQ_STATUS
      - RO, W1C
@@ -763,7 +777,9 @@ Acquisition registers
 ACQ_CMD.CAPTURE pulses ``capture_start`` with ACQ_CAPTURE on
 ``capture_index``, ACQ_CAPTURE_DWELLS on ``capture_dwells`` and the sample
 index of the write on ``acq_cmd_index``. ACQ_CMD.SEARCH pulses
-``search_start`` with the fields of ACQ_SEARCH and ACQ_CENTRE. A search uses
+``search_start`` with the fields of ACQ_SEARCH and ACQ_CENTRE. While
+``acq_cmd_hold`` is high, an ACQ_CMD write waits as described under
+Transfers and timing. A search uses
 the active ACQ_SPAN and ACQ_DWELLS, which follow the global shadow rules.
 ``acq.rst`` gives the rules by which ``dm_acq`` refuses a command and the
 ranges it accepts.
@@ -1364,6 +1380,11 @@ engine *e* at field *e*.
      - in
      - ``dm_acq``
      - acquisition status and events
+   * - ``acq_cmd_hold``
+     - in
+     - ``dm_acq``
+     - ``cmd_hold``, no acquisition command pulse in the next cycle (level),
+       holds ACQ_CMD writes
    * - ``ring_base``, ``ring_size``, ``ring_enable``, ``ring_restart``,
        ``ring_cons``, ``coal_count``, ``coal_time``, ``coal_clear``
      - out
@@ -1391,7 +1412,10 @@ after a command on the bus, a SLEW of the requested channel, chips and
 sample index in the same cycle, or no command for a page that the build
 lacks or a void request, and no SLEW while the channel's SLEW_PENDING was set.
 It also asserts that ``chan_restart_valid`` marks exactly the START and STOP
-commands on the bus, with their channel.
+commands on the bus, with their channel, that an ACQ_CMD write is answered in
+the cycle after the first cycle of its execute stage with ``acq_cmd_hold``
+low and not before, and that no ``capture_start`` or ``search_start`` pulse
+follows a cycle with ``acq_cmd_hold`` high.
 
 The unit testbench ``dv/unit/regs`` drives ``dm_regs`` of a two-engine build
 (16 channels) with an eight-cycle sample strobe, random page writes and
@@ -1403,6 +1427,10 @@ with all its operands, every ``chan_restart_valid`` pulse, the cycle of every
 ``sync_slew_ready``, and the active PILOT_REPLICA after a START. It also
 checks SYNC_CFG, PPS_PERIOD_FRAC, TM_STATUS.MISSED, CH_BJ_STATUS,
 CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``.
+In ``regs_acq_hold`` the testbench raises ``acq_cmd_hold`` in random
+stretches instead of sending slew requests, and the model also predicts every
+``capture_start`` and ``search_start`` pulse with its operands and
+``acq_cmd_index``, and the cycle and response of every write.
 
 .. list-table::
    :header-rows: 1
@@ -1427,3 +1455,14 @@ CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``.
      - all checks, each request discarded or held as the model predicts, and
        at least one discarded after a restart, one on a stale channel and one
        held
+   * - ``regs_acq_hold``
+     - 3,000 writes with gaps of up to 3 cycles, half of them to ACQ_CMD
+       (one, none or both command bits) and the rest to the acquisition
+       operands, an unmapped acquisition offset and the pages of present
+       channels, 5% with partial strobes, a register read during 30% of the
+       ACQ_CMD writes, and ``acq_cmd_hold`` high for 1 to 61 cycles and low
+       for 1 to 13 cycles at a time
+     - all checks, every write answered in order in the cycle the model
+       predicts, at least one ACQ_CMD write held for 10 cycles or more, one
+       held across a change of ``sample_index`` and one read answered while
+       a write waits

@@ -153,6 +153,7 @@ module dm_regs #(
     input         search_done,
     input         cmd_refused,
     input         capture_late,
+    input         acq_cmd_hold,
 
     output [111:0] ring_base,
     output [ 19:0] ring_size,
@@ -192,6 +193,7 @@ module dm_regs #(
   wire time_rd_hit;
   wire acq_wr_hit;
   wire acq_wr_error;
+  wire acq_wr_wait;
   wire [31:0] acq_rd_data;
   wire acq_rd_hit;
   wire fe_wr_hit;
@@ -255,6 +257,7 @@ module dm_regs #(
       .reg_wr_index  (reg_wr_index),
       .reg_wr_hit    (wr_hit_any),
       .reg_wr_error  (wr_error_any),
+      .reg_wr_wait   (acq_wr_wait),
       .reg_rd_valid  (reg_rd_valid),
       .reg_rd_addr   (reg_rd_addr),
       .reg_rd_data   (rd_data_any),
@@ -351,6 +354,7 @@ module dm_regs #(
       .reg_wr_index    (reg_wr_index),
       .reg_wr_hit      (acq_wr_hit),
       .reg_wr_error    (acq_wr_error),
+      .reg_wr_wait     (acq_wr_wait),
       .reg_rd_valid    (reg_rd_valid),
       .reg_rd_addr     (reg_rd_addr),
       .reg_rd_data     (acq_rd_data),
@@ -375,7 +379,8 @@ module dm_regs #(
       .capture_done    (capture_done),
       .search_done     (search_done),
       .cmd_refused     (cmd_refused),
-      .capture_late    (capture_late)
+      .capture_late    (capture_late),
+      .acq_cmd_hold    (acq_cmd_hold)
   );
 
   dm_regs_overrun #(

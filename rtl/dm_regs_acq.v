@@ -8,6 +8,7 @@ module dm_regs_acq (
     input      [63:0] reg_wr_index,
     output            reg_wr_hit,
     output            reg_wr_error,
+    output            reg_wr_wait,
     input             reg_rd_valid,
     input      [14:0] reg_rd_addr,
     output reg [31:0] reg_rd_data,
@@ -34,7 +35,8 @@ module dm_regs_acq (
     input         capture_done,
     input         search_done,
     input         cmd_refused,
-    input         capture_late
+    input         capture_late,
+    input         acq_cmd_hold
 );
 
   // 0x10400 to 0x105ff in words
@@ -105,6 +107,9 @@ module dm_regs_acq (
 
   assign reg_wr_hit   = mapped(wr_tag, wr_offset);
   assign reg_wr_error = acq_cmd_write & acq_cmd_bad;
+
+  // decoded from the address alone, because the slave gates reg_wr_valid with it
+  assign reg_wr_wait  = acq_cmd_hold && wr_tag == TAG_ACQ && wr_offset == OFF_ACQ_CMD;
 
   reg capture_start_reg;
   reg search_start_reg;

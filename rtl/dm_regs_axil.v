@@ -38,6 +38,7 @@ module dm_regs_axil (
     output [63:0] reg_wr_index,
     input         reg_wr_hit,
     input         reg_wr_error,
+    input         reg_wr_wait,
     output        reg_rd_valid,
     output [14:0] reg_rd_addr,
     input  [31:0] reg_rd_data,
@@ -87,6 +88,7 @@ module dm_regs_axil (
   reg [31:0] ex_data_reg;
   reg ex_strobe_ok_reg;
   reg [63:0] ex_index_reg;
+  reg ex_waited_reg;
 
   // write response
   reg wr_busy_reg;
@@ -148,9 +150,11 @@ module dm_regs_axil (
   wire [3:0] pair_strb = w_full_reg ? w_strb_reg : s_axil_wstrb;
 
   // execute stage decode
+  wire ex_hold = ex_valid_reg & reg_wr_wait;
+  wire ex_go = ex_valid_reg & ~reg_wr_wait;
   wire ex_code = is_code(ex_addr_reg);
   wire ex_code_ok = ex_code & code_in_range(ex_addr_reg[CODE_WORD_W-1:0]) & ex_strobe_ok_reg;
-  wire code_wr_create = ex_valid_reg & ex_code_ok;
+  wire code_wr_create = ex_go & ex_code_ok;
 
   // read decode stage
   wire rd_code = is_code(rd_addr_reg);
@@ -168,7 +172,7 @@ module dm_regs_axil (
     wr_code_wait_next = wr_code_wait_reg;
     b_valid_next = b_valid_reg & ~s_axil_bready;
     b_resp_next = b_resp_reg;
-    if (ex_valid_reg) begin
+    if (ex_go) begin
       if (ex_code_ok) begin
         wr_code_wait_next = 1'b1;
       end else begin
@@ -252,6 +256,7 @@ module dm_regs_axil (
       w_ready_reg <= 1'b0;
       w_full_reg <= 1'b0;
       ex_valid_reg <= 1'b0;
+      ex_waited_reg <= 1'b0;
       wr_busy_reg <= 1'b0;
       wr_code_wait_reg <= 1'b0;
       b_valid_reg <= 1'b0;
@@ -273,7 +278,8 @@ module dm_regs_axil (
       aw_full_reg <= aw_full_next;
       w_ready_reg <= w_ready_next;
       w_full_reg <= w_full_next;
-      ex_valid_reg <= pair;
+      ex_valid_reg <= pair | ex_hold;
+      ex_waited_reg <= ex_hold;
       wr_busy_reg <= wr_busy_next;
       wr_code_wait_reg <= wr_code_wait_next;
       b_valid_reg <= b_valid_next;
@@ -345,10 +351,11 @@ module dm_regs_axil (
   assign cm_addr = cm_addr_reg;
   assign cm_wdata = cm_wdata_reg;
 
-  assign reg_wr_valid = ex_valid_reg & ~ex_code & ex_strobe_ok_reg;
+  // a write that waited takes the sample index of the cycle it is performed in
+  assign reg_wr_valid = ex_go & ~ex_code & ex_strobe_ok_reg;
   assign reg_wr_addr = ex_addr_reg;
   assign reg_wr_data = ex_data_reg;
-  assign reg_wr_index = ex_index_reg;
+  assign reg_wr_index = ex_waited_reg ? sample_index : ex_index_reg;
   assign reg_rd_valid = rd_decode_reg & ~rd_code;
   assign reg_rd_addr = rd_addr_reg;
 

@@ -214,6 +214,7 @@ module dm_top #(
   wire                   search_done;
   wire                   cmd_refused;
   wire                   capture_late;
+  wire                   acq_cmd_hold;
 
   // records
   wire                   meas_rec_valid;
@@ -720,6 +721,7 @@ module dm_top #(
       .search_done     (search_done),
       .cmd_refused     (cmd_refused),
       .capture_late    (capture_late),
+      .cmd_hold        (acq_cmd_hold),
       .m_code_valid    (code_acq_valid),
       .m_code_ready    (code_acq_ready),
       .m_code_addr     (code_acq_addr),
@@ -939,6 +941,7 @@ module dm_top #(
       .search_done         (search_done),
       .cmd_refused         (cmd_refused),
       .capture_late        (capture_late),
+      .acq_cmd_hold        (acq_cmd_hold),
       .ring_base           (ring_base),
       .ring_size           (ring_size),
       .ring_enable         (ring_enable),

@@ -32,6 +32,9 @@ module dm_regs_checker #(
     input [           2:0] cmd_op,
     input [          63:0] cmd_index,
     input [          63:0] cmd_slew,
+    input                  capture_start,
+    input                  search_start,
+    input                  acq_cmd_hold,
     input                  sync_slew_valid,
     input                  sync_slew_ready,
     input [           4:0] sync_slew_channel,
@@ -49,6 +52,7 @@ module dm_regs_checker #(
   localparam logic [2:0] OP_START = 3'd1;
   localparam logic [2:0] OP_STOP = 3'd2;
   localparam logic [2:0] OP_SLEW = 3'd3;
+  localparam logic [16:0] ADDR_ACQ_CMD = 17'h10400;
 
   // a sync slew goes out in cycle t0(c) + 9 of a sample c with no firmware command
   localparam int WINDOW_LAST = 9;
@@ -73,6 +77,15 @@ module dm_regs_checker #(
   // the cycle in which both halves of a write have been accepted
   wire write_paired = (aw_waiting || aw_fire) && (w_waiting || w_fire);
   wire [16:0] paired_addr = aw_fire ? s_axil_awaddr : aw_addr_held;
+  wire paired_acq_cmd = write_paired && paired_addr[16:2] == ADDR_ACQ_CMD[16:2];
+
+  // an ACQ_CMD write in its execute stage
+  logic acq_cmd_executing;
+  always_ff @(posedge clk) begin
+    if (!rst_n) acq_cmd_executing <= 1'b0;
+    else if (paired_acq_cmd) acq_cmd_executing <= 1'b1;
+    else if (!acq_cmd_hold) acq_cmd_executing <= 1'b0;
+  end
 
   // request and response bookkeeping
   always_ff @(posedge clk) begin
@@ -154,7 +167,23 @@ module dm_regs_checker #(
 
   a_register_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_paired && paired_addr[16] |-> ##REGISTER_WRITE_CYCLES s_axil_bvalid);
+    write_paired && paired_addr[16] && !paired_acq_cmd |-> ##REGISTER_WRITE_CYCLES s_axil_bvalid);
+
+  // ACQ_CMD waits in its execute stage while acq_cmd_hold is high
+  a_acq_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_cmd_executing && acq_cmd_hold |=> !s_axil_bvalid && !capture_start && !search_start);
+
+  a_acq_cmd_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_cmd_executing && !acq_cmd_hold |=> s_axil_bvalid);
+
+  a_acq_cmd_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_cmd_hold |=> !capture_start && !search_start);
+
+  c_acq_cmd_held :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_cmd_executing && acq_cmd_hold);
 
   // code memory port
   a_cm_hold :

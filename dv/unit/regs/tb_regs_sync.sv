@@ -49,6 +49,15 @@ module tb_regs_sync;
   localparam int PAGE_BASE = 'h11000;
   localparam int PAGE_STRIDE = 'h80;
 
+  // acquisition addresses
+  localparam int ADDR_ACQ_CMD = 'h10400;
+  localparam int ADDR_ACQ_CAPTURE_LO = 'h10408;
+  localparam int ADDR_ACQ_CAPTURE_HI = 'h1040C;
+  localparam int ADDR_ACQ_CAPTURE_DWELLS = 'h10410;
+  localparam int ADDR_ACQ_SEARCH = 'h10414;
+  localparam int ADDR_ACQ_CENTRE = 'h10418;
+  localparam int ADDR_ACQ_UNMAPPED = 'h10424;
+
   string mode;
   int    accesses;
   int    request_pct;
@@ -107,6 +116,18 @@ module tb_regs_sync;
   wire [4:0] chan_restart_channel;
   logic [31:0] trk_stale;
   logic [4*CHANNELS-1:0] ch_state;
+
+  logic acq_cmd_hold;
+  wire capture_start;
+  wire [63:0] capture_index;
+  wire [2:0] capture_dwells;
+  wire search_start;
+  wire [7:0] search_slot_a;
+  wire [7:0] search_slot_b;
+  wire search_two_codes;
+  wire search_bpsk;
+  wire [31:0] search_centre;
+  wire [63:0] acq_cmd_index;
 
   always #1 clk = ~clk;
 
@@ -236,16 +257,16 @@ module tb_regs_sync;
       .tm_valid            (1'b0),
       .tm_time             (96'd0),
       .tm_missed           (tm_missed),
-      .capture_start       (),
-      .capture_index       (),
-      .capture_dwells      (),
-      .search_start        (),
-      .search_slot_a       (),
-      .search_slot_b       (),
-      .search_two_codes    (),
-      .search_bpsk         (),
-      .search_centre       (),
-      .acq_cmd_index       (),
+      .capture_start       (capture_start),
+      .capture_index       (capture_index),
+      .capture_dwells      (capture_dwells),
+      .search_start        (search_start),
+      .search_slot_a       (search_slot_a),
+      .search_slot_b       (search_slot_b),
+      .search_two_codes    (search_two_codes),
+      .search_bpsk         (search_bpsk),
+      .search_centre       (search_centre),
+      .acq_cmd_index       (acq_cmd_index),
       .acq_half_span       (),
       .acq_dwells          (),
       .twiddle_ready       (1'b0),
@@ -255,6 +276,7 @@ module tb_regs_sync;
       .search_done         (1'b0),
       .cmd_refused         (1'b0),
       .capture_late        (1'b0),
+      .acq_cmd_hold        (acq_cmd_hold),
       .ring_base           (),
       .ring_size           (),
       .ring_enable         (),
@@ -492,6 +514,158 @@ module tb_regs_sync;
   endtask
 
   // ------------------------------------------------------------------
+  // model of the ACQ_CMD hold, written from registers.rst
+  typedef struct {
+    longint     cycle;
+    logic [1:0] response;
+  } response_t;
+
+  bit acq_checks;
+  bit acq_executing;
+  bit acq_waited;
+  int acq_address;
+  logic [31:0] acq_data;
+  logic [3:0] acq_strobe;
+  logic [63:0] acq_index;
+  bit acq_hold_before;
+  bit pulse_due;
+  bit capture_due;
+  logic [63:0] index_due;
+  logic [63:0] model_capture;
+  logic [2:0] model_dwells;
+  logic [17:0] model_search;
+  logic [31:0] model_centre;
+  response_t responses[$];
+  longint writes_issued;
+  longint writes_answered;
+  longint writes_held;
+  longint held_cycles;
+  longint longest_wait;
+  longint held_index_moved;
+  longint acq_pulses;
+  longint reads_while_held;
+  longint wait_start;
+
+  function automatic logic [1:0] write_response(input int address, input logic [31:0] data,
+                                                input logic [3:0] strobe);
+    int offset;
+    if (strobe != 4'hf) return RESP_SLVERR;
+    if (address == ADDR_ACQ_CMD) return data[1:0] == 2'b11 ? RESP_SLVERR : RESP_OKAY;
+    if (address == ADDR_ACQ_UNMAPPED) return RESP_SLVERR;
+    if (address >= PAGE_BASE) begin
+      offset = (address - PAGE_BASE) % PAGE_STRIDE;
+      if (offset == OFF_CMD && $countones(data[3:0]) > 1) return RESP_SLVERR;
+    end
+    return RESP_OKAY;
+  endfunction
+
+  task automatic acq_write_paired(input logic [16:0] address, input logic [31:0] data,
+                                  input logic [3:0] strobe);
+    acq_executing = 1;
+    acq_waited = 0;
+    acq_address = int'(address);
+    acq_data = data;
+    acq_strobe = strobe;
+    acq_index = sample_index;
+  endtask
+
+  // the write performed at the end of this cycle
+  task automatic acq_perform();
+    if (acq_checks)
+      responses.push_back('{cycle + 1, write_response(acq_address, acq_data, acq_strobe)});
+    acq_executing = 0;
+    if (acq_waited) begin
+      writes_held++;
+      if (cycle - wait_start > longest_wait) longest_wait = cycle - wait_start;
+      if (sample_index != acq_index) held_index_moved++;
+    end
+    if (acq_strobe != 4'hf) return;
+    case (acq_address)
+      ADDR_ACQ_CMD:
+      if (acq_data[1:0] == 2'b01 || acq_data[1:0] == 2'b10) begin
+        pulse_due = 1;
+        capture_due = acq_data[0];
+        index_due = acq_waited ? sample_index : acq_index;
+      end
+      ADDR_ACQ_CAPTURE_LO: model_capture[31:0] = acq_data;
+      ADDR_ACQ_CAPTURE_HI: model_capture[63:32] = acq_data;
+      ADDR_ACQ_CAPTURE_DWELLS: model_dwells = acq_data[2:0];
+      ADDR_ACQ_SEARCH: model_search = acq_data[17:0];
+      ADDR_ACQ_CENTRE: model_centre = acq_data;
+      default: ;
+    endcase
+  endtask
+
+  task automatic acq_step();
+    response_t head;
+
+    // acquisition command pulses of the cycle that ended
+    if (acq_hold_before && (capture_start || search_start))
+      fail("acquisition command pulse after a cycle with acq_cmd_hold high");
+    if (capture_start !== (pulse_due && capture_due) ||
+        search_start !== (pulse_due && !capture_due))
+      fail($sformatf("capture_start %b search_start %b, model %b %b", capture_start, search_start,
+                     pulse_due && capture_due, pulse_due && !capture_due));
+    else if (pulse_due) begin
+      acq_pulses++;
+      if (acq_cmd_index !== index_due)
+        fail($sformatf("acq_cmd_index %0d, model %0d", acq_cmd_index, index_due));
+      if (capture_index !== model_capture || capture_dwells !== model_dwells)
+        fail("capture operands differ from the registers");
+      if ({search_bpsk, search_two_codes, search_slot_b, search_slot_a} !== model_search ||
+          search_centre !== model_centre)
+        fail("search operands differ from the registers");
+    end
+    pulse_due = 0;
+
+    // write responses in order, each in the cycle after the write is performed
+    if (acq_checks) begin
+      if (bvalid === 1'b1 && bready) begin
+        if (responses.size() == 0) fail("write response with none due");
+        else begin
+          head = responses.pop_front();
+          if (head.cycle != cycle)
+            fail($sformatf("write response in cycle %0d, model %0d", cycle, head.cycle));
+          if (bresp !== head.response)
+            fail($sformatf("write response %0d, model %0d", bresp, head.response));
+          writes_answered++;
+        end
+      end else if (responses.size() != 0 && responses[0].cycle <= cycle)
+        fail($sformatf("write response due in cycle %0d missing", responses[0].cycle));
+      if (acq_executing && (awready !== 1'b0 || wready !== 1'b0))
+        fail("write channel ready while a write is in progress");
+    end
+
+    // the execute stage: ACQ_CMD waits while acq_cmd_hold is high
+    if (acq_executing) begin
+      if (acq_address == ADDR_ACQ_CMD && acq_cmd_hold) begin
+        if (!acq_waited) wait_start = cycle;
+        acq_waited = 1;
+        held_cycles++;
+      end else acq_perform();
+    end
+    acq_hold_before = acq_cmd_hold;
+  endtask
+
+  // acq_cmd_hold in random stretches
+  bit hold_running;
+  int hold_left;
+
+  task automatic drive_hold();
+    if (hold_left > 0) begin
+      hold_left--;
+      return;
+    end
+    if (acq_cmd_hold) begin
+      acq_cmd_hold <= 1'b0;
+      hold_left = $urandom_range(12, 0);
+    end else begin
+      acq_cmd_hold <= 1'b1;
+      hold_left = chance(20) ? $urandom_range(60, 10) : $urandom_range(9, 0);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // the clocked model
   always @(posedge clk) begin
     cycle++;
@@ -502,6 +676,7 @@ module tb_regs_sync;
       if (reset_end < 0) reset_end = cycle;
       // outputs in the cycle that just ended
       check_outputs();
+      acq_step();
       // a START or STOP on the bus voids a request that is up and not taken
       if (expected_restart.exists(
               cycle
@@ -543,6 +718,7 @@ module tb_regs_sync;
             pending_write = 0;
           end
           write_handshake(aw_seen_addr, w_seen_data, w_seen_strb);
+          acq_write_paired(aw_seen_addr, w_seen_data, w_seen_strb);
           aw_seen = 0;
           w_seen  = 0;
         end else begin
@@ -554,6 +730,8 @@ module tb_regs_sync;
           w_seen  = w_seen || w_now;
         end
       end
+
+      if (hold_running) drive_hold();
 
       // engine SLEW_PENDING and dm_trk stale bits
       if (chance(state_pct)) ch_state[4*$urandom_range(CHANNELS-1, 0)+2] <= $urandom_range(1, 0);
@@ -594,6 +772,7 @@ module tb_regs_sync;
   // host
   task automatic host_write(input int address, input logic [31:0] data, input logic [3:0] strobe,
                             output logic [1:0] response);
+    writes_issued++;
     @(posedge clk);
     awvalid <= 1'b1;
     awaddr  <= 17'(address);
@@ -790,6 +969,61 @@ module tb_regs_sync;
       host_write(PAGE_BASE + PAGE_STRIDE * channel + OFF_CMD, 32'h8, 4'hf, response);
   endtask
 
+  // ACQ_CMD writes among other writes while acq_cmd_hold comes and goes
+  localparam int ACQ_OPERANDS[6] = '{
+      ADDR_ACQ_CAPTURE_LO,
+      ADDR_ACQ_CAPTURE_HI,
+      ADDR_ACQ_CAPTURE_DWELLS,
+      ADDR_ACQ_SEARCH,
+      ADDR_ACQ_CENTRE,
+      ADDR_ACQ_UNMAPPED
+  };
+
+  task automatic hold_traffic();
+    logic [1:0] response;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    int address;
+    int channel;
+    for (int n = 0; n < accesses; n++) begin
+      strobe = chance(5) ? 4'($urandom_range(14, 0)) : 4'hf;
+      channel = $urandom_range(CHANNELS - 1, 0);
+      case ($urandom_range(9, 0))
+        0, 1, 2, 3, 4: begin
+          address = ADDR_ACQ_CMD;
+          data = chance(10) ? 32'h3 : chance(10) ? 32'h0 : 32'd1 << $urandom_range(1, 0);
+        end
+        5, 6: begin
+          address = ACQ_OPERANDS[$urandom_range(5, 0)];
+          data = $urandom();
+        end
+        7: begin
+          address = PAGE_BASE + PAGE_STRIDE * channel + OFF_CMD;
+          data = chance(20) ? 32'h5 : 32'd1 << $urandom_range(3, 0);
+        end
+        default: begin
+          address = PAGE_BASE + PAGE_STRIDE * channel + OPERAND_OFFSETS[$urandom_range(11, 0)];
+          data = $urandom();
+        end
+      endcase
+
+      // a register read is answered while ACQ_CMD waits
+      if (address == ADDR_ACQ_CMD && chance(30)) begin
+        fork
+          host_write(address, data, strobe, response);
+          begin
+            repeat (3) @(posedge clk);
+            expect_read(ADDR_ACQ_CAPTURE_LO, model_capture[31:0], "ACQ_CAPTURE_LO");
+            if (acq_executing) reads_while_held++;
+          end
+        join
+      end else begin
+        host_write(address, data, strobe, response);
+      end
+      gap();
+    end
+  endtask
+
   task automatic restart_cases();
     longint voided;
     longint held;
@@ -879,6 +1113,17 @@ module tb_regs_sync;
     stale_pct = 1;
     for (int c = 0; c < PAGES; c++) pilot_active[c] = 2'd0;
     for (int c = 0; c < PAGES; c++) fw_slew_sample[c] = -2;
+    acq_cmd_hold = 1'b0;
+    acq_checks = mode == "hold";
+    hold_running = 0;
+    hold_left = 0;
+    acq_executing = 0;
+    acq_hold_before = 0;
+    pulse_due = 0;
+    model_capture = '0;
+    model_dwells = 3'd1;
+    model_search = '0;
+    model_centre = '0;
 
     case (mode)
       // firmware commands in most samples, so requests often wait
@@ -898,6 +1143,13 @@ module tb_regs_sync;
         state_pct = 0;
         stale_pct = 0;
       end
+      // ACQ_CMD writes while acq_cmd_hold is raised in random stretches
+      "hold": begin
+        request_pct = 0;
+        gap_max = 3;
+        state_pct = 0;
+        stale_pct = 0;
+      end
       default: fail({"unknown mode ", mode});
     endcase
 
@@ -906,7 +1158,12 @@ module tb_regs_sync;
     repeat (3) @(posedge clk);
     register_checks();
     if (mode == "restart") restart_cases();
-    else command_traffic();
+    else if (mode == "hold") begin
+      hold_running = 1;
+      hold_traffic();
+      hold_running = 0;
+      acq_cmd_hold <= 1'b0;
+    end else command_traffic();
 
     // let the last request go out
     request_pct = 0;
@@ -923,10 +1180,22 @@ module tb_regs_sync;
     $display(
         "sync requests discarded after a restart %0d, on a stale channel %0d, held by a SLEW %0d",
         sync_void_restart, sync_void_stale, sync_held);
-    if (mode != "restart" && (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0))
-      fail("a sync slew case was not reached");
-    if (sync_void_restart == 0 || sync_void_stale == 0 || sync_held == 0)
-      fail("a discarded or held sync slew case was not reached");
+    if (mode == "hold") begin
+      $display("writes %0d answered %0d, ACQ_CMD held %0d times for %0d cycles, at most %0d",
+               writes_issued, writes_answered, writes_held, held_cycles, longest_wait);
+      $display("acquisition pulses %0d, held commands with a later sample index %0d, reads %0d",
+               acq_pulses, held_index_moved, reads_while_held);
+      if (responses.size() != 0 || writes_answered != writes_issued)
+        fail("a write was not answered");
+      if (writes_held == 0 || held_index_moved == 0 || acq_pulses == 0 || reads_while_held == 0 ||
+          longest_wait < 10)
+        fail("an ACQ_CMD hold case was not reached");
+    end else begin
+      if (mode != "restart" && (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0))
+        fail("a sync slew case was not reached");
+      if (sync_void_restart == 0 || sync_void_stale == 0 || sync_held == 0)
+        fail("a discarded or held sync slew case was not reached");
+    end
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
