@@ -26,7 +26,7 @@ export SIM_RUN SIM_RAN SIM_FAIL
 all: lint test elab
 
 check-tools:
-	@for tool in $(TOOL_COMMANDS) verilator slang python3 gcc g++ shuf; do \
+	@for tool in $(TOOL_COMMANDS) verilator slang python3 gcc g++ shuf eqy yosys; do \
 	  command -v $$tool > /dev/null || { echo "missing on PATH: $$tool"; exit 1; }; \
 	done
 	@python3 -c 'import numpy' || { echo "missing: python3 numpy"; exit 1; }
@@ -68,7 +68,8 @@ ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_256x32.lib)
+ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_256x32.lib \
+	fakeram7_128x64.lib fakeram7_64x28.lib)
 synth: export SYNTH_TOP = $(TOP)
 synth: export SYNTH_FILE_LIST = $(FULL_F)
 synth: export SYNTH_SDC = syn/dm_top.sdc

@@ -424,8 +424,8 @@ m_rec_last            out   1
 Storage
 -------
 
-Both RAMs have 64-bit words. With four engines each of them maps onto two
-256 x 32 macros, and with one engine the state RAM (48 words) is built from
+Both RAMs have 64-bit words. With four engines each of them maps onto the
+macros that ``dm_ram_tiles`` chooses (``design.rst``), and with one engine the state RAM (48 words) is built from
 registers. The pipeline cycles below count from the cycle of the beat
 (cycle 0).
 

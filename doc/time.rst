@@ -295,7 +295,7 @@ Free-running mode
 With ``pps_mode`` 1, a cycle *a* with ``pps_arm`` high starts a series. Its
 period *P'* in 2^-32 sample is {``pps_period``, ``pps_period_frac``} taken in
 cycle *a*, or exactly 16 samples when ``pps_period`` is below 16. Edge *k* has
-the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added in three 32-bit stages, and
+the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added 16 bits a cycle in the cycles after each start, and
 is checked and fired as above with its own *X* and *q*. If ``pps_fired`` or
 ``pps_skipped`` of edge *k* is high in cycle *p*, edge *k* + 1 starts in the
 first cycle *a* >= *p* + 3 in which the PPS queue of the event writer holds

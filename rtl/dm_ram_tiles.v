@@ -11,11 +11,37 @@ module dm_ram_tiles #(
     output [     WIDTH-1:0] rdata
 );
 
-  // macro choice: shallow arrays on 256x32, the rest on 2048x39
-  localparam SHALLOW = (DEPTH <= 256);
-  localparam TILE_DEPTH = SHALLOW ? 256 : 2048;
-  localparam TILE_WIDTH = SHALLOW ? 32 : 39;
-  localparam TILE_ADDR_WIDTH = SHALLOW ? 8 : 11;
+  // the shape with the least placed area wins, each macro counted with its
+  // LEF outline and the 2 um placement halo on every side (um2, rounded), so
+  // many small macros win only where they save area
+  localparam FOOTPRINT_2048X39 = 4151;
+  localparam FOOTPRINT_256X32 = 569;
+  localparam FOOTPRINT_128X64 = 530;
+  localparam FOOTPRINT_64X28 = 186;
+
+  localparam COST_2048X39 = ((DEPTH + 2047) / 2048) * ((WIDTH + 38) / 39) * FOOTPRINT_2048X39;
+  localparam COST_256X32 = ((DEPTH + 255) / 256) * ((WIDTH + 31) / 32) * FOOTPRINT_256X32;
+  localparam COST_128X64 = ((DEPTH + 127) / 128) * ((WIDTH + 63) / 64) * FOOTPRINT_128X64;
+  localparam COST_64X28 = ((DEPTH + 63) / 64) * ((WIDTH + 27) / 28) * FOOTPRINT_64X28;
+
+  localparam [1:0] SHAPE_2048X39 = 2'd0;
+  localparam [1:0] SHAPE_256X32 = 2'd1;
+  localparam [1:0] SHAPE_128X64 = 2'd2;
+  localparam [1:0] SHAPE_64X28 = 2'd3;
+
+  localparam [1:0] SHAPE =
+      (COST_2048X39 <= COST_256X32 && COST_2048X39 <= COST_128X64 &&
+       COST_2048X39 <= COST_64X28) ? SHAPE_2048X39 :
+      (COST_256X32 <= COST_128X64 && COST_256X32 <= COST_64X28) ? SHAPE_256X32 :
+      (COST_128X64 <= COST_64X28) ? SHAPE_128X64 : SHAPE_64X28;
+
+  localparam TILE_DEPTH = (SHAPE == SHAPE_2048X39) ? 2048 :
+                          (SHAPE == SHAPE_256X32) ? 256 :
+                          (SHAPE == SHAPE_128X64) ? 128 : 64;
+  localparam TILE_WIDTH = (SHAPE == SHAPE_2048X39) ? 39 :
+                          (SHAPE == SHAPE_256X32) ? 32 :
+                          (SHAPE == SHAPE_128X64) ? 64 : 28;
+  localparam TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
   localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam PADDED_WIDTH = COLUMNS * TILE_WIDTH;
@@ -55,23 +81,41 @@ module dm_ram_tiles #(
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       wire select = en && (row == r);
       for (c = 0; c < COLUMNS; c = c + 1) begin : g_column
-        if (SHALLOW) begin : g_256x32
-          fakeram7_256x32 u_macro (
-              .clk   (clk),
-              .ce_in (select),
-              .we_in (we),
-              .addr_in(tile_addr),
-              .wd_in (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
-              .rd_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end else begin : g_2048x39
+        if (SHAPE == SHAPE_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
-              .clk   (clk),
-              .ce_in (select),
-              .we_in (we),
+              .clk    (clk),
+              .ce_in  (select),
+              .we_in  (we),
               .addr_in(tile_addr),
-              .wd_in (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
-              .rd_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+              .wd_in  (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (SHAPE == SHAPE_256X32) begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (select),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (SHAPE == SHAPE_128X64) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk),
+              .ce_in  (select),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_64x28
+          fakeram7_64x28 u_macro (
+              .clk    (clk),
+              .ce_in  (select),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end

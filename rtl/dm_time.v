@@ -63,6 +63,8 @@ module dm_time #(
   localparam STATUS_W = 16;
   localparam ENTRY_W = STATE_BITS + STATUS_W;
   localparam HALF_W = 32;
+  localparam PIECE_W = 16;
+  localparam PIECES = 4;
   localparam PERIOD_W = 26;
   localparam [31:0] PERIOD_MIN = 32'd562500;
   localparam [31:0] PERIOD_MAX = 32'd56250000;
@@ -85,11 +87,11 @@ module dm_time #(
   reg [4:0] start_stage_reg;
   reg [HALF_W-1:0] origin_low_reg;
   reg [HALF_W-1:0] origin_high_reg;
-  reg [HALF_W-1:0] index_low_reg;
-  reg [HALF_W-1:0] index_high_reg;
-  reg [HALF_W-1:0] lead_low_reg;
-  reg [HALF_W-1:0] lead_high_reg;
+  reg [63:0] index_reg;
+  reg [63:0] lead_reg;
+  reg [PIECES-1:0] piece_borrow_reg;
   reg borrow_reg;
+  reg [PIECES:0] borrow_in;
 
   // epoch schedule
   reg running_reg;
@@ -142,10 +144,13 @@ module dm_time #(
   wire load_beat = (writer_reg == WRITER_SEND) && (!m_rec_valid || m_rec_ready);
   wire drain_done = (writer_reg == WRITER_FINISH) && m_rec_valid && m_rec_ready;
   wire [1:0] read_engine = channel_reg[4:3];
+  wire [63:0] origin = {origin_high_reg, origin_low_reg};
   wire [ENGINES*ENTRY_W-1:0] rdata_bank0;
   wire [ENGINES*ENTRY_W-1:0] rdata_bank1;
 
   integer e;
+  integer p;
+  integer q;
 
   // start, stop and late check
   always @(posedge clk) begin
@@ -160,8 +165,7 @@ module dm_time #(
         start_stage_reg <= 5'd1;
       end else begin
         start_stage_reg <= {start_stage_reg[3:0], 1'b0};
-        if (start_stage_reg[2] && (borrow_reg || (lead_high_reg == {HALF_W{1'b0}} &&
-                                                   lead_low_reg < LEAD))) begin
+        if (start_stage_reg[2] && (borrow_reg || lead_reg < {{HALF_W{1'b0}}, LEAD})) begin
           start_stage_reg <= 5'd0;
           meas_late <= 1'b1;
         end
@@ -169,17 +173,34 @@ module dm_time #(
     end
   end
 
+  // the lead O - c is taken in 16-bit pieces, as a 32-bit subtract with
+  // borrow misses the clock, and the borrows between pieces settle a cycle
+  // later
   always @(posedge clk) begin
     if (meas_start) begin
       {origin_high_reg, origin_low_reg} <= meas_origin;
-      {index_high_reg, index_low_reg}   <= meas_index;
+      index_reg <= meas_index;
     end
     if (start_stage_reg[0]) begin
-      {borrow_reg, lead_low_reg} <= {1'b0, origin_low_reg} - {1'b0, index_low_reg};
+      for (p = 0; p < PIECES; p = p + 1) begin
+        {piece_borrow_reg[p], lead_reg[p*PIECE_W+:PIECE_W]} <=
+            {1'b0, origin[p*PIECE_W+:PIECE_W]} - {1'b0, index_reg[p*PIECE_W+:PIECE_W]};
+      end
     end
     if (start_stage_reg[1]) begin
-      {borrow_reg, lead_high_reg} <= {1'b0, origin_high_reg} - {1'b0, index_high_reg} -
-                                     {{HALF_W{1'b0}}, borrow_reg};
+      for (p = 0; p < PIECES; p = p + 1) begin
+        lead_reg[p*PIECE_W+:PIECE_W] <= lead_reg[p*PIECE_W+:PIECE_W] -
+                                        {{(PIECE_W - 1) {1'b0}}, borrow_in[p]};
+      end
+      borrow_reg <= borrow_in[PIECES];
+    end
+  end
+
+  always @* begin
+    borrow_in[0] = 1'b0;
+    for (q = 0; q < PIECES; q = q + 1) begin
+      borrow_in[q+1] = piece_borrow_reg[q] ||
+                       (lead_reg[q*PIECE_W+:PIECE_W] == {PIECE_W{1'b0}} && borrow_in[q]);
     end
   end
 

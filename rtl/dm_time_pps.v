@@ -28,6 +28,8 @@ module dm_time_pps (
   localparam QERR_W = 32;
   localparam STAGES = 4;
   localparam ADVANCE_STEPS = 4;
+  localparam PIECE_W = 16;
+  localparam PIECES = TIME_W / PIECE_W;
 
   localparam [1:0] MODE_FREE = 2'd1;
   localparam [1:0] MODE_STEERED = 2'd2;
@@ -43,8 +45,12 @@ module dm_time_pps (
   reg [HALF_W-1:0] period_int_reg;
   reg [HALF_W-1:0] period_frac_reg;
   reg [ADVANCE_STEPS-1:0] advance_reg;
-  reg advance_carry_reg;
   reg restart_wait_reg;
+
+  // next series time
+  reg [TIME_W-1:0] next_reg;
+  reg [PIECES-1:0] next_step_reg;
+  reg next_carry_reg;
 
   // check pipeline
   reg [STAGES-1:0] stage_reg;
@@ -94,6 +100,9 @@ module dm_time_pps (
   };
   wire [HALF_W-1:0] target_offset = round_up ? (~COMPARE_AHEAD + 32'd2) : (~COMPARE_AHEAD + 32'd1);
   wire [HALF_W-1:0] width_samples = (pps_width == {HALF_W{1'b0}}) ? 32'd1 : pps_width;
+  wire [TIME_W-1:0] period = {{HALF_W{1'b0}}, period_int_reg, period_frac_reg};
+
+  integer k;
 
   // mode, command capture and series advance
   always @(posedge clk) begin
@@ -132,19 +141,29 @@ module dm_time_pps (
         period_int_reg  <= pps_period;
         period_frac_reg <= pps_period_frac;
       end
+    end else if (restart) begin
+      time_reg <= next_reg;
+    end
+  end
+
+  // the next series time is summed 16 bits a cycle after every start, as a
+  // 32-bit add with carry misses the clock, and is ready before the earliest
+  // restart, eight cycles after the start
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_step_reg <= {PIECES{1'b0}};
     end else begin
-      if (advance_reg[0]) begin
-        {advance_carry_reg, time_reg[HALF_W-1:0]} <= {1'b0, time_reg[HALF_W-1:0]} +
-                                                     {1'b0, period_frac_reg};
-      end
-      if (advance_reg[1]) begin
-        {advance_carry_reg, time_reg[2*HALF_W-1:HALF_W]} <=
-            {1'b0, time_reg[2*HALF_W-1:HALF_W]} + {1'b0, period_int_reg} +
-            {{HALF_W{1'b0}}, advance_carry_reg};
-      end
-      if (advance_reg[2]) begin
-        time_reg[TIME_W-1:2*HALF_W] <= time_reg[TIME_W-1:2*HALF_W] +
-                                       {{(HALF_W - 1) {1'b0}}, advance_carry_reg};
+      next_step_reg <= start ? {{(PIECES - 1) {1'b0}}, 1'b1} :
+                               {next_step_reg[PIECES-2:0], 1'b0};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < PIECES; k = k + 1) begin
+      if (next_step_reg[k]) begin
+        {next_carry_reg, next_reg[k*PIECE_W+:PIECE_W]} <=
+            {1'b0, time_reg[k*PIECE_W+:PIECE_W]} + {1'b0, period[k*PIECE_W+:PIECE_W]} +
+            {{PIECE_W{1'b0}}, next_carry_reg && (k != 0)};
       end
     end
   end

@@ -64,7 +64,9 @@ EOF
     verdict="no kill (build error or crash)"
   elif grep -q '^PASS ' "$copy/test.log"; then
     verdict=survived
-    if bash dv/mutants/equiv.sh --build "$build" --table "$table" "$id" > "$copy/equiv.log" 2>&1; then
+    # a waived row keeps its written reason, so its proof is not run again
+    if ! awk -F'\t' '!/^#/ { print $1 }' dv/mutants/waivers.tsv | grep -qx "$id" &&
+      bash dv/mutants/equiv.sh --build "$build" --table "$table" "$id" > "$copy/equiv.log" 2>&1; then
       verdict="proved equivalent"
     fi
   else
