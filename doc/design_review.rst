@@ -3,11 +3,12 @@ Design review
 
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
-resets in mid-operation, and the budgets. A second set of cases was worked
-through the plan later. Each row gives the failing case, its severity, the
-fix now in the specification, and the test or run that covers it. A test
-named as not written yet is part of the test plan and does not exist in the
-suite.
+resets in mid-operation, and the budgets. A second set of cases (S) was
+worked through the plan later, and a third (N) through the additions that
+brought the dump feed, the bump-jump and sync units, the channel-event merge
+and PPS steering. Each row gives the failing case, its severity, the fix now
+in the specification, and the test or run that covers it. A row whose fix is
+not built says so, and the README lists it as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -38,15 +39,19 @@ suite.
        checks that no tap reads an unfilled entry.
      - engine checker assertion ``a_tap_filled``; ``engine_r2_late``,
        ``engine_r2_early`` and ``engine_r2_slow`` (a jump on all eight
-       channels of an engine while each crosses a chip on both codes); the
-       32-channel top-level case is not written yet
+       channels of an engine while each crosses a chip on both codes);
+       ``r2_top`` (half-chip slews on all 32 channels at one chip crossing,
+       with a measurement latch in the same sample)
    * - R3
      - The bump-jump unit acts on the dump integrated before its own jump and
        jumps twice.
      - high
      - Every dump carries the jump count at its first sample, and the unit
        freezes until a dump shows the jump.
-     - not written yet (the bump-jump unit is not built)
+     - ``bj_r3`` (the dump integrated before the jump reaches the unit after
+       the request and no second request follows); ``bjstat_pullout`` (every
+       jump shows in the second dump after its request, one jump per trial);
+       ``bj_top_early``, ``bj_top_late`` (top level)
    * - R4
      - A contiguous 4 ms dwell straddles a secondary-code or data transition
        at the same fraction in every dwell, and the search misses the
@@ -73,13 +78,15 @@ suite.
      - ``rst_n`` is the ARESETn of both AXI interfaces, so the attached
        ports are reset with the block; a ring disable finishes its accepted
        bursts first.
-     - ``reset_burst`` (top level), ``dma_reset`` (unit)
+     - ``reset_burst`` and ``ring_disable`` (top level), ``dma_reset``
+       (unit)
    * - R7
      - A PPS command armed inside the compare latency fires late or never.
      - medium
      - Minimum lead K = 16 cycles from the arming handshake; a shorter lead
        is skipped and flagged; the error is computed from the firing cycle.
-     - not written yet (the PPS unit is not built)
+     - ``pps_unit`` (leads of K-1, K and K+1 cycles, commands after their
+       time); ``pps_steered`` (the same at the top level)
    * - R8
      - The first two twiddle stages fit neither single-port macros nor logic
        as read-only tables.
@@ -103,21 +110,24 @@ suite.
      - Two dump entries per channel; partial dumps go to the record ring
        without a loop run; moves stay pending at a boundary that ends a
        partial dump.
-     - ``engine_r2_early`` (the engine side); the loop-processor side with a
-       -0.5 chip jump is not written yet
+     - ``engine_r2_early`` (the engine side); ``bj_top_queue`` (a -0.5 chip
+       jump with the partial dump queued behind the full one in the loop
+       processor, neither lost)
    * - S3
      - After a handoff 70 Hz off, the carrier loop settles 125 Hz off, where
        pilot signs alternate, and secondary-code sync never matches.
      - high
      - The sync unit also tests for the secondary code times an alternating
        sequence and steps the carrier by 125 Hz.
-     - not written yet (the sync unit is not built)
+     - ``sync_half`` (unit); ``sync_loop_plus`` and ``sync_loop_minus`` (the
+       loop processor and the sync unit in closed loop after +70 Hz and
+       -70 Hz handoffs)
    * - S4
      - The 3.8 m/s code-rate step biases a narrow DLL by over 10 ns.
      - medium
      - The loop processor keeps extra fractional bits of the code rate and
        carries the rounding remainder into the next update.
-     - not written yet: a 0.1 Hz DLL at a rate just above an LSB
+     - ``trk_s4`` (a 0.1 Hz DLL at code rates just above an NCO step)
    * - S5
      - A channel start or capture commanded for a sample already past has no
        defined outcome.
@@ -132,3 +142,86 @@ suite.
      - A capture is refused while a search reads the snapshot, and a search
        while a capture runs.
      - ``acq_refuse``
+   * - N1
+     - A sync slew computed from the old run is sent after a firmware
+       restart and moves the new run's code count by whole periods.
+     - high
+     - ``dm_regs`` discards a held sync slew of a channel that was restarted
+       or stopped since the request appeared, or that ``dm_trk`` marks
+       stale, and old-run dumps never reach the sync unit (``registers.rst``,
+       ``trk.rst``).
+     - ``regs_sync_restart``
+   * - N2
+     - A loop update computed from the old run reaches the engine after the
+       START and replaces the commanded rates, with its jump.
+     - high
+     - A START or STOP marks the channel stale in ``dm_trk`` until its START
+       dump; stale dumps are recorded without a loop run or update, and a
+       run in service withholds its update (``trk.rst``).
+     - ``trk_restart``
+   * - N3
+     - A carrier step or jump held in ``dm_trk`` survives a restart.
+     - medium
+     - The stale mark clears the pending jump and step and ignores requests
+       for the channel until its START dump.
+     - ``trk_restart``
+   * - N4
+     - A +0.5 chip jump at the sync slew's boundary makes the sync unit's
+       check miss the applied slew, so sync restarts its search and reports
+       a zero slew.
+     - medium
+     - Not built: the check should accept the first dump whose slew count
+       changed, with the jump's epoch offset.
+     - none
+   * - N5
+     - A sync slew sent while a firmware slew is pending replaces it without
+       a trace.
+     - medium
+     - A sync slew waits while the channel's SLEW_PENDING is set or a
+       firmware SLEW of the channel was sent in the previous sample.
+     - ``regs_sync_restart``
+   * - N6
+     - PPS and time-mark records lost uncounted when two events meet the
+       single holding register.
+     - high
+     - Two-entry queues per source, round-robin, a loss count and LOST flag
+       in the next record; a free-running series waits for queue space
+       (``time.rst``).
+     - ``pps_unit`` (back-to-back skips, fire then late re-arm, a past
+       series flooding while epochs drop)
+   * - N7
+     - A START dump that meets both dump entries occupied is dropped, so the
+       loops never initialize for the new run.
+     - high
+     - A START dump always takes an entry and evicts the newest non-START
+       one, which is counted as an overrun.
+     - ``trk_restart``
+   * - N8
+     - An armed PPS survives a front-end realign and fires at the old index
+       of the new count.
+     - medium
+     - Firmware realigns only with no PPS command armed (``fe.rst``).
+     - none (a firmware rule)
+   * - N9
+     - The engine's command window is described with the sample bus index,
+       which has moved on in its last two cycles.
+     - low
+     - Not changed yet: the leads must be stated from ``cmd_index``.
+     - none
+   * - N10
+     - Enabling bump-jumping on a locked channel was described as holding
+       its lock off.
+     - low
+     - Only the gain of code lock waits for the verification (``bj.rst``).
+     - ``trk_exact`` (the gate toggled at random)
+   * - N11
+     - Word 1 of the bump-jump and sync events has different meanings.
+     - low
+     - Both conventions are stated in the event table (``interface.rst``).
+     - ``bj_random``, ``sync_symbols``
+   * - N12
+     - Stale text on units not built, and a sync loss flag whose fate at a
+       restart is not stated.
+     - low
+     - The text is current; the loss flag at a restart is not yet stated.
+     - none
