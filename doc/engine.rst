@@ -11,12 +11,14 @@ six tap levels, the carrier table index and the sample then pass to
 adds the products into the channel's six complex accumulators. When a sample
 starts a new integration, the old sums leave on the dump port.
 
-``dm_nco`` is split into ``dm_nco`` (decisions, dump headers, latch),
-``dm_nco_intake`` (command and update intake, pending registers, control
-state, threshold compares, swap-set targets and the event queue),
-``dm_nco_phase`` (NCO state and arithmetic),
-``dm_nco_window`` (code windows and fetches), ``dm_nco_replica`` (tap phases,
-subcarriers and levels) and ``dm_nco_slew`` (slew normalization).
+``dm_nco`` is split into ``dm_nco`` (dump headers, latch and the wiring of
+the others), ``dm_nco_control`` (decisions and operand registers around the
+intake), ``dm_nco_intake`` (update intake, pending registers, control state,
+threshold compares and swap-set targets), ``dm_nco_stage`` (command arrival
+and staging), ``dm_nco_events`` (refused starts and the event queue),
+``dm_nco_phase`` (NCO state and arithmetic), ``dm_nco_window`` (code windows
+and fetches), ``dm_nco_replica`` (tap phases, subcarriers and levels) and
+``dm_nco_slew`` (slew normalization).
 ``dm_corr`` contains the wipe-off and the products, and ``dm_corr_acc`` the
 accumulator bank and the dump port.
 

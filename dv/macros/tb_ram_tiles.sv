@@ -102,16 +102,13 @@ module ram_tiles_check #(
 
 endmodule
 
-module tb_ram_tiles;
-
-  reg clk = 1'b0;
-  always #1 clk = ~clk;
+module ram_tiles_set (
+    input clk
+);
 
   localparam CHECKS = 13;
   wire [CHECKS-1:0] done;
   integer errors[0:CHECKS-1];
-  integer total;
-  integer k;
 
   // the array shapes of the full build, a deep one with empty rows, and one
   // below the macro threshold
@@ -129,16 +126,30 @@ module tb_ram_tiles;
   ram_tiles_check #(12, 65536, 16, 20000) c11 (clk, done[11], errors[11]);
   ram_tiles_check #(210, 8, 3) c12 (clk, done[12], errors[12]);
 
+endmodule
+
+module tb_ram_tiles;
+
+  reg clk = 1'b0;
+  always #1 clk = ~clk;
+
+  localparam CHECKS = 13;
+  integer total;
+  integer k;
+
+  // the checks sit below dut, so they start from the random state like any design
+  ram_tiles_set dut (.clk(clk));
+
   initial begin
-    wait (&done);
+    wait (&dut.done);
     total = 0;
     for (k = 0; k < CHECKS; k = k + 1) begin
-      total = total + errors[k];
+      total = total + dut.errors[k];
     end
     $display("shapes: 619x16 %0d, 64x512 %0d, 128x256 %0d, 68x128 %0d, 32x512 %0d, 64x1024 %0d",
-             c0.dut.g_macro.u_tiles.SHAPE, c1.dut.g_macro.u_tiles.SHAPE,
-             c2.dut.g_macro.u_tiles.SHAPE, c5.dut.g_macro.u_tiles.SHAPE,
-             c7.dut.g_macro.u_tiles.SHAPE, c8.dut.g_macro.u_tiles.SHAPE);
+             dut.c0.dut.g_macro.u_tiles.SHAPE, dut.c1.dut.g_macro.u_tiles.SHAPE,
+             dut.c2.dut.g_macro.u_tiles.SHAPE, dut.c5.dut.g_macro.u_tiles.SHAPE,
+             dut.c7.dut.g_macro.u_tiles.SHAPE, dut.c8.dut.g_macro.u_tiles.SHAPE);
     if (total == 0) begin
       $display("TEST PASSED");
     end else begin
