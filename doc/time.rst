@@ -239,7 +239,9 @@ Every edge has a start cycle *a*, in which its time and the reference *R* =
    * - *a* + 4
      - borrow, bits [66:64], which is the late decision
    * - *a* + 5
-     - ``pps_skipped`` high for a late edge; otherwise the edge is armed
+     - ``pps_skipped`` high for a late steered command (a late edge of a
+       series joins its backlog, see Skip reports); otherwise the edge is
+       armed
 
 An armed edge is found by comparing the bus with *X* - 5. The edge is due
 one cycle later, two cycles before ``pps`` rises:
@@ -295,34 +297,69 @@ Free-running mode
 With ``pps_mode`` 1, a cycle *a* with ``pps_arm`` high starts a series. Its
 period *P'* in 2^-32 sample is {``pps_period``, ``pps_period_frac``} taken in
 cycle *a*, or exactly 16 samples when ``pps_period`` is below 16. Edge *k* has
-the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added 16 bits a cycle in the cycles after each start, and
-is checked and fired as above with its own *X* and *q*. If ``pps_fired`` or
-``pps_skipped`` of edge *k* is high in cycle *p*, edge *k* + 1 starts in the
-first cycle *a* >= *p* + 3 in which the PPS queue of the event writer holds
-fewer than two records, with *R* = *Q(a)*. Without a wait, a late first edge
-is followed by the check of *T* + *P* eight cycles after its own start.
-``pps_armed`` stays low in free-running mode. A new ``pps_arm`` replaces the
-series as in steered mode.
+the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added 16 bits a cycle in the
+cycles after each start, and is checked as above with its own *X*, *q* and
+start cycle *a(k)*, where *a(0)* is the arming cycle and
 
-The wait keeps a series whose time lies in the past from skipping edges
-faster than their records can be written, so no record of a series is lost
-to a full queue. The PPS queue is full at *p* + 3 only if a time-mark or
-dropped-epoch record holds the writer or ``m_evt_ready`` is low. While
-``m_evt_ready`` stays high, as ``dm_dma`` keeps it, the wait is at most 23
-cycles. Edge *k* + 1 is at least 128 positions after edge *k*, so a fired
-edge never makes the next one late. A wait after a skipped edge can make late
-an edge that would have fired, when its *X* is less than *R* + 16 for the
-later start but not for *Q(p* + 3). This happens only where a series that
-started in the past catches up with the bus, and that series then fires first
-at the following edge.
+* *a(k* + 1) = *a(k)* + 8 when edge *k* is late,
+* *a(k* + 1) = *p* + 3 when edge *k* fires with ``pps_fired`` high in cycle
+  *p*.
+
+The start cycles therefore depend only on the arming cycle and the bus, never
+on the event port. A late edge of a series is skipped, and every other edge
+fires in its cycle *f*. Edge *k* + 1 is at least 128 positions after edge *k*,
+so once an edge of a series has fired, no later edge of that series is late.
+A series whose time lies in the past skips one edge every eight cycles and
+gains at least 120 positions on the bus with each, until it reaches its first
+edge that is not late. ``pps_armed`` stays low in free-running mode. A new
+``pps_arm`` replaces the series as in steered mode.
+
+Skip reports
+~~~~~~~~~~~~
+
+A late edge of a series does not raise ``pps_skipped`` in cycle *a* + 5.
+Instead it joins the series' backlog of skip reports at the end of its late
+decision in cycle *a* + 4, and the backlog is reported in edge order, one
+``pps_skipped`` pulse and one PPS skipped record per edge, at the pace of the
+event writer. The oldest report of the backlog is given in cycle *u* + 1,
+with ``pps_skipped`` high and the edge's *T'(k)* in its record, when all of
+these hold in cycle *u*:
+
+* the backlog holds at least one report (late decisions before cycle *u*
+  that are not yet reported),
+* the PPS queue of the event writer holds no record,
+* ``pps_fired`` and ``pps_skipped`` are low,
+* no edge is due in cycle *u* - 1 or *u* (the due cycle of the edge
+  pipeline), so ``pps_fired`` is low in cycles *u* + 1 and *u* + 2,
+* ``pps_arm`` is low and ``pps_mode`` does not change.
+
+Word 1 of the record is ``sample_index`` in the cycle of the pulse, as for
+every skipped record. A fired edge of the same series can therefore be
+reported before the skip reports of edges ahead of it, and the times in the
+records tell them apart. Because a report enters only an empty queue, the
+fired record that follows always finds room, and a series loses no skip
+report to a full queue. With ``m_evt_ready`` high and no other source in the
+writer, a report is given every ten cycles.
+
+The backlog counts up to 2^32 - 1 reports. While it is full, the next edge
+starts in the first cycle at or after its start cycle above in which the
+backlog is below that count. A series needs more than 2^36 samples of lag, or
+an event port held for more than 2^35 cycles, to reach it.
+
+A ``pps_arm`` or a change of ``pps_mode`` in cycle *t* empties the backlog.
+The reports it held are counted as lost PPS records at the end of cycle *t* +
+1, with the count saturating at 65,535 as for any lost record, so the first
+PPS record that enters its queue at the end of cycle *t* + 2 or later carries
+the new count and sets LOST. A reset empties the backlog without counting it.
 
 Mode changes
 ~~~~~~~~~~~~
 
 ``pps_mode`` is compared with its value in the cycle before. A change in
 cycle *t* drops every edge, armed, in its check or in a series, without an
-event. From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and no
-``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
+event, and empties the backlog of skip reports, which are counted as lost
+(see Skip reports). From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and
+no ``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
 cycle *t* is taken under the new mode. ``pps_arm`` is ignored in modes 0 and
 3, so ``pps`` stays low in time-mark capture mode.
 
@@ -415,12 +452,17 @@ A pulse that finds its queue full loses its record, although the pulse and
 the status it sets are given. Each source counts its lost records in 16 bits,
 saturating at 65,535, from reset. A record takes the count of its source into
 word 7 when it enters its queue, and sets LOST if a record of the same source
-was lost since the previous one entered. While ``m_evt_ready`` is high, as
-``dm_dma`` keeps it, a PPS record can be lost only when arming writes of
-PPS_TIME_HI come less than eight cycles apart, and no time-mark or
-dropped-epoch record is lost. A free-running series waits for room instead
-(see Free-running mode), stored time marks are at least 16 cycles apart, and
-epochs are at least 562,500 samples apart.
+was lost since the previous one entered. Skip reports of a series that a
+new command or a mode change drops count as lost PPS records too. While
+``m_evt_ready`` is high, as ``dm_dma`` keeps it, a PPS record is lost only
+when arming writes of PPS_TIME_HI come less than eight cycles apart or a
+series is replaced while its backlog holds reports, and no time-mark or
+dropped-epoch record is lost. The skip reports of a series wait for an empty
+queue instead (see Skip reports), fired edges of a series are at least 128
+cycles apart, stored time marks are at least 16 cycles apart, and epochs are
+at least 562,500 samples apart. With ``m_evt_ready`` held low, a series loses
+the record of an edge that fires while its queue is full, and never a skip
+report.
 
 Reset
 -----
@@ -432,8 +474,8 @@ to 56,250,000. A record in mid-transfer is cut off, which is safe only
 because ``dm_dma`` is reset with the block. The bank contents are not reset
 and are always written before they are read.
 
-``pps`` is low from the first edge of reset. Every command, series and check
-is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
+``pps`` is low from the first edge of reset. Every command, series, check and
+skip report is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
 ``tm_time`` and ``tm_missed`` clear, the three event queues empty and their
 lost counts clear, the event writer idles with ``m_evt_valid`` low, a record
 in mid-transfer is cut off, and no stored mark is remembered. A ``pps_arm``
