@@ -239,9 +239,9 @@ Every edge has a start cycle *a*, in which its time and the reference *R* =
    * - *a* + 4
      - borrow, bits [66:64], which is the late decision
    * - *a* + 5
-     - ``pps_skipped`` high for a late steered command (a late edge of a
-       series joins its backlog, see Skip reports); otherwise the edge is
-       armed
+     - ``pps_skipped`` high for a late steered command, and for a late edge
+       of a series when its report is given at once (see Skip reports);
+       otherwise the edge is armed
 
 An armed edge is found by comparing the bus with *X* - 5. The edge is due
 one cycle later, two cycles before ``pps`` rises:
@@ -317,24 +317,24 @@ edge that is not late. ``pps_armed`` stays low in free-running mode. A new
 Skip reports
 ~~~~~~~~~~~~
 
-A late edge of a series does not raise ``pps_skipped`` in cycle *a* + 5.
-Instead it joins the series' backlog of skip reports at the end of its late
-decision in cycle *a* + 4, and the backlog is reported in edge order, one
-``pps_skipped`` pulse and one PPS skipped record per edge, at the pace of the
-event writer. The oldest report of the backlog is given in cycle *u* + 1,
+A late edge of a series joins the series' backlog of skip reports with its
+late decision in cycle *a* + 4, and the backlog is reported in edge order,
+one ``pps_skipped`` pulse and one PPS skipped record per edge, at the pace of
+the event writer. The oldest report of the backlog is given in cycle *u* + 1,
 with ``pps_skipped`` high and the edge's *T'(k)* in its record, when all of
 these hold in cycle *u*:
 
-* the backlog holds at least one report (late decisions before cycle *u*
-  that are not yet reported),
+* the backlog holds at least one report (late decisions in cycle *u* or
+  before that are not yet reported),
 * the PPS queue of the event writer holds no record,
 * ``pps_fired`` and ``pps_skipped`` are low,
 * no edge is due in cycle *u* - 1 or *u* (the due cycle of the edge
   pipeline), so ``pps_fired`` is low in cycles *u* + 1 and *u* + 2,
 * ``pps_arm`` is low and ``pps_mode`` does not change.
 
-Word 1 of the record is ``sample_index`` in the cycle of the pulse, as for
-every skipped record. A fired edge of the same series can therefore be
+A late edge that finds the backlog empty and the queue empty is therefore
+reported in cycle *a* + 5, as a late steered command is. Word 1 of the record
+is ``sample_index`` in the cycle of the pulse, as for every skipped record. A fired edge of the same series can therefore be
 reported before the skip reports of edges ahead of it, and the times in the
 records tell them apart. Because a report enters only an empty queue, the
 fired record that follows always finds room, and a series loses no skip
@@ -610,8 +610,8 @@ wrapper in front of ``time_mark_sync``, and a reference model of the PPS,
 time-mark and event-writer rules that predicts every pulse, level and status
 value, and the event port beat by beat. The model rounds with its own 128-bit
 arithmetic and places each edge by its position, not by the pipeline. It keeps
-the three queues, the round robin, the lost counts and the wait of a series
-for room. The run covers an arm in the first
+the three queues, the round robin, the lost counts, the check schedule of a
+series and its backlog of skip reports. The run covers an arm in the first
 cycle after reset, leads of 15, 16 and 17 cycles, random steered commands on
 both sides of the carry with a quarter of them exactly between two cycles,
 commands written after their time, replacements during the check, one cycle
@@ -632,11 +632,18 @@ the PPS queue, and a fourth skip is placed 3 to 9 cycles after a third so that
 one meets the cycle in which the queue head leaves. For the dropped epochs the
 bench starts epochs at the shortest period with the record port held, so every
 epoch from the third on is dropped, and skips the sample bus ahead between
-epochs. A free-running series about 16 million samples in the past floods
-skip records meanwhile, first with the event port ready, where no record of
-any source may be lost and the series must wait for room, and then with the
-port held, where dropped-epoch records are lost, counted and flagged while the
-series still loses none. Time marks 16 cycles apart follow such a flood with
+epochs. Twelve series start 2 to 13 periods in the past, with the event port
+held, or randomly ready, until their first fired edge. Each must skip at
+least as many edges as it started periods behind, fire its first edge that
+is not late in its cycle, write every skip report, and lose no record, and
+with the port held, reports must follow the fired edge. A series started in
+the past with the port held is then replaced by a new command and, once more,
+by a mode change, and its waiting reports must be counted as lost and flagged
+in the next PPS record. A free-running series about 16 million samples in the
+past floods skip reports meanwhile, first with the event port ready, where
+no record of any source may be lost and at least 20 reports must wait at
+once, and then with the port held, where dropped-epoch records are lost,
+counted and flagged while the series still loses none. Time marks 16 cycles apart follow such a flood with
 no loss, and marks 20 cycles apart with the port held lose records that the
 next mark flags. A reset in the middle of a record closes the directed cases.
 

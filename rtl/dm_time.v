@@ -499,7 +499,9 @@ module dm_time #(
   wire [95:0] pps_record_time;
   wire [63:0] pps_record_index;
   wire [ 2:0] pps_record_slot;
-  wire        pps_queue_full;
+  wire        pps_queue_empty;
+  wire        pps_lost_valid;
+  wire [15:0] pps_lost_count;
 
   dm_time_pps u_pps (
       .clk            (clk),
@@ -512,7 +514,7 @@ module dm_time #(
       .pps_period     (pps_period),
       .pps_period_frac(pps_period_frac),
       .pps_width      (pps_width),
-      .queue_full     (pps_queue_full),
+      .queue_empty    (pps_queue_empty),
       .pps            (pps),
       .pps_armed      (pps_armed),
       .pps_fired      (pps_fired),
@@ -520,7 +522,9 @@ module dm_time #(
       .pps_qerr       (pps_qerr),
       .record_time    (pps_record_time),
       .record_index   (pps_record_index),
-      .record_slot    (pps_record_slot)
+      .record_slot    (pps_record_slot),
+      .lost_valid     (pps_lost_valid),
+      .lost_count     (pps_lost_count)
   );
 
   dm_time_mark u_mark (
@@ -547,12 +551,14 @@ module dm_time #(
       .pps_record_time (pps_record_time),
       .pps_record_index(pps_record_index),
       .pps_record_slot (pps_record_slot),
+      .pps_lost_valid  (pps_lost_valid),
+      .pps_lost_count  (pps_lost_count),
       .tm_valid        (tm_valid),
       .tm_time         (tm_time),
       .drop_valid      (meas_dropped),
       .drop_index      ({epoch_high_reg, epoch_low_reg}),
       .drop_number     (meas_epoch_number),
-      .pps_queue_full  (pps_queue_full),
+      .pps_queue_empty (pps_queue_empty),
       .m_evt_valid     (m_evt_valid),
       .m_evt_ready     (m_evt_ready),
       .m_evt_data      (m_evt_data),

@@ -9,7 +9,7 @@ module dm_time_pps (
     input      [31:0] pps_period,
     input      [31:0] pps_period_frac,
     input      [31:0] pps_width,
-    input             queue_full,
+    input             queue_empty,
     output reg        pps,
     output reg        pps_armed,
     output reg        pps_fired,
@@ -17,7 +17,9 @@ module dm_time_pps (
     output reg [31:0] pps_qerr,
     output reg [95:0] record_time,
     output reg [63:0] record_index,
-    output reg [ 2:0] record_slot
+    output reg [ 2:0] record_slot,
+    output reg        lost_valid,
+    output reg [15:0] lost_count
 );
 
   localparam HALF_W = 32;
@@ -26,6 +28,8 @@ module dm_time_pps (
   localparam POSITION_W = 67;
   localparam ROUND_BIT = 28;
   localparam QERR_W = 32;
+  localparam BACKLOG_W = 32;
+  localparam LOST_W = 16;
   localparam STAGES = 4;
   localparam ADVANCE_STEPS = 4;
   localparam PIECE_W = 16;
@@ -37,6 +41,8 @@ module dm_time_pps (
   localparam [HALF_W-1:0] PERIOD_MIN = 32'd16;
   localparam [HALF_W-1:0] LEAD = 32'd16;
   localparam [HALF_W-1:0] COMPARE_AHEAD = 32'd5;
+  localparam [BACKLOG_W-1:0] BACKLOG_MAX = {BACKLOG_W{1'b1}};
+  localparam [LOST_W-1:0] LOST_MAX = {LOST_W{1'b1}};
 
   // command and series
   reg [1:0] mode_reg;
@@ -51,6 +57,12 @@ module dm_time_pps (
   reg [TIME_W-1:0] next_reg;
   reg [PIECES-1:0] next_step_reg;
   reg next_carry_reg;
+
+  // skip reports of a series
+  reg [BACKLOG_W-1:0] backlog_reg;
+  reg [TIME_W-1:0] skip_time_reg;
+  reg [PIECES-1:0] skip_step_reg;
+  reg skip_carry_reg;
 
   // check pipeline
   reg [STAGES-1:0] stage_reg;
@@ -82,9 +94,9 @@ module dm_time_pps (
   wire mode_change = (pps_mode != mode_reg);
   wire mode_active = (pps_mode == MODE_FREE) || (pps_mode == MODE_STEERED);
   wire arm = pps_arm && mode_active;
-  // a series edge waits for room in the PPS record queue, so a past series cannot outrun it
+  wire backlog_full = (backlog_reg == BACKLOG_MAX);
   wire restart_due = advance_reg[ADVANCE_STEPS-1] || restart_wait_reg;
-  wire restart = restart_due && !queue_full && !mode_change && !arm;
+  wire restart = restart_due && !backlog_full && !mode_change && !arm;
   wire start = arm || restart;
   wire decide = stage_reg[STAGES-1] && !mode_change && !arm;
   wire [TOP_W:0] late_difference = {1'b0, edge_top_reg} - {1'b0, limit_top_reg} -
@@ -92,6 +104,13 @@ module dm_time_pps (
   wire late = late_difference[TOP_W];
   wire due = match_low_reg && match_high_reg && armed_reg && !mode_change;
   wire fire = due_reg && !mode_change;
+  wire series_late = decide && late && series_reg;
+  wire backlog_empty = (backlog_reg == {BACKLOG_W{1'b0}});
+  // a skip report enters only an empty queue and keeps clear of a firing
+  // edge, so the fired record that follows it always finds room
+  wire report = (!backlog_empty || series_late) && queue_empty && !pps_fired && !pps_skipped &&
+                !due && !due_reg && !mode_change && !arm;
+  wire skip_load = series_late && backlog_empty && !report;
   wire [POSITION_W-1:0] position = {sample_index, slot};
   wire [POSITION_W-1:0] time_edge = time_reg[TIME_W-1:ROUND_BIT+1];
   wire round_up = time_reg[ROUND_BIT];
@@ -114,7 +133,7 @@ module dm_time_pps (
     end else begin
       mode_reg <= pps_mode;
       advance_reg <= {advance_reg[ADVANCE_STEPS-2:0], 1'b0};
-      restart_wait_reg <= restart_due && queue_full;
+      restart_wait_reg <= restart_due && backlog_full;
       if (series_reg && ((decide && late) || (fire && current_reg))) begin
         advance_reg[0] <= 1'b1;
       end
@@ -153,8 +172,7 @@ module dm_time_pps (
     if (!rst_n) begin
       next_step_reg <= {PIECES{1'b0}};
     end else begin
-      next_step_reg <= start ? {{(PIECES - 1) {1'b0}}, 1'b1} :
-                               {next_step_reg[PIECES-2:0], 1'b0};
+      next_step_reg <= start ? {{(PIECES - 1) {1'b0}}, 1'b1} : {next_step_reg[PIECES-2:0], 1'b0};
     end
   end
 
@@ -164,6 +182,56 @@ module dm_time_pps (
         {next_carry_reg, next_reg[k*PIECE_W+:PIECE_W]} <=
             {1'b0, time_reg[k*PIECE_W+:PIECE_W]} + {1'b0, period[k*PIECE_W+:PIECE_W]} +
             {{PIECE_W{1'b0}}, next_carry_reg && (k != 0)};
+      end
+    end
+  end
+
+  // backlog of skip reports, dropped with a lost count by a new command or mode
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_reg <= {BACKLOG_W{1'b0}};
+      lost_valid  <= 1'b0;
+      lost_count  <= {LOST_W{1'b0}};
+    end else begin
+      lost_valid <= 1'b0;
+      if (series_late && !report) begin
+        backlog_reg <= backlog_reg + 1'b1;
+      end else if (report && !series_late) begin
+        backlog_reg <= backlog_reg - 1'b1;
+      end
+      if (mode_change || arm) begin
+        backlog_reg <= {BACKLOG_W{1'b0}};
+        lost_valid <= !backlog_empty;
+        lost_count  <= (backlog_reg[BACKLOG_W-1:LOST_W] != {(BACKLOG_W - LOST_W) {1'b0}}) ?
+                       LOST_MAX : backlog_reg[LOST_W-1:0];
+      end
+    end
+  end
+
+  // time of the oldest report, stepped by the period in 16-bit pieces after
+  // each report; the backlog holds consecutive edges, so a late edge that
+  // finds it empty is the next one to report
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_step_reg <= {PIECES{1'b0}};
+    end else if (skip_load) begin
+      skip_step_reg <= {PIECES{1'b0}};
+    end else begin
+      skip_step_reg <= (report && !backlog_empty) ? {{(PIECES - 1) {1'b0}}, 1'b1} :
+                                                    {skip_step_reg[PIECES-2:0], 1'b0};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skip_load) begin
+      skip_time_reg <= time_reg;
+    end else begin
+      for (k = 0; k < PIECES; k = k + 1) begin
+        if (skip_step_reg[k]) begin
+          {skip_carry_reg, skip_time_reg[k*PIECE_W+:PIECE_W]} <=
+              {1'b0, skip_time_reg[k*PIECE_W+:PIECE_W]} + {1'b0, period[k*PIECE_W+:PIECE_W]} +
+              {{PIECE_W{1'b0}}, skip_carry_reg && (k != 0)};
+        end
       end
     end
   end
@@ -239,11 +307,14 @@ module dm_time_pps (
       end
       if (decide) begin
         if (late) begin
-          pps_skipped <= 1'b1;
+          pps_skipped <= !series_reg;
           pps_armed   <= 1'b0;
         end else begin
           armed_reg <= 1'b1;
         end
+      end
+      if (report) begin
+        pps_skipped <= 1'b1;
       end
       if (fire) begin
         pps_fired <= 1'b1;
@@ -264,9 +335,11 @@ module dm_time_pps (
     end
   end
 
-  // edge record, taken at the due cycle or the late decision
+  // edge record, taken at the due cycle, a late command's decision or a skip report
   always @(posedge clk) begin
-    if (due || decide) begin
+    if (report) begin
+      record_time <= backlog_empty ? time_reg : skip_time_reg;
+    end else if (due || (decide && !series_reg)) begin
       record_time   <= time_reg;
       record_index  <= {edge_top_reg, edge_mid_reg, edge_low_reg[HALF_W-1:3]};
       record_slot   <= edge_low_reg[2:0];

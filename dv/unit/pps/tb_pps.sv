@@ -150,6 +150,16 @@ module tb_pps;
   } record_t;
 
   typedef struct {
+    logic [95:0] time_value;
+    longint decided;
+  } report_t;
+
+  typedef struct {
+    longint cycle;
+    int amount;
+  } lost_add_t;
+
+  typedef struct {
     longint pin_cycle;
     real true_time;
     logic [66:0] position;
@@ -172,6 +182,8 @@ module tb_pps;
   logic [95:0] series_period;
   bit restart_pending = 0;
   longint restart_cycle = -1;
+  report_t backlog[$];
+  lost_add_t lost_adds[$];
   longint pps_until = 0;
   logic [31:0] width_before = 32'd0;
   bit armed_expected = 0;
@@ -226,7 +238,10 @@ module tb_pps;
   int records_checked = 0;
   int records_of[SOURCES];
   int lost_flagged[SOURCES];
-  int throttle_waits = 0;
+  int backlog_peak = 0;
+  int reports_after_fire = 0;
+  int backlog_dropped = 0;
+  int series_fired_since_arm = 0;
   int carry_fired = 0;
   int before_carry = 0;
   real worst_stamp_error = 0.0;
@@ -264,6 +279,16 @@ module tb_pps;
     item.qerr = qerr_of(time_value);
     item.owner = owner;
     item.series = series;
+    if (series && item.edge_position < reference + LEAD) begin
+      // a late edge of a series joins the backlog, and the next edge follows eight cycles on
+      report_t report;
+      report.time_value = time_value;
+      report.decided = start + 4;
+      backlog.push_back(report);
+      restart_pending = 1;
+      restart_cycle = start + 8;
+      return;
+    end
     if (item.edge_position < reference + LEAD) begin
       item.kind  = KIND_SKIP;
       item.cycle = start + 5;
@@ -343,6 +368,8 @@ module tb_pps;
       mode_before = 2'd0;
       series_active = 0;
       restart_pending = 0;
+      backlog.delete();
+      lost_adds.delete();
       if (pps_until > cycle + 1) pps_until = cycle + 1;
       armed_expected = 0;
       qerr_expected = 32'd0;
@@ -387,8 +414,15 @@ module tb_pps;
             if (item.series && series_active) begin
               restart_pending = 1;
               restart_cycle   = cycle + 3;
-              if (item.kind == KIND_FIRE) series_fired++;
+              if (item.kind == KIND_FIRE) begin
+                series_fired++;
+                series_fired_since_arm++;
+              end
             end
+          end
+          if (item.kind == KIND_SKIP && !item.series && series_active &&
+              series_fired_since_arm != 0) begin
+            reports_after_fire++;
           end
         end
       end
@@ -478,10 +512,62 @@ module tb_pps;
       for (int s = 0; s < SOURCES; s++) begin
         if (pushed[s]) offer(s, pushed_record[s], size_now[s]);
       end
+      // skip reports dropped with their series count as lost after the cycle's own pulse
+      if (lost_adds.size() != 0 && lost_adds[0].cycle == cycle) begin
+        lost_add_t add;
+        add = lost_adds.pop_front();
+        lost_total[SOURCE_PPS] += add.amount;
+        lost_flag[SOURCE_PPS] = 1;
+        lost_count[SOURCE_PPS] += add.amount;
+        if (lost_count[SOURCE_PPS] > LOST_MAX) lost_count[SOURCE_PPS] = LOST_MAX;
+      end
 
       // inputs of this cycle
       mode_change = (pps_mode != mode_before);
       arm = pps_arm && (pps_mode == MODE_FREE || pps_mode == MODE_STEERED);
+
+      // the oldest skip report goes to an empty queue, clear of a firing edge
+      if (backlog.size() != 0 && backlog[0].decided <= cycle && size_now[SOURCE_PPS] == 0 &&
+          !want_fired && !want_skipped && !arm && !mode_change) begin
+        bit due_near;
+        due_near = 0;
+        foreach (edges[k]) begin
+          if (edges[k].kind == KIND_FIRE && (edges[k].due == cycle || edges[k].due == cycle - 1))
+            due_near = 1;
+        end
+        if (!due_near) begin
+          edge_t item;
+          report_t report;
+          report = backlog.pop_front();
+          item.kind = KIND_SKIP;
+          item.cycle = cycle + 1;
+          item.due = item.cycle;
+          item.start = cycle;
+          item.time_value = report.time_value;
+          item.edge_position = edge_of(report.time_value);
+          item.qerr = qerr_of(report.time_value);
+          item.owner = owner;
+          item.series = 0;
+          edges.push_back(item);
+        end
+      end
+
+      // a new command or mode change drops the backlog, counted as lost a cycle later
+      if (arm || mode_change) begin
+        int dropped;
+        dropped = 0;
+        foreach (backlog[k]) begin
+          if (backlog[k].decided < cycle) dropped++;
+        end
+        backlog.delete();
+        if (dropped != 0) begin
+          lost_add_t add;
+          add.cycle = cycle + 1;
+          add.amount = dropped;
+          lost_adds.push_back(add);
+          backlog_dropped += dropped;
+        end
+      end
       if (mode_change) begin
         edges.delete();
         series_active   = 0;
@@ -504,18 +590,15 @@ module tb_pps;
         series_active = (pps_mode == MODE_FREE);
         series_time = pps_time;
         series_period = period_of(pps_period, pps_period_frac);
+        series_fired_since_arm = 0;
         restart_pending = 0;
         start_edge(cycle, position_of_cycle, pps_time, series_active);
       end else if (restart_pending && cycle >= restart_cycle && !mode_change) begin
-        // the next edge of a series waits while the PPS queue is full
-        if (size_now[SOURCE_PPS] == QUEUE_DEPTH) begin
-          throttle_waits++;
-        end else begin
-          restart_pending = 0;
-          series_time = series_time + series_period;
-          start_edge(cycle, position_of_cycle, series_time, 1);
-        end
+        restart_pending = 0;
+        series_time = series_time + series_period;
+        start_edge(cycle, position_of_cycle, series_time, 1);
       end
+      if (backlog.size() > backlog_peak) backlog_peak = backlog.size();
       mode_before  = pps_mode;
       width_before = pps_width;
 
@@ -970,17 +1053,77 @@ module tb_pps;
     end
     drain();
 
-    // a free-running series far in the past floods skips while epochs are dropped; the
-    // series waits for room, so no PPS record is lost
+    // series started a few periods in the past, with the event port held or slowed while
+    // they catch up: the first edge that is not late fires in its cycle while the skip
+    // reports still wait, and every report is written once the port moves
+    set_mode(MODE_FREE);
+    for (int round = 0; round < 12; round++) begin
+      int lost_pps;
+      int skipped_before;
+      int after_before;
+      lost_pps = lost_total[SOURCE_PPS];
+      skipped_before = skipped_count;
+      after_before = reports_after_fire;
+      pps_period = 32'd16 + $urandom_range(0, 8);
+      pps_period_frac = $urandom;
+      pps_width = 32'd1;
+      next_cycle();
+      ready_random = (round % 2 == 1);
+      m_evt_ready  = 1'b0;
+      arm_time({{sample_index, slot} - 67'(pps_period * 8 * (2 + round)) -
+                67'($urandom_range(0, 200)), 29'($urandom)});
+      while (series_fired_since_arm == 0) next_cycle();
+      ready_random = 0;
+      m_evt_ready  = 1'b1;
+      wait_cycles(4 * 24 * 8);
+      if (skipped_count - skipped_before < 2 + round)
+        fail($sformatf("past series skipped %0d edges", skipped_count - skipped_before));
+      if (round % 2 == 0 && reports_after_fire == after_before)
+        fail($sformatf("no skip report followed the first fired edge in round %0d", round));
+      if (lost_total[SOURCE_PPS] != lost_pps) fail("past series with a held port lost a record");
+      if (backlog.size() != 0) fail("skip reports still waiting");
+    end
+    set_mode(MODE_STEERED);
+    wait_cycles(40);
+    drain();
+
+    // a new command and a mode change drop a series' waiting reports as lost records
+    for (int round = 0; round < 2; round++) begin
+      int flagged_before;
+      int dropped_before;
+      flagged_before = lost_flagged[SOURCE_PPS];
+      dropped_before = backlog_dropped;
+      set_mode(MODE_FREE);
+      pps_period = 32'd16;
+      wait_cycles(4);
+      m_evt_ready = 1'b0;
+      arm_time(far_past_time());
+      wait_cycles(300);
+      if (round == 0) arm_at_lead(200, random_fraction());
+      else set_mode(MODE_STEERED);
+      wait_cycles(5);
+      m_evt_ready = 1'b1;
+      if (round == 1) arm_at_lead(100, random_fraction());
+      wait_cycles(300);
+      if (backlog_dropped == dropped_before || lost_flagged[SOURCE_PPS] == flagged_before)
+        fail("dropped skip reports were not counted and flagged");
+    end
+    set_mode(MODE_STEERED);
+    wait_cycles(40);
+    drain();
+
+    // a free-running series far in the past floods skips while epochs are dropped; its
+    // reports wait in the backlog, so no PPS record is lost
     begin
       int lost_pps;
       int lost_drop;
       int flagged_drop;
-      int waits_before;
+      int peak_before;
       lost_pps = lost_total[SOURCE_PPS];
       lost_drop = lost_total[SOURCE_DROP];
       flagged_drop = lost_flagged[SOURCE_DROP];
-      waits_before = throttle_waits;
+      peak_before = backlog_peak;
+      backlog_peak = 0;
       set_mode(MODE_FREE);
       pps_period = 32'd16;
       pps_period_frac = 32'd0;
@@ -990,7 +1133,8 @@ module tb_pps;
       wait_epochs(8);
       if (lost_total[SOURCE_PPS] != lost_pps || lost_total[SOURCE_DROP] != lost_drop)
         fail("records lost during the flood with the event port ready");
-      if (throttle_waits == waits_before) fail("the series never waited for the PPS queue");
+      if (backlog_peak < 20)
+        fail($sformatf("the series' skip reports never piled up (%0d at most)", backlog_peak));
 
       // the same with the event port held: dropped-epoch records are lost and counted
       m_evt_ready = 1'b0;
@@ -1001,7 +1145,8 @@ module tb_pps;
       m_evt_ready  = 1'b1;
       wait_epochs(2);
       stop_epochs();
-      if (lost_total[SOURCE_PPS] != lost_pps) fail("PPS records lost while the series waits");
+      if (lost_total[SOURCE_PPS] != lost_pps) fail("PPS records lost while the reports wait");
+      if (backlog_peak < peak_before) backlog_peak = peak_before;
       if (lost_total[SOURCE_DROP] == lost_drop || lost_flagged[SOURCE_DROP] == flagged_drop)
         fail("held port lost no dropped-epoch record or flagged none");
     end
@@ -1088,7 +1233,8 @@ module tb_pps;
              records_of[SOURCE_PPS], records_of[SOURCE_MARK], records_of[SOURCE_DROP],
              lost_total[SOURCE_PPS], lost_total[SOURCE_MARK], lost_total[SOURCE_DROP],
              lost_flagged[SOURCE_PPS], lost_flagged[SOURCE_MARK], lost_flagged[SOURCE_DROP]);
-    $display("tb_pps: %0d cycles of series restart waiting for the PPS queue", throttle_waits);
+    $display("tb_pps: skip reports: %0d at most waiting, %0d after a fired edge, %0d dropped",
+             backlog_peak, reports_after_fire, backlog_dropped);
 
     if (lead_fired[0] != 0 || lead_skipped[0] != 6 || lead_fired[1] != 6 || lead_fired[2] != 6)
       fail("lead cases");
