@@ -86,6 +86,24 @@ A firmware write to a word that a running channel or a search fetches in the
 same period gives that reader the old or the new word, and the order is
 free. It depends only on which request is granted first.
 
+Array reads
+-----------
+
+Every array index is in range by construction, so no read can pass the end
+of its array in simulation or in synthesis. The round-robin pointer has
+``$clog2(ENGINES)`` bits, at least one, so with one engine it can name an
+engine that does not exist. The engine request and address buses are
+therefore widened to every pointer value, and the missing engines never
+request. An address at or above 13,824 never reaches the RAM (see Address
+map).
+
+``dm_ram_model``, which the wrapper uses in simulation and, in synthesis,
+for arrays of up to 4,096 bits, holds a depth that is not a power of two as
+rows of 2^*b* words, where 2^*b* is the largest power of two that divides the
+depth. The upper address bits select the row, and a row number past the last
+row reads as zero. The code memory model is 27 rows of 512 words, and the
+``dm_sync`` state (192 words, or 48 with one engine) is 3 rows of 64 or 16.
+
 Reset
 -----
 
@@ -161,3 +179,9 @@ cycle. A build with ``+define+TB_ENGINES=1`` runs it with one engine. ``dv/check
 asserts one grant per cycle, engine priority, the work-conserving rule, the
 acquisition and firmware alternation, held requests, the three-cycle latency
 of every port, the engine wait bound and the 70-cycle burst bound.
+
+``dv/macros/tb_ram_tiles.sv`` (test ``ram_tiles``) writes and reads back every
+word of ``dm_ram_sp`` in each array shape of the full build, with the
+synthesis mapping on, and then runs random reads, writes and idle cycles
+against a reference array. Flop arrays of 48, 192 and 45 words are among the
+shapes, so rows of 16 and 64 words and rows of single words are all read.

@@ -29,39 +29,55 @@ module dm_codemem #(
   localparam ACQ = ENGINES;
   localparam FIRMWARE = ENGINES + 1;
   localparam POINTER_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  localparam ENGINE_SLOTS = 1 << POINTER_W;
   localparam [ADDR_W-1:0] WORDS = `DM_CODE_WORDS;
   localparam LAST_ENGINE_INDEX = ENGINES - 1;
   localparam [POINTER_W-1:0] LAST_ENGINE = LAST_ENGINE_INDEX[POINTER_W-1:0];
 
   // arbitration state
-  reg     [POINTER_W-1:0] last_engine_reg;
-  reg                     last_firmware_reg;
+  reg  [      POINTER_W-1:0] last_engine_reg;
+  reg                        last_firmware_reg;
 
   // access pipeline
-  reg                     ram_en_reg;
-  reg                     ram_we_reg;
-  reg     [   ADDR_W-1:0] ram_addr_reg;
-  reg     [         31:0] ram_wdata_reg;
-  reg     [  CLIENTS-1:0] read_reg;
-  reg     [  CLIENTS-1:0] data_reg;
-  reg                     zero_reg;
-  reg                     zero_data_reg;
-  reg     [  CLIENTS-1:0] rvalid_reg;
-  reg     [         31:0] rdata_reg;
+  reg                        ram_en_reg;
+  reg                        ram_we_reg;
+  reg  [         ADDR_W-1:0] ram_addr_reg;
+  reg  [               31:0] ram_wdata_reg;
+  reg  [        CLIENTS-1:0] read_reg;
+  reg  [        CLIENTS-1:0] data_reg;
+  reg                        zero_reg;
+  reg                        zero_data_reg;
+  reg  [        CLIENTS-1:0] rvalid_reg;
+  reg  [               31:0] rdata_reg;
 
-  reg     [  ENGINES-1:0] engine_grant;
-  reg     [POINTER_W-1:0] engine_choice;
-  reg     [POINTER_W-1:0] candidate;
-  reg                     acq_grant;
-  reg                     firmware_grant;
-  reg     [   ADDR_W-1:0] grant_addr;
-  reg                     grant_write;
+  reg  [        ENGINES-1:0] engine_grant;
+  reg  [      POINTER_W-1:0] engine_choice;
+  reg  [      POINTER_W-1:0] candidate;
+  reg                        acq_grant;
+  reg                        firmware_grant;
+  reg  [         ADDR_W-1:0] grant_addr;
+  reg                        grant_write;
 
-  wire    [         31:0] ram_rdata;
-  wire                    any_engine = |s_eng_valid;
+  wire [               31:0] ram_rdata;
+  wire                       any_engine = |s_eng_valid;
 
-  integer                 i;
-  integer                 position;
+  // engine requests padded to every pointer value, so a pointer never
+  // selects past the last engine
+  wire [   ENGINE_SLOTS-1:0] slot_valid;
+  wire [14*ENGINE_SLOTS-1:0] slot_addr;
+
+  generate
+    if (ENGINE_SLOTS > ENGINES) begin : g_pad
+      assign slot_valid = {{(ENGINE_SLOTS - ENGINES) {1'b0}}, s_eng_valid};
+      assign slot_addr  = {{(14 * (ENGINE_SLOTS - ENGINES)) {1'b0}}, s_eng_addr};
+    end else begin : g_full
+      assign slot_valid = s_eng_valid;
+      assign slot_addr  = s_eng_addr;
+    end
+  endgenerate
+
+  integer i;
+  integer position;
 
   // engines first in turn, then acquisition and firmware alternately
   always @* begin
@@ -73,19 +89,19 @@ module dm_codemem #(
         position = position - ENGINES;
       end
       candidate = position[POINTER_W-1:0];
-      if (s_eng_valid[candidate]) begin
+      if (slot_valid[candidate]) begin
         engine_choice = candidate;
       end
     end
-    if (rst_n && any_engine) begin
-      engine_grant[engine_choice] = 1'b1;
+    for (i = 0; i < ENGINES; i = i + 1) begin
+      engine_grant[i] = rst_n && any_engine && (engine_choice == i[POINTER_W-1:0]);
     end
     acq_grant = rst_n && !any_engine && s_acq_valid && !(cm_valid && !last_firmware_reg);
     firmware_grant = rst_n && !any_engine && cm_valid && !acq_grant;
     grant_addr = cm_addr;
     grant_write = firmware_grant && cm_write;
     if (any_engine) begin
-      grant_addr = s_eng_addr[engine_choice*14+:14];
+      grant_addr = slot_addr[engine_choice*14+:14];
     end else if (acq_grant) begin
       grant_addr = s_acq_addr;
     end

@@ -106,12 +106,13 @@ module ram_tiles_set (
     input clk
 );
 
-  localparam CHECKS = 13;
+  localparam CHECKS = 16;
   wire [CHECKS-1:0] done;
   integer errors[0:CHECKS-1];
 
-  // the array shapes of the full build, a deep one with empty rows, and one
-  // below the macro threshold
+  // the array shapes of the full build, a deep one with empty rows, and
+  // flop arrays below the macro threshold, three of them with depths that are
+  // not powers of two
   ram_tiles_check #(619, 16, 4) c0 (clk, done[0], errors[0]);
   ram_tiles_check #(64, 512, 9) c1 (clk, done[1], errors[1]);
   ram_tiles_check #(128, 256, 8) c2 (clk, done[2], errors[2]);
@@ -125,6 +126,9 @@ module ram_tiles_set (
   ram_tiles_check #(32, 13824, 14) c10 (clk, done[10], errors[10]);
   ram_tiles_check #(12, 65536, 16, 20000) c11 (clk, done[11], errors[11]);
   ram_tiles_check #(210, 8, 3) c12 (clk, done[12], errors[12]);
+  ram_tiles_check #(64, 48, 6) c13 (clk, done[13], errors[13]);
+  ram_tiles_check #(20, 192, 8) c14 (clk, done[14], errors[14]);
+  ram_tiles_check #(9, 45, 6) c15 (clk, done[15], errors[15]);
 
 endmodule
 
@@ -133,7 +137,7 @@ module tb_ram_tiles;
   reg clk = 1'b0;
   always #1 clk = ~clk;
 
-  localparam CHECKS = 13;
+  localparam CHECKS = 16;
   integer total;
   integer k;
 
