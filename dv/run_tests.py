@@ -51,6 +51,22 @@ def read_known_issues(path):
     return known
 
 
+def link_sources(root, build, workdir):
+    """Link the top-level entries of the source tree into a run's folder.
+
+    The simulator runs in that folder and writes its work files there, so
+    they stay in the build folder while the file lists' paths still resolve.
+    """
+    build = build.resolve()
+    for entry in sorted(root.iterdir()):
+        if entry.name.startswith('.'):
+            continue
+        target = entry.resolve()
+        if target == build or target in build.parents:
+            continue
+        (workdir / entry.name).symlink_to(target)
+
+
 def run_one(test, seed, root, build, timeout, simulator):
     workdir = build / f"{test['name']}.{seed}"
     shutil.rmtree(workdir, ignore_errors=True)
@@ -61,6 +77,10 @@ def run_one(test, seed, root, build, timeout, simulator):
     missing = [name for name in [test['files']] + test['csources'] if not (root / name).is_file()]
     if missing:
         return 'ERROR', f"missing {' '.join(missing)}", 0.0
+    try:
+        link_sources(root, build, workdir)
+    except OSError as error:
+        return 'ERROR', f'cannot link the sources into {workdir}: {error}', 0.0
 
     plusargs = [arg if arg.startswith('+') else '+' + arg for arg in test['plusargs']]
     if not any(arg.startswith('+seed=') for arg in plusargs):
@@ -78,7 +98,7 @@ def run_one(test, seed, root, build, timeout, simulator):
     start = time.monotonic()
     with open(log, 'w') as output:
         try:
-            process = subprocess.Popen(shlex.split(command), cwd=root, stdin=subprocess.DEVNULL,
+            process = subprocess.Popen(shlex.split(command), cwd=workdir, stdin=subprocess.DEVNULL,
                                        stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
         except OSError as error:
             return 'ERROR', str(error), 0.0
