@@ -1,6 +1,8 @@
 # simulator
 # The design under test is instantiated as dut in every testbench top, and the
 # whole subtree below it starts from random two-state values drawn from the seed.
+# The simulator writes its work folder and compiler temporaries into the current
+# folder, which the test runner sets to the run's own folder under the build folder.
 SIM_COMMANDS = poppy
 SIM_RUN = poppy sim --top {top} --seed {seed} --two-state=random:{seed} --two-state-scope {top}.dut --status {status} --status-ended -f {files} {csources} {plusargs}
 SIM_RAN = ^ran
