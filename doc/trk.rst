@@ -421,12 +421,20 @@ SNR. For E1 the whole-signal C/N0 is ``2 SNR / T`` and for GPS ``SNR / T``,
 with T the nominal dump length (4 ms and 1 ms). At low SNR ``u^2`` falls below
 ``1 / (4 SNR)``, so R is biased low and C/N0 reads high. For an E1 channel at
 4 ms the envelope statistics give about +1.2 dB at 30 dB-Hz and less than
-0.3 dB from 33 dB-Hz up, and a GPS channel at 1 ms has the same bias 6 dB
-higher (about +3 dB at 30 dB-Hz). The model reproduces the bias bit for bit.
+0.3 dB from 33 dB-Hz up. A GPS prompt at 1 ms carries the whole signal for a
+quarter of the time, so its SNR is that of an E1 prompt at a C/N0 3 dB
+higher, and a GPS channel has the same bias 3 dB higher in C/N0: about +3.1 dB
+at 30 dB-Hz, +1.2 dB at 33 dB-Hz and less than 0.3 dB from 36 dB-Hz up. The
+model reproduces the bias bit for bit.
 
 With AVG of 4 or more, the mean C/N0 that an E1 channel reports with 4 ms
 dumps must be within 2 dB of the true C/N0 from 30 to 35 dB-Hz and within
-0.5 dB from 36 to 45 dB-Hz. No tolerance is stated for GPS channels.
+0.5 dB from 36 to 45 dB-Hz. The GPS tolerance covers the same range of
+per-prompt SNR: with AVG of 4 or more, the mean C/N0 that a GPS channel
+reports with 1 ms BPSK(1) dumps on 1,023-chip codes must be within 2 dB of
+the true C/N0 from 33 to 38 dB-Hz and within 0.5 dB from 39 to 48 dB-Hz.
+Below 33 dB-Hz no GPS tolerance is stated, and the estimate reads high by
+the bias above.
 
 Conversion to dB-Hz:
 

@@ -1501,18 +1501,32 @@ static int finish_coh(void) {
   return 0;
 }
 
-/* c/n0 estimate against the signal's own c/n0 */
+/* c/n0 estimate against the signal's own c/n0, on E1 CBOC(-) at 4 ms or on
+   GPS BPSK(1) with 1,023-chip codes at 1 ms */
 
-#define CN0_LOW 30.0
 #define CN0_LEVELS 16
-#define CN0_SETTLE 250
-#define CN0_MEASURE 1000
 #define CN0_LOW_TOLERANCE 2.0
-#define CN0_HIGH_FROM 36.0
 #define CN0_HIGH_TOLERANCE 0.5
 
-static void setup_cn0(void) {
+static struct {
+  int gps;
+  double low;
+  double high_from;
+  int settle;
+  int measure;
+} cn0;
+
+static void setup_cn0(int gps) {
   double gain = trk_jitter_cases[0].slope;
+  for (int k = 0; k < TRK_COH_CASES; k++)
+    if (gps && trk_coh_cases[k].gps) gain = trk_coh_cases[k].slope;
+  /* a GPS prompt has the SNR of an E1 prompt 3 dB stronger, so its levels and
+     tolerances sit 3 dB higher, and twice as many 1 ms runs are averaged */
+  cn0.gps = gps;
+  cn0.low = gps ? 33.0 : 30.0;
+  cn0.high_from = gps ? 39.0 : 36.0;
+  cn0.settle = gps ? 500 : 250;
+  cn0.measure = gps ? 2000 : 1000;
   bench.sec_code = random32() & 0x1ffffff;
   bench.rec_ready_percent = 100;
   bench.evt_ready_percent = 100;
@@ -1520,11 +1534,14 @@ static void setup_cn0(void) {
     channel_t *channel = &bench.channels[c];
     bench.sync_done[c] = 0;
     bench.sync_polarity[c] = chance(50);
-    tracking_cfg(c, 1.0, gain, 0, 0.004, 10.0, 5.0);
+    tracking_cfg(c, 1.0, gain, 0, gps ? 0.001 : 0.004, 10.0, 5.0);
     /* code lock from 25 dB-Hz, so every level tracks with its loops closed */
     channel->cfg[TRK_CFG_LOCK] = lock_word(100, 8, 8, 179, 8, 8);
     channel->case_index = c % CN0_LEVELS;
-    setup_signal_channel(c, REPLICA_CBOC_MINUS, WAVEFORM_CBOC_MINUS, 0.1, CN0_LOW + channel->case_index);
+    if (gps)
+      setup_signal(c, REPLICA_BPSK, WAVEFORM_BPSK, 0.5, cn0.low + channel->case_index, 1);
+    else
+      setup_signal_channel(c, REPLICA_CBOC_MINUS, WAVEFORM_CBOC_MINUS, 0.1, cn0.low + channel->case_index);
   }
 }
 
@@ -1533,7 +1550,7 @@ static int scenario_cn0(uint64_t now) {
   if (round > 0)
     for (int c = 0; c < CHANNELS; c++) {
       channel_t *channel = &bench.channels[c];
-      if (channel->full_dumps > CN0_SETTLE && channel->cn0_count < CN0_MEASURE) {
+      if (channel->full_dumps > cn0.settle && channel->cn0_count < cn0.measure) {
         channel->cn0_sum += channel->last_cn0;
         channel->cn0_count++;
       }
@@ -1542,39 +1559,45 @@ static int scenario_cn0(uint64_t now) {
     for (int c = 0; c < CHANNELS; c++) start_signal_channel(c, 0.0, 0.0, now + 1 + (uint64_t)c);
     return 0;
   }
-  if (round > CN0_SETTLE + CN0_MEASURE) return 1;
+  if (round > cn0.settle + cn0.measure) return 1;
   closed_loop_round(now + 1);
   return 0;
 }
 
 static int finish_cn0(void) {
+  const char *name = cn0.gps ? "trk_cn0_gps" : "trk_cn0";
   double worst_low = 0, worst_high = 0;
-  printf("trk_cn0: E1 CBOC(-), 4 ms dumps, AVG 4, mean reported C/N0 over dumps %d to %d, %d channels per level\n",
-         CN0_SETTLE, CN0_SETTLE + CN0_MEASURE, CHANNELS / CN0_LEVELS);
+  if (cn0.gps)
+    printf("%s: GPS BPSK(1), 1,023 chips, d=0.5 chip, 1 ms dumps, AVG 4, mean reported C/N0 over dumps %d to %d, "
+           "%d channels per level\n",
+           name, cn0.settle, cn0.settle + cn0.measure, CHANNELS / CN0_LEVELS);
+  else
+    printf("%s: E1 CBOC(-), 4 ms dumps, AVG 4, mean reported C/N0 over dumps %d to %d, %d channels per level\n", name,
+           cn0.settle, cn0.settle + cn0.measure, CHANNELS / CN0_LEVELS);
   for (int level = 0; level < CN0_LEVELS; level++) {
-    double truth = CN0_LOW + level;
+    double truth = cn0.low + level;
     double total = 0;
     int count = 0;
-    double error, tolerance = truth >= CN0_HIGH_FROM ? CN0_HIGH_TOLERANCE : CN0_LOW_TOLERANCE;
+    double error, tolerance = truth >= cn0.high_from ? CN0_HIGH_TOLERANCE : CN0_LOW_TOLERANCE;
     for (int c = 0; c < CHANNELS; c++) {
       channel_t *channel = &bench.channels[c];
       if (channel->case_index != level) continue;
       total += channel->cn0_sum;
       count += channel->cn0_count;
     }
-    if (count < CN0_MEASURE) {
+    if (count < cn0.measure) {
       fail("%.0f dB-Hz: %d runs measured", truth, count);
       continue;
     }
     error = total / count - truth;
-    printf("trk_cn0: %.0f dB-Hz: reported %.2f dB-Hz, error %+.2f dB (tolerance %.1f dB)\n", truth, total / count,
+    printf("%s: %.0f dB-Hz: reported %.2f dB-Hz, error %+.2f dB (tolerance %.1f dB)\n", name, truth, total / count,
            error, tolerance);
-    if (truth >= CN0_HIGH_FROM && fabs(error) > worst_high) worst_high = fabs(error);
-    if (truth < CN0_HIGH_FROM && fabs(error) > worst_low) worst_low = fabs(error);
+    if (truth >= cn0.high_from && fabs(error) > worst_high) worst_high = fabs(error);
+    if (truth < cn0.high_from && fabs(error) > worst_low) worst_low = fabs(error);
     if (fabs(error) > tolerance) fail("%.0f dB-Hz: C/N0 error %+.2f dB, tolerance %.1f dB", truth, error, tolerance);
   }
-  printf("trk_cn0: worst error %.2f dB below %.0f dB-Hz, %.2f dB from %.0f dB-Hz\n", worst_low, CN0_HIGH_FROM,
-         worst_high, CN0_HIGH_FROM);
+  printf("%s: worst error %.2f dB below %.0f dB-Hz, %.2f dB from %.0f dB-Hz\n", name, worst_low, cn0.high_from,
+         worst_high, cn0.high_from);
   return 0;
 }
 
@@ -1703,6 +1726,10 @@ int tb_init(const char *test, int seed) {
   else if (!strcmp(test, "trk_coh")) bench.test = TEST_COH;
   else if (!strcmp(test, "trk_coh_gps")) bench.test = TEST_COH_GPS;
   else if (!strcmp(test, "trk_cn0")) bench.test = TEST_CN0;
+  else if (!strcmp(test, "trk_cn0_gps")) {
+    bench.test = TEST_CN0;
+    cn0.gps = 1;
+  }
   else if (!strcmp(test, "trk_restart")) bench.test = TEST_RESTART;
   else return 1;
   signal_rng_seed(&bench.rng, (uint64_t)(uint32_t)seed + 0x5eedull * bench.test);
@@ -1718,7 +1745,7 @@ int tb_init(const char *test, int seed) {
   if (bench.test == TEST_S4) setup_s4();
   if (bench.test == TEST_COH) setup_coh(0);
   if (bench.test == TEST_COH_GPS) setup_coh(1);
-  if (bench.test == TEST_CN0) setup_cn0();
+  if (bench.test == TEST_CN0) setup_cn0(cn0.gps);
   if (bench.test == TEST_RESTART) setup_restart();
   bench.cfg_changed = 1;
   return 0;
