@@ -651,7 +651,8 @@ next mark flags. A reset in the middle of a record closes the directed cases.
 records and the record stream rules. For the PPS it asserts that ``pps`` rises
 only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
-edge fires two cycles before the bus shows its position, and that ``pps``
-stays low in time-mark mode. It also asserts the spacing and fraction of time
+edge fires two cycles before the bus shows its position, that a series gives a
+skip report only into an empty PPS queue, that its reports are dropped only by
+a new command or a mode change, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
 marks, the missed count, the framing and hold rules of event records, the
 zero words, and that a record with LOST carries a non-zero lost count.

@@ -30,6 +30,8 @@ bind dm_time dm_time_checker #(
     .pps_skipped       (pps_skipped),
     .pps_record_index  (pps_record_index),
     .pps_record_slot   (pps_record_slot),
+    .pps_queue_empty   (pps_queue_empty),
+    .pps_lost_valid    (pps_lost_valid),
     .tm_valid          (tm_valid),
     .tm_time           (tm_time),
     .tm_missed         (tm_missed)

@@ -30,6 +30,8 @@ module dm_time_checker #(
     input logic                  pps_skipped,
     input logic [          63:0] pps_record_index,
     input logic [           2:0] pps_record_slot,
+    input logic                  pps_queue_empty,
+    input logic                  pps_lost_valid,
     input logic                  tm_valid,
     input logic [          95:0] tm_time,
     input logic [           7:0] tm_missed
@@ -206,6 +208,16 @@ module dm_time_checker #(
 
   a_pps_armed_steered :
   assert property (disable iff (!rst_n) pps_armed |-> command_steered);
+
+  // a series reports a skipped edge only into an empty PPS queue
+  a_pps_report_room :
+  assert property (disable iff (!rst_n)
+    pps_skipped && pps_mode == MODE_FREE && $past(pps_mode) == MODE_FREE |-> $past(pps_queue_empty));
+
+  // a series' skip reports are dropped only by a new command or a mode change
+  a_pps_lost_on_replace :
+  assert property (disable iff (!rst_n)
+    pps_lost_valid |-> $past(accepted_arm || mode_changed));
 
   // time marks
   a_mark_spacing :
