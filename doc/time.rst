@@ -341,6 +341,12 @@ fired record that follows always finds room, and a series loses no skip
 report to a full queue. With ``m_evt_ready`` high and no other source in the
 writer, a report is given every ten cycles.
 
+The backlog keeps the time of its oldest report and a count, because its
+edges are consecutive: late edges come only before the first fired edge of a
+series, as long as the bus advances one position a cycle. A bus that jumps
+ahead, which only a testbench drives, could make an edge after a fired one
+late and would give its report a wrong time.
+
 The backlog counts up to 2^32 - 1 reports. While it is full, the next edge
 starts in the first cycle at or after its start cycle above in which the
 backlog is below that count. A series needs more than 2^36 samples of lag, or
@@ -653,6 +659,7 @@ only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
 edge fires two cycles before the bus shows its position, that a series gives a
 skip report only into an empty PPS queue, that its reports are dropped only by
-a new command or a mode change, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
+a new command or a mode change, that no late edge joins a backlog after a fired
+edge of its series, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
 marks, the missed count, the framing and hold rules of event records, the
 zero words, and that a record with LOST carries a non-zero lost count.

@@ -32,6 +32,8 @@ bind dm_time dm_time_checker #(
     .pps_record_slot   (pps_record_slot),
     .pps_queue_empty   (pps_queue_empty),
     .pps_lost_valid    (pps_lost_valid),
+    .pps_series_late   (u_pps.series_late),
+    .pps_backlog_empty (u_pps.backlog_empty),
     .tm_valid          (tm_valid),
     .tm_time           (tm_time),
     .tm_missed         (tm_missed)

@@ -32,6 +32,8 @@ module dm_time_checker #(
     input logic [           2:0] pps_record_slot,
     input logic                  pps_queue_empty,
     input logic                  pps_lost_valid,
+    input logic                  pps_series_late,
+    input logic                  pps_backlog_empty,
     input logic                  tm_valid,
     input logic [          95:0] tm_time,
     input logic [           7:0] tm_missed
@@ -213,6 +215,23 @@ module dm_time_checker #(
   a_pps_report_room :
   assert property (disable iff (!rst_n)
     pps_skipped && pps_mode == MODE_FREE && $past(pps_mode) == MODE_FREE |-> $past(pps_queue_empty));
+
+  // The backlog keeps only its oldest time and a count, so its edges must be
+  // consecutive. That holds while the bus advances one position a cycle, because
+  // no edge after a fired one is late, and a bus that jumps ahead breaks it.
+  logic fired_with_backlog;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || accepted_arm || mode_changed || pps_backlog_empty) begin
+      fired_with_backlog <= 1'b0;
+    end else if (pps_fired) begin
+      fired_with_backlog <= 1'b1;
+    end
+  end
+
+  a_pps_backlog_consecutive :
+  assert property (disable iff (!rst_n)
+    pps_series_late && !pps_backlog_empty |-> !fired_with_backlog);
 
   // a series' skip reports are dropped only by a new command or a mode change
   a_pps_lost_on_replace :
