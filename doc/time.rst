@@ -332,14 +332,15 @@ these hold in cycle *u*:
   pipeline), so ``pps_fired`` is low in cycles *u* + 1 and *u* + 2,
 * ``pps_arm`` is low and ``pps_mode`` does not change.
 
-A late edge that finds the backlog empty and the queue empty is therefore
-reported in cycle *a* + 5, as a late steered command is. Word 1 of the record
-is ``sample_index`` in the cycle of the pulse, as for every skipped record. A fired edge of the same series can therefore be
-reported before the skip reports of edges ahead of it, and the times in the
-records tell them apart. Because a report enters only an empty queue, the
-fired record that follows always finds room, and a series loses no skip
-report to a full queue. With ``m_evt_ready`` high and no other source in the
-writer, a report is given every ten cycles.
+A late edge that finds the backlog and the queue empty is reported in cycle
+*a* + 5, as a late steered command is. Word 1 of the record is
+``sample_index`` in the cycle of the pulse, as for every skipped record.
+Because reports wait for an empty queue, a fired edge of the same series can
+be reported before the skip reports of the edges ahead of it, and the times in
+the records tell them apart. A report leaves room for the fired record that
+follows it, and a series loses no skip report to a full queue. With
+``m_evt_ready`` high and no other source in the writer, a report is given
+every ten cycles.
 
 The backlog keeps the time of its oldest report and a count, because its
 edges are consecutive: late edges come only before the first fired edge of a
