@@ -499,13 +499,13 @@ without error, and each edge reports its own quantization error. The series
 checks its edges in order, the first at the arming write and each later one
 eight cycles after a late edge or three cycles after a fired one. An edge
 whose firing edge is less than K = 16 cycles after the start of its check is
-late. Every edge either fires on its
-nearest clock edge or is skipped as late, and the event port never delays
-the checks. A series whose time has passed therefore skips until it catches
-up and then fires every edge. Each skipped edge sets PPS_STATUS.SKIPPED and
-IRQ_STATUS.PPS_SKIPPED and writes its own PPS skipped record, in edge order,
-as the event queue has room, so these reports can follow the first fired
-edge. A period under 16 samples is taken as 16.
+late. Every edge either fires on its nearest clock edge or is skipped as
+late, and the event port never delays the checks. A series whose time has
+passed therefore skips until it catches up and then fires every edge. Each
+skipped edge sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED and writes its
+own PPS skipped record, in edge order, whenever the PPS event queue is empty,
+so these reports can follow the first fired edge. A period under 16 samples
+is taken as 16.
 
 In time-mark capture mode ``pps`` stays low. Each rising edge of
 ``time_mark`` passes the two-flop synchronizer wrapper, and the unit stamps
@@ -551,7 +551,8 @@ lost since the previous one entered. Such a loss is not counted by the ring.
 It needs PPS_TIME_HI writes less than eight cycles apart, an event record
 port that is not ready, or a new command or mode change while a series still
 has skip reports waiting, which are then counted as lost. A series never loses
-a skip report to a full queue, because each waits until the queue is empty. ``time.rst`` gives the cycle rules.
+a skip report to a full queue, because each waits until the queue is empty.
+``time.rst`` gives the cycle rules.
 
 A reset takes ``pps`` low within three cycles of ``rst_n`` falling, disarms
 every command and clears every PPS and time-mark status.
