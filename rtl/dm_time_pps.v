@@ -60,6 +60,8 @@ module dm_time_pps (
 
   // skip reports of a series
   reg [BACKLOG_W-1:0] backlog_reg;
+  reg [BACKLOG_W-1:0] backlog_up_reg;
+  reg [BACKLOG_W-1:0] backlog_down_reg;
   reg [TIME_W-1:0] skip_time_reg;
   reg [PIECES-1:0] skip_step_reg;
   reg skip_carry_reg;
@@ -186,24 +188,34 @@ module dm_time_pps (
     end
   end
 
-  // backlog of skip reports, dropped with a lost count by a new command or mode
+  // backlog of skip reports, dropped with a lost count by a new command or mode;
+  // the count keeps its neighbours one up and one down in registers, so a late
+  // decision or a report only selects a value and never drives a carry chain
+  always @(posedge clk) begin
+    if (!rst_n || mode_change || arm) begin
+      backlog_reg      <= {BACKLOG_W{1'b0}};
+      backlog_up_reg   <= {{(BACKLOG_W - 1) {1'b0}}, 1'b1};
+      backlog_down_reg <= {BACKLOG_W{1'b1}};
+    end else if (series_late && !report) begin
+      backlog_reg      <= backlog_up_reg;
+      backlog_up_reg   <= backlog_up_reg + 1'b1;
+      backlog_down_reg <= backlog_reg;
+    end else if (report && !series_late) begin
+      backlog_reg      <= backlog_down_reg;
+      backlog_up_reg   <= backlog_reg;
+      backlog_down_reg <= backlog_down_reg - 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      backlog_reg <= {BACKLOG_W{1'b0}};
-      lost_valid  <= 1'b0;
-      lost_count  <= {LOST_W{1'b0}};
-    end else begin
       lost_valid <= 1'b0;
-      if (series_late && !report) begin
-        backlog_reg <= backlog_reg + 1'b1;
-      end else if (report && !series_late) begin
-        backlog_reg <= backlog_reg - 1'b1;
-      end
+      lost_count <= {LOST_W{1'b0}};
+    end else begin
+      lost_valid <= (mode_change || arm) && !backlog_empty;
       if (mode_change || arm) begin
-        backlog_reg <= {BACKLOG_W{1'b0}};
-        lost_valid <= !backlog_empty;
-        lost_count  <= (backlog_reg[BACKLOG_W-1:LOST_W] != {(BACKLOG_W - LOST_W) {1'b0}}) ?
-                       LOST_MAX : backlog_reg[LOST_W-1:0];
+        lost_count <= (backlog_reg[BACKLOG_W-1:LOST_W] != {(BACKLOG_W - LOST_W) {1'b0}}) ?
+                      LOST_MAX : backlog_reg[LOST_W-1:0];
       end
     end
   end
