@@ -220,8 +220,12 @@ Edge pipeline
 ~~~~~~~~~~~~~
 
 Every edge has a start cycle *a*, in which its time and the reference *R* =
-*Q(a)* are taken. The edge is late when *X* < *R* + 16, compared as unsigned
-67-bit values. The check works on 32-bit pieces, one add per stage:
+*Q(a)* are taken. The edge is late when *X* - *R*, taken modulo 2^67 as a
+signed 67-bit value, is less than 16, that is when bit 66 of *X* - (*R* + 16)
+mod 2^67 is 1. An edge more than 2^66 positions (2^63 samples) ahead of the
+bus therefore counts as past, and the rule holds across the position wrap,
+where *R* + 16 itself wraps. The check works on 32-bit pieces, one add per
+stage:
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +241,7 @@ Every edge has a start cycle *a*, in which its time and the reference *R* =
    * - *a* + 3
      - the same, bits [66:64]; borrow, bits [63:32]
    * - *a* + 4
-     - borrow, bits [66:64], which is the late decision
+     - difference, bits [66:64], whose bit 66 is the late decision
    * - *a* + 5
      - ``pps_skipped`` high for a late steered command, and for a late edge
        of a series when its report is given at once (see Skip reports);
@@ -266,9 +270,9 @@ one cycle later, two cycles before ``pps`` rises:
      - *X* - 2
      - ``pps`` high, ``pps_fired`` high, ``pps_qerr`` = *q*
 
-An edge that is not late has *X* - 5 >= *R* + 11, so its compare cycle comes
-at least 11 cycles after its start and well after it is armed. A late edge
-never reaches the compare. Nothing is fired later than its edge, because an
+An edge that is not late has *X* - 5 at least *R* + 11 modulo 2^67, so its
+compare cycle comes at least 11 cycles after its start and well after it is
+armed. A late edge never reaches the compare. Nothing is fired later than its edge, because an
 edge is only ever fired from an exact position match.
 
 ``pps`` is high from cycle *f* for 8 *W* cycles, where *W* is ``pps_width``
@@ -650,7 +654,10 @@ in the next PPS record. A free-running series about 16 million samples in the
 past floods skip reports meanwhile, first with the event port ready, where
 no record of any source may be lost and at least 20 reports must wait at
 once, and then with the port held, where dropped-epoch records are lost,
-counted and flagged while the series still loses none. Time marks 16 cycles apart follow such a flood with
+counted and flagged while the series still loses none. Near the end, the bus is
+moved to 1 to 21 positions below the 2^67 wrap of the position, and steered
+commands 3, 15, 16, 17 and 40 positions ahead must be skipped below 16 and
+fired from 16 on, once each, before a series runs across the wrap. Time marks 16 cycles apart follow such a flood with
 no loss, and marks 20 cycles apart with the port held lose records that the
 next mark flags. A reset in the middle of a record closes the directed cases.
 

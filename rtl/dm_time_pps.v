@@ -101,9 +101,11 @@ module dm_time_pps (
   wire restart = restart_due && !backlog_full && !mode_change && !arm;
   wire start = arm || restart;
   wire decide = stage_reg[STAGES-1] && !mode_change && !arm;
-  wire [TOP_W:0] late_difference = {1'b0, edge_top_reg} - {1'b0, limit_top_reg} -
-                                   {{TOP_W{1'b0}}, borrow_reg};
-  wire late = late_difference[TOP_W];
+  wire [TOP_W-1:0] late_difference = edge_top_reg - limit_top_reg -
+                                     {{(TOP_W - 1) {1'b0}}, borrow_reg};
+  // the sign of X - (R + 16) modulo 2^67 keeps the rule whole across the
+  // position wrap, where R + 16 itself wraps
+  wire late = late_difference[TOP_W-1];
   wire due = match_low_reg && match_high_reg && armed_reg && !mode_change;
   wire fire = due_reg && !mode_change;
   wire series_late = decide && late && series_reg;

@@ -243,6 +243,8 @@ module tb_pps;
   int backlog_dropped = 0;
   int series_fired_since_arm = 0;
   int carry_fired = 0;
+  int wrap_fired = 0;
+  int wrap_skipped = 0;
   int before_carry = 0;
   real worst_stamp_error = 0.0;
 
@@ -270,16 +272,21 @@ module tb_pps;
   endfunction
 
   // an edge starts its check in cycle a with the position of that cycle
+  // late when the edge is less than LEAD positions ahead, modulo 2^67 and signed
   task automatic start_edge(longint start, logic [66:0] reference, logic [95:0] time_value,
                             bit series);
     edge_t item;
+    logic [66:0] ahead;
+    bit late;
     item.start = start;
     item.time_value = time_value;
     item.edge_position = edge_of(time_value);
     item.qerr = qerr_of(time_value);
     item.owner = owner;
     item.series = series;
-    if (series && item.edge_position < reference + LEAD) begin
+    ahead = item.edge_position - reference;
+    late = ahead[66] || ahead < 67'(LEAD);
+    if (series && late) begin
       // a late edge of a series joins the backlog, and the next edge follows eight cycles on
       report_t report;
       report.time_value = time_value;
@@ -289,7 +296,7 @@ module tb_pps;
       restart_cycle = start + 8;
       return;
     end
-    if (item.edge_position < reference + LEAD) begin
+    if (late) begin
       item.kind  = KIND_SKIP;
       item.cycle = start + 5;
       item.due   = item.cycle;
@@ -1216,6 +1223,43 @@ module tb_pps;
     pps_arm = 1'b0;
     wait_cycles(100);
     drain();
+
+    // commands and a series across the 2^67 wrap of the position
+    set_mode(MODE_STEERED);
+    pps_width = 32'd1;
+    wait_cycles(20);
+    for (int back = 1; back <= 21; back += 4) begin
+      for (int k = 0; k < 5; k++) begin
+        int lead;
+        int fired_before;
+        int skipped_before;
+        lead = (k == 0) ? 3 : (k == 4) ? 40 : 14 + k;
+        fired_before = fired_count;
+        skipped_before = skipped_count;
+        next_cycle();
+        bus_position = 67'h7_ffff_ffff_ffff_ffff - 67'(back);
+        arm_at_lead(lead, (k % 2 == 0) ? 29'd0 : random_fraction());
+        wait_cycles(70);
+        if (fired_count + skipped_count != fired_before + skipped_before + 1)
+          fail($sformatf("command %0d ahead at %0d before the wrap gave %0d events", lead, back,
+                         fired_count + skipped_count - fired_before - skipped_before));
+        else if ((lead >= LEAD) != (fired_count != fired_before))
+          fail($sformatf("command %0d ahead at %0d before the wrap decided wrongly", lead, back));
+        else if (lead >= LEAD) wrap_fired++;
+        else wrap_skipped++;
+      end
+    end
+    set_mode(MODE_FREE);
+    pps_period = 32'd16;
+    pps_period_frac = $urandom;
+    next_cycle();
+    bus_position = 67'h7_ffff_ffff_ffff_ffff - 67'd1000;
+    arm_at_lead(100, random_fraction());
+    wait_cycles(12 * 16 * 8);
+    set_mode(MODE_STEERED);
+    wait_cycles(40);
+    drain();
+    if (wrap_fired != 18 || wrap_skipped != 12) fail("wrap cases");
 
     $display(
         "tb_pps: %0d fired (%0d ties, %0d before and %0d after the carry, %0d in series), %0d skipped",
