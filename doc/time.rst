@@ -220,8 +220,12 @@ Edge pipeline
 ~~~~~~~~~~~~~
 
 Every edge has a start cycle *a*, in which its time and the reference *R* =
-*Q(a)* are taken. The edge is late when *X* < *R* + 16, compared as unsigned
-67-bit values. The check works on 32-bit pieces, one add per stage:
+*Q(a)* are taken. The edge is late when *X* - *R*, taken modulo 2^67 as a
+signed 67-bit value, is less than 16, that is when bit 66 of *X* - (*R* + 16)
+mod 2^67 is 1. An edge more than 2^66 positions (2^63 samples) ahead of the
+bus therefore counts as past, and the rule holds across the position wrap,
+where *R* + 16 itself wraps. The check works on 32-bit pieces, one add per
+stage:
 
 .. list-table::
    :header-rows: 1
@@ -237,9 +241,11 @@ Every edge has a start cycle *a*, in which its time and the reference *R* =
    * - *a* + 3
      - the same, bits [66:64]; borrow, bits [63:32]
    * - *a* + 4
-     - borrow, bits [66:64], which is the late decision
+     - difference, bits [66:64], whose bit 66 is the late decision
    * - *a* + 5
-     - ``pps_skipped`` high for a late edge; otherwise the edge is armed
+     - ``pps_skipped`` high for a late steered command, and for a late edge
+       of a series when its report is given at once (see Skip reports);
+       otherwise the edge is armed
 
 An armed edge is found by comparing the bus with *X* - 5. The edge is due
 one cycle later, two cycles before ``pps`` rises:
@@ -264,9 +270,9 @@ one cycle later, two cycles before ``pps`` rises:
      - *X* - 2
      - ``pps`` high, ``pps_fired`` high, ``pps_qerr`` = *q*
 
-An edge that is not late has *X* - 5 >= *R* + 11, so its compare cycle comes
-at least 11 cycles after its start and well after it is armed. A late edge
-never reaches the compare. Nothing is fired later than its edge, because an
+An edge that is not late has *X* - 5 at least *R* + 11 modulo 2^67, so its
+compare cycle comes at least 11 cycles after its start and well after it is
+armed. A late edge never reaches the compare. Nothing is fired later than its edge, because an
 edge is only ever fired from an exact position match.
 
 ``pps`` is high from cycle *f* for 8 *W* cycles, where *W* is ``pps_width``
@@ -295,34 +301,76 @@ Free-running mode
 With ``pps_mode`` 1, a cycle *a* with ``pps_arm`` high starts a series. Its
 period *P'* in 2^-32 sample is {``pps_period``, ``pps_period_frac``} taken in
 cycle *a*, or exactly 16 samples when ``pps_period`` is below 16. Edge *k* has
-the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added 16 bits a cycle in the cycles after each start, and
-is checked and fired as above with its own *X* and *q*. If ``pps_fired`` or
-``pps_skipped`` of edge *k* is high in cycle *p*, edge *k* + 1 starts in the
-first cycle *a* >= *p* + 3 in which the PPS queue of the event writer holds
-fewer than two records, with *R* = *Q(a)*. Without a wait, a late first edge
-is followed by the check of *T* + *P* eight cycles after its own start.
-``pps_armed`` stays low in free-running mode. A new ``pps_arm`` replaces the
-series as in steered mode.
+the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added 16 bits a cycle in the
+cycles after each start, and is checked as above with its own *X*, *q* and
+start cycle *a(k)*, where *a(0)* is the arming cycle and
 
-The wait keeps a series whose time lies in the past from skipping edges
-faster than their records can be written, so no record of a series is lost
-to a full queue. The PPS queue is full at *p* + 3 only if a time-mark or
-dropped-epoch record holds the writer or ``m_evt_ready`` is low. While
-``m_evt_ready`` stays high, as ``dm_dma`` keeps it, the wait is at most 23
-cycles. Edge *k* + 1 is at least 128 positions after edge *k*, so a fired
-edge never makes the next one late. A wait after a skipped edge can make late
-an edge that would have fired, when its *X* is less than *R* + 16 for the
-later start but not for *Q(p* + 3). This happens only where a series that
-started in the past catches up with the bus, and that series then fires first
-at the following edge.
+* *a(k* + 1) = *a(k)* + 8 when edge *k* is late,
+* *a(k* + 1) = *p* + 3 when edge *k* fires with ``pps_fired`` high in cycle
+  *p*.
+
+The start cycles therefore depend only on the arming cycle and the bus, never
+on the event port. A late edge of a series is skipped, and every other edge
+fires in its cycle *f*. Edge *k* + 1 is at least 128 positions after edge *k*,
+so once an edge of a series has fired, no later edge of that series is late.
+A series whose time lies in the past skips one edge every eight cycles and
+gains at least 120 positions on the bus with each, until it reaches its first
+edge that is not late. ``pps_armed`` stays low in free-running mode. A new
+``pps_arm`` replaces the series as in steered mode.
+
+Skip reports
+~~~~~~~~~~~~
+
+A late edge of a series joins the series' backlog of skip reports with its
+late decision in cycle *a* + 4, and the backlog is reported in edge order,
+one ``pps_skipped`` pulse and one PPS skipped record per edge, at the pace of
+the event writer. The oldest report of the backlog is given in cycle *u* + 1,
+with ``pps_skipped`` high and the edge's *T'(k)* in its record, when all of
+these hold in cycle *u*:
+
+* the backlog holds at least one report (late decisions in cycle *u* or
+  before that are not yet reported),
+* the PPS queue of the event writer holds no record,
+* ``pps_fired`` and ``pps_skipped`` are low,
+* no edge is due in cycle *u* - 1 or *u* (the due cycle of the edge
+  pipeline), so ``pps_fired`` is low in cycles *u* + 1 and *u* + 2,
+* ``pps_arm`` is low and ``pps_mode`` does not change.
+
+A late edge that finds the backlog and the queue empty is reported in cycle
+*a* + 5, as a late steered command is. Word 1 of the record is
+``sample_index`` in the cycle of the pulse, as for every skipped record.
+Because reports wait for an empty queue, a fired edge of the same series can
+be reported before the skip reports of the edges ahead of it, and the times in
+the records tell them apart. A report leaves room for the fired record that
+follows it, and a series loses no skip report to a full queue. With
+``m_evt_ready`` high and no other source in the writer, a report is given
+every ten cycles.
+
+The backlog keeps the time of its oldest report and a count, because its
+edges are consecutive: late edges come only before the first fired edge of a
+series, as long as the bus advances one position a cycle. A bus that jumps
+ahead, which only a testbench drives, could make an edge after a fired one
+late and would give its report a wrong time.
+
+The backlog counts up to 2^32 - 1 reports. While it is full, the next edge
+starts in the first cycle at or after its start cycle above in which the
+backlog is below that count. A series needs more than 2^36 samples of lag, or
+an event port held for more than 2^35 cycles, to reach it.
+
+A ``pps_arm`` or a change of ``pps_mode`` in cycle *t* empties the backlog.
+The reports it held are counted as lost PPS records at the end of cycle *t* +
+1, with the count saturating at 65,535 as for any lost record, so the first
+PPS record that enters its queue at the end of cycle *t* + 2 or later carries
+the new count and sets LOST. A reset empties the backlog without counting it.
 
 Mode changes
 ~~~~~~~~~~~~
 
 ``pps_mode`` is compared with its value in the cycle before. A change in
 cycle *t* drops every edge, armed, in its check or in a series, without an
-event. From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and no
-``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
+event, and empties the backlog of skip reports, which are counted as lost
+(see Skip reports). From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and
+no ``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
 cycle *t* is taken under the new mode. ``pps_arm`` is ignored in modes 0 and
 3, so ``pps`` stays low in time-mark capture mode.
 
@@ -415,12 +463,17 @@ A pulse that finds its queue full loses its record, although the pulse and
 the status it sets are given. Each source counts its lost records in 16 bits,
 saturating at 65,535, from reset. A record takes the count of its source into
 word 7 when it enters its queue, and sets LOST if a record of the same source
-was lost since the previous one entered. While ``m_evt_ready`` is high, as
-``dm_dma`` keeps it, a PPS record can be lost only when arming writes of
-PPS_TIME_HI come less than eight cycles apart, and no time-mark or
-dropped-epoch record is lost. A free-running series waits for room instead
-(see Free-running mode), stored time marks are at least 16 cycles apart, and
-epochs are at least 562,500 samples apart.
+was lost since the previous one entered. Skip reports of a series that a
+new command or a mode change drops count as lost PPS records too. While
+``m_evt_ready`` is high, as ``dm_dma`` keeps it, a PPS record is lost only
+when arming writes of PPS_TIME_HI come less than eight cycles apart or a
+series is replaced while its backlog holds reports, and no time-mark or
+dropped-epoch record is lost. The skip reports of a series wait for an empty
+queue instead (see Skip reports), fired edges of a series are at least 128
+cycles apart, stored time marks are at least 16 cycles apart, and epochs are
+at least 562,500 samples apart. With ``m_evt_ready`` held low, a series loses
+the record of an edge that fires while its queue is full, and never a skip
+report.
 
 Reset
 -----
@@ -432,8 +485,8 @@ to 56,250,000. A record in mid-transfer is cut off, which is safe only
 because ``dm_dma`` is reset with the block. The bank contents are not reset
 and are always written before they are read.
 
-``pps`` is low from the first edge of reset. Every command, series and check
-is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
+``pps`` is low from the first edge of reset. Every command, series, check and
+skip report is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
 ``tm_time`` and ``tm_missed`` clear, the three event queues empty and their
 lost counts clear, the event writer idles with ``m_evt_valid`` low, a record
 in mid-transfer is cut off, and no stored mark is remembered. A ``pps_arm``
@@ -568,8 +621,8 @@ wrapper in front of ``time_mark_sync``, and a reference model of the PPS,
 time-mark and event-writer rules that predicts every pulse, level and status
 value, and the event port beat by beat. The model rounds with its own 128-bit
 arithmetic and places each edge by its position, not by the pipeline. It keeps
-the three queues, the round robin, the lost counts and the wait of a series
-for room. The run covers an arm in the first
+the three queues, the round robin, the lost counts, the check schedule of a
+series and its backlog of skip reports. The run covers an arm in the first
 cycle after reset, leads of 15, 16 and 17 cycles, random steered commands on
 both sides of the carry with a quarter of them exactly between two cycles,
 commands written after their time, replacements during the check, one cycle
@@ -590,11 +643,21 @@ the PPS queue, and a fourth skip is placed 3 to 9 cycles after a third so that
 one meets the cycle in which the queue head leaves. For the dropped epochs the
 bench starts epochs at the shortest period with the record port held, so every
 epoch from the third on is dropped, and skips the sample bus ahead between
-epochs. A free-running series about 16 million samples in the past floods
-skip records meanwhile, first with the event port ready, where no record of
-any source may be lost and the series must wait for room, and then with the
-port held, where dropped-epoch records are lost, counted and flagged while the
-series still loses none. Time marks 16 cycles apart follow such a flood with
+epochs. Twelve series start 2 to 13 periods in the past, with the event port
+held, or randomly ready, until their first fired edge. Each must skip at
+least as many edges as it started periods behind, fire its first edge that
+is not late in its cycle, write every skip report, and lose no record, and
+with the port held, reports must follow the fired edge. A series started in
+the past with the port held is then replaced by a new command and, once more,
+by a mode change, and its waiting reports must be counted as lost and flagged
+in the next PPS record. A free-running series about 16 million samples in the
+past floods skip reports meanwhile, first with the event port ready, where
+no record of any source may be lost and at least 20 reports must wait at
+once, and then with the port held, where dropped-epoch records are lost,
+counted and flagged while the series still loses none. Near the end, the bus is
+moved to 1 to 21 positions below the 2^67 wrap of the position, and steered
+commands 3, 15, 16, 17 and 40 positions ahead must be skipped below 16 and
+fired from 16 on, once each, before a series runs across the wrap. Time marks 16 cycles apart follow such a flood with
 no loss, and marks 20 cycles apart with the port held lose records that the
 next mark flags. A reset in the middle of a record closes the directed cases.
 
@@ -602,7 +665,9 @@ next mark flags. A reset in the middle of a record closes the directed cases.
 records and the record stream rules. For the PPS it asserts that ``pps`` rises
 only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
-edge fires two cycles before the bus shows its position, and that ``pps``
-stays low in time-mark mode. It also asserts the spacing and fraction of time
+edge fires two cycles before the bus shows its position, that a series gives a
+skip report only into an empty PPS queue, that its reports are dropped only by
+a new command or a mode change, that no late edge joins a backlog after a fired
+edge of its series, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
 marks, the missed count, the framing and hold rules of event records, the
 zero words, and that a record with LOST carries a non-zero lost count.
