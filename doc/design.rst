@@ -96,7 +96,12 @@ always accepted. Every unit registers its outputs.
      - ``cmd_valid``, ``cmd_channel``, ``cmd_op``, ``cmd_index`` and operands
    * - dump
      - engine to ``dm_trk``
-     - ``dump_valid`` and the dump fields, no ready
+     - ``dump_valid`` and the dump fields with the run tag ``dump_run``, no
+       ready
+   * - run start
+     - engine to ``dm_trk``
+     - ``run_valid``, ``run_channel[4:0]``, ``run_tag[3:0]``, one pulse per
+       accepted START or STOP
    * - update
      - ``dm_trk`` to engine
      - ``upd_valid``, channel, rates, jump, ``upd_not_before``
@@ -136,9 +141,9 @@ Dump feed
 the feed for one cycle, in the cycle after the slot hands it to the
 sequencer. Consecutive feed beats are at least 16 cycles apart. A dump that
 ``dm_trk`` drops on overrun never appears, and neither does a stale dump, one
-of a channel that ``dm_regs`` has restarted or stopped and whose START dump
-has not arrived yet (``trk.rst``), so the bump-jump and sync units never act
-on an old run. The feed is a register output and carries the dump as
+of a run that an accepted START or STOP has ended (its run tag is not the
+channel's) or one that comes before the new run's START dump (``trk.rst``),
+so the bump-jump and sync units never act on an old run. The feed is a register output and carries the dump as
 it arrived from the engine.
 
 .. list-table::

@@ -215,15 +215,35 @@ and commits the staged commands of sample *c* to the pending registers in
 cycle *t0(c)* + 9. That cycle ends channel 7's N1 stage of sample *c*, so its
 decisions come before the commit, and it is channel 0's N0 stage of sample
 *c* + 1, so channel 0 treats a command kind committed there as not yet due,
-which it cannot be. The leads *c* + ``CMD_LEAD`` and *c* + ``SLEW_LEAD`` are
-formed from the sample bus index, which is *c* throughout that window. All
-rules below are stated in sample indices.
+which it cannot be. Every lead is counted from the command's own
+``cmd_index``: a command's thresholds are *c* + ``CMD_LEAD``,
+*c* + ``SLEW_LEAD`` and, for the refusal of a START, *c* + ``START_LEAD``.
+The engine forms them from its held copy of the sample index, taken one cycle
+after slot 0 and held from *t0(c)* + 2 to *t0(c)* + 9. Note that the sample
+bus index itself is already *c* + 1 in the last two cycles of the window
+(*t0(c)* + 8 and *t0(c)* + 9). The held copy equals ``cmd_index`` for every
+command that arrives inside its window, which ``a_command_window`` asserts.
+All rules below are stated in sample indices.
+
+Run tags
+   Each channel counts the START and STOP commands that it accepts in a
+   four-bit issue count, and each run has a four-bit run tag. An accepted
+   START or STOP increments the issue count, and a START keeps the new value
+   as its tag while it is pending and waiting. When its run begins at *S0*
+   the run tag takes the START's tag, and every dump of the run carries it
+   on ``dump_run``. In the cycle after an accepted START or STOP arrives,
+   ``run_valid`` pulses with the global channel on ``run_channel`` and the
+   new issue count on ``run_tag``, which ``dm_trk`` uses to tell old runs
+   from new ones (``trk.rst``). At most one command arrives per cycle, so at
+   most one engine pulses. Reset clears the issue counts and the run tags.
 
 START
    A START whose start index *S0* satisfies *S0* < *c* + ``START_LEAD`` (64)
-   is refused as late. The channel is not touched, ``start_late_valid``
-   pulses and an event with code 0x14 and ``ev_index`` = *c* is sent.
-   Otherwise the START is pending and replaces a pending START. The MODE,
+   is refused as late. The channel is not touched: its run, pending
+   registers, issue count and run tag stay as they were, and no ``run_valid``
+   pulse is sent. ``start_late_valid`` pulses and an event with code 0x14 and
+   ``ev_index`` = *c* is sent. Otherwise the START is accepted, pending, and
+   replaces a pending START. The MODE,
    SLEW and STOP commands pending at its arrival are marked older than it.
    At the first sample *n* >= *c* + ``CMD_LEAD`` (4) the START takes effect:
    a running channel stops without a dump (its integration is discarded), and
@@ -562,6 +582,10 @@ Ports of dm_nco
      - out
      - 1, 5
      - pulse per refused START
+   * - ``run_valid``, ``run_channel``, ``run_tag``
+     - out
+     - 1, 5, 4
+     - pulse per accepted START or STOP, with its run tag
    * - ``ev_valid``, ``ev_channel``, ``ev_code``, ``ev_index``
      - out
      - 1, 5, 8, 64
@@ -609,9 +633,9 @@ Ports of dm_nco
      - per tap (VE, E, P, L, VL, data P, lowest first) two bits: [0] level
        magnitude 4 (else 2), [1] negative
    * - ``nco_header``
-     - 235
+     - 239
      - dump fields other than the sums, in the order of the dump port from
-       ``dump_first_index`` to ``dump_flags``, lowest last
+       ``dump_first_index`` to ``dump_run``, lowest last
 
 Ports of dm_corr
 ----------------
@@ -672,6 +696,10 @@ Ports of dm_corr
      - out
      - 8
      - flags of the first sample
+   * - ``dump_run``
+     - out
+     - 4
+     - run tag
 
 Checks
 ------

@@ -605,6 +605,15 @@ Requests that meet
    * - start command to a running channel
      - the channel restarts; the running integration is discarded without a
        dump
+   * - start command refused as late on a running channel
+     - the run goes on exactly as before, with its loop updates, bump jumps,
+       carrier steps and sync slews; only START_LATE, its interrupt and the
+       start-late event record show the refusal, and the loop fields of the
+       shadow set become active as for any START write (``registers.rst``)
+   * - second start or stop command before the first start's run has
+       dumped
+     - no dump, update, jump, carrier step or sync slew of the first run
+       reaches the second, in any order of arrival (run tags, ``trk.rst``)
    * - global apply while measurement epochs are stopped
      - the global settings take effect at once
 

@@ -1140,11 +1140,11 @@ the window in which ``engine.rst`` takes a command of sample *c*.
      - START
      - 1
      - the loop fields of the shadow set become active, a pending set is
-       discarded, the channel is marked restarted
+       discarded
    * - 1
      - STOP
      - 2
-     - the channel is marked restarted
+     - none
    * - 2
      - SLEW
      - 3
@@ -1166,11 +1166,12 @@ operands. ``dm_regs`` does not check them. START_LATE is set by the engine's
 code 0x15 for the channel. IRQ_STATUS.START_LATE is set by every
 ``start_late`` pulse.
 
-A channel is marked restarted by a pulse of ``chan_restart_valid`` with the
-channel on ``chan_restart_channel``, in the cycle in which the START or STOP is
-on the command bus. ``dm_trk`` then keeps the channel's old run away from its
-loops (``trk.rst``). The mark is sent for every START, including one that the
-engine refuses as late, because ``dm_regs`` does not check the start index.
+The loop fields of a START become active at the write, whether or not the
+engine accepts the START, because ``dm_regs`` does not check the start index.
+Firmware that has a START refused while the channel runs must therefore write
+the running set back, or start again. The engine tells ``dm_trk`` directly
+which STARTs and STOPs it accepts (``engine.rst``), so a refused START does
+not restart the channel in ``dm_trk``.
 
 Sync slews
 ~~~~~~~~~~
@@ -1184,22 +1185,24 @@ firmware command is sent, so it never meets a firmware command there.
 The request is examined in cycle *t0(c)* + 8, the last cycle in which a
 write with its handshake cycle in sample *c* (cycles *t0(c)* to
 *t0(c)* + 7) is decoded. It is taken when ``sync_slew_valid`` is high in
-that cycle, no CH_CMD write of sample *c* sends a command, and the request is
-either void or free. A CH_CMD write that sends nothing (no command bit,
+that cycle and the request is either void, or free with no CH_CMD write of
+sample *c* sending a command. A CH_CMD write that sends nothing (no command bit,
 several bits, or a page that the build lacks) does not hold it back.
 ``sync_slew_ready`` comes from a register and is high for one cycle,
 *t0(c)* + 9, which is the handshake cycle, and a SLEW of a free request is on
-the command bus in the same cycle. A request that meets a firmware command in
-its sample waits for the next sample without one. At most one request is
+the command bus in the same cycle. A free request that meets a firmware
+command in its sample waits for the next sample without one. At most one request is
 taken in a sample.
 
-A request is void when a START or STOP of its channel was on the command bus
-in a cycle in which the request was presented, up to and including cycle
-*t0(c)* + 8, or when ``trk_stale`` of its channel is 1 in that cycle, because
-it was made from a dump of the channel's previous run. A void request is taken and
-discarded: nothing is sent and nothing is counted, because no record is lost.
-``trk_stale`` covers a request that ``dm_sync`` makes from a dump fed shortly
-before the restart and presents after it.
+A request is void when ``trk_stale`` of its channel is 1 in cycle
+*t0(c)* + 8, because it was made from a dump of a run that an accepted START
+or STOP has ended. ``trk_stale`` is set two cycles after the command is on
+the bus and stays set until the START dump of the new run, at least 60
+samples later (``trk.rst``), so a request of the old run is void at its next
+examination. A void request is taken in any sample, with or without a
+firmware command, and discarded: nothing is sent and nothing is counted,
+because no record is lost. A START that the engine refuses does not make a
+request void.
 
 A request that is not void is free unless a firmware SLEW of its channel has
 not applied: SLEW_PENDING of the channel in ``ch_state`` is 1 in cycle
@@ -1321,14 +1324,11 @@ engine *e* at field *e*.
      - in, out, in, in
      - ``dm_sync``
      - whole-period slew request, sent on the engine command bus as a SLEW
-   * - ``chan_restart_valid``, ``chan_restart_channel[4:0]``
-     - out
-     - ``dm_trk``
-     - a START or STOP of the channel is on the command bus (pulse)
    * - ``trk_stale[31:0]``
      - in
      - ``dm_trk``
-     - the channel's previous run is still being drained, per channel
+     - an accepted START or STOP has ended the channel's run and the new
+       run's START dump has not been taken, per channel
    * - ``ch_sec_sel[63:0]``
      - out
      - ``dm_trk``, ``dm_sync``
@@ -1411,8 +1411,7 @@ latencies and the sync slew rules: a request held until ``sync_slew_ready``,
 after a command on the bus, a SLEW of the requested channel, chips and
 sample index in the same cycle, or no command for a page that the build
 lacks or a void request, and no SLEW while the channel's SLEW_PENDING was set.
-It also asserts that ``chan_restart_valid`` marks exactly the START and STOP
-commands on the bus, with their channel, that an ACQ_CMD write is answered in
+It also asserts that an ACQ_CMD write is answered in
 the cycle after the first cycle of its execute stage with ``acq_cmd_hold``
 low and not before, and that no ``capture_start`` or ``search_start`` pulse
 follows a cycle with ``acq_cmd_hold`` high.
@@ -1423,7 +1422,7 @@ CH_CMD writes to all 32 pages (one, none or several command bits), a
 ``dm_sync`` stand-in that raises slew requests for random channels, absent
 pages included, and random SLEW_PENDING and ``trk_stale`` bits. A model
 written from this document predicts, cycle by cycle, every command on the bus
-with all its operands, every ``chan_restart_valid`` pulse, the cycle of every
+with all its operands, the cycle of every
 ``sync_slew_ready``, and the active PILOT_REPLICA after a START. It also
 checks SYNC_CFG, PPS_PERIOD_FRAC, TM_STATUS.MISSED, CH_BJ_STATUS,
 CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``.

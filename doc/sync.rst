@@ -87,7 +87,8 @@ the following order.
    SEARCH). ``sync_done[c]`` and ``sync_polarity[c]`` become 0, without an
    event record or interrupt, because a start is commanded by firmware.
    Nothing more is done.
-2. A partial dump has no further effect.
+2. A partial dump has no further effect, except the check dump of a slew
+   (SLEW, below).
 3. A full E1 dump computes ``sign = P_I[31]``, ``cont`` (LAST_EPOCH is valid
    and *K* = LAST_EPOCH + 1 mod 25) and ``slewed`` (LAST_EPOCH is valid and
    ``feed_slews`` differs from LAST_SLEWS). The state machine below runs,
@@ -154,15 +155,28 @@ SLEW
 
    * slew-sent 0: the request is loaded if the register is free (a request
      of this channel that is still held counts as loaded);
-   * slew-sent 1 and ``slewed`` 1: when *K* = LAST_EPOCH + 1 + D mod 25 the
-     channel enters SYNCED, otherwise it returns to SEARCH with FILL 0;
+   * slew-sent 1 and ``slewed`` 1: the dump is the check dump (below);
    * slew-sent 1 and ``slewed`` 0: COUNT is incremented, and at 8 the
      channel returns to SEARCH with FILL 0, because the slew was replaced.
+
+   With slew-sent 1, the first E1 dump, full or partial, whose
+   ``feed_slews`` differs from LAST_SLEWS is the check dump. It starts at
+   the boundary where the slew applied, so a bump jump applied there is in
+   it too. Its expected code count is LAST_EPOCH + 1 + D mod 25, less one
+   when it carries JUMPED and its length is below 2^16 samples. That short
+   dump is the half chip left after a -0.5 chip jump, which takes the
+   phase back into the previous code period, while a +0.5 chip jump leaves
+   the code count as it is and only shortens the dump. When *K* equals the
+   expected count the channel enters SYNCED, otherwise it returns to SEARCH
+   with FILL 0. LAST_EPOCH, its valid bit and LAST_SLEWS then take *K* and
+   ``feed_slews`` of the check dump, also when it is partial.
 
    The phase-lock bit and the history are not used in SLEW.
 
 Entering SYNCED
-   ``HIST = {sign, HIST[24:1]}``, FILL = 1, DATA_POL = POL XOR DATA_INVERT.
+   A full check dump sets ``HIST = {sign, HIST[24:1]}`` and FILL = 1, and a
+   partial one leaves HIST and sets FILL = 0, because its prompt covers only
+   part of a code period. DATA_POL = POL XOR DATA_INVERT.
    ``sync_done[c]`` becomes 1 and ``sync_polarity[c]`` becomes POL at the end
    of the beat, the sync-gained record (0x40) and the polarity record (0x43)
    are queued in that order and ``sync_irq`` pulses.
@@ -247,7 +261,15 @@ events 0x41, 0x40, 0x43 and 0x42. A beat queues at most three records. The
 queue holds 64 records and is emptied in order onto ``m_rec``, one 8-beat
 unit per record, with ``m_rec_last`` on the eighth beat. A record that finds
 the queue full is dropped, the channel's LOST status bit is set, and the next
-symbol record of the channel carries the LOSS flag. dm_dma counts records
+symbol record of the channel carries the LOSS flag.
+
+A START or GPS beat clears LOST before it queues the record that it closes,
+so LOST shows a loss of the new run only, or the loss of that closing record.
+The pending LOSS flag is kept across the restart. The first symbol record of
+the channel accepted after the loss carries LOSS, whether it is the record
+that the START beat closes or the first one of the new run, because symbol
+numbers run on across restarts and the gap in them must be flagged. Only an
+accepted symbol record and reset clear the pending flag. dm_dma counts records
 lost at a full ring on its own. ``m_rec`` follows the valid/ready rules:
 once valid is high, the beat and ``m_rec_last`` stay stable until ready.
 
@@ -367,9 +389,10 @@ the operands stable, until the cycle in which ``sync_slew_ready`` is 1. There
 is one request register for all channels, so a channel that reaches SLEW
 while another channel's request is held loads its own at a later beat. A
 request still held when its channel restarts is not withdrawn by dm_sync.
-``dm_regs`` takes it and discards it without a SLEW, because the channel was
-restarted or is marked stale (``registers.rst``), so it never reaches the new
-run.
+``dm_regs`` takes it and discards it without a SLEW, because dm_trk marks the
+channel stale from the accepted START or STOP until the new run's START dump
+(``registers.rst``), so it never reaches the new run. A START that the engine
+refuses leaves a held request as it was.
 
 ``sync_step_valid`` is high for one cycle with its channel and direction.
 ``sync_done``, ``sync_polarity``, ``sync_status`` and ``sync_irq`` are

@@ -26,7 +26,7 @@ written in exactly one module.
 ============== ================================================================
 Module         Contents
 ============== ================================================================
-dm_trk_slots   dump slot RAMs, entry flags, restart marks, stale bits and the
+dm_trk_slots   dump slot RAMs, entry flags and run tags, stale bits and the
                round-robin scheduler
 dm_trk_seq     step register, unit waits, the dump under service and its
                configuration words and secondary-code chip
@@ -90,8 +90,8 @@ Dump slots and scheduling
 
 Each engine has its own slot RAM of 16 entries (two per channel) and 619 bits,
 written in the cycle after the dump arrives, so the four engines never share
-a write port. Each channel has two entry-valid bits, a START bit and a restart
-mark per entry, and an order bit that names the older entry. A dump goes to a
+a write port. Each channel has two entry-valid bits, a START bit and a run
+tag per entry, and an order bit that names the older entry. A dump goes to a
 free entry. A dump without the START flag that finds both entries of its
 channel occupied is dropped. A dump with the START flag is never dropped: it
 replaces the newer entry that does not hold a START dump (the newer entry when
@@ -140,41 +140,69 @@ A dump overrun also sets the channel's break flag.
 Channel restarts
 ----------------
 
-``dm_regs`` pulses ``restart_valid`` with ``restart_channel`` for one cycle,
-the cycle in which it puts a START or a STOP of the channel on the engine
-command bus. From then on, every dump, request and run that belongs to the
-channel's previous run is kept away from the loops, the engine and the feed.
+Every run of a channel has a four-bit run tag. The engine gives each START or
+STOP that it accepts the next tag of its channel and pulses ``restart_valid``
+with ``restart_channel`` and ``restart_run`` (the tag) in the cycle after the
+command arrives (``engine.rst``). A START that the engine refuses as late gets
+no tag and no pulse. Every dump carries the tag of the run it belongs to on
+``dump_run``, and dm_trk keeps the tag of each entry with it.
 
-Each channel has a stale bit, set by the pulse and shown on ``trk_stale``. The
-pulse also marks the channel's two entries, the dump being read from a slot and
-a dump that is on ``dump_valid`` in that cycle or was in the cycle before. An
-entry written later takes no mark. When the sequencer takes a dump, the dump is
-stale if
+Each channel has a run tag and a stale bit in dm_trk. The pulse loads the
+channel's run tag with ``restart_run`` and sets the stale bit. When the
+sequencer takes a dump, the dump is stale if
 
-* it carries a restart mark, or the pulse comes in that cycle, or
+* its tag differs from the channel's run tag, or
+* a pulse of the channel comes in that cycle or in one of the two cycles
+  between the read and the dispatch, or
 * it has no START flag and the channel's stale bit is set.
 
 A START dump that is not stale clears the stale bit in the cycle the sequencer
-takes it. The dumps of one channel reach the sequencer in their order of
-arrival, so every dump of the old run that comes after the pulse is stale, and
-the dumps of the new run come after its START dump.
+takes it. Only the START dump of the run whose tag the channel holds can do
+that, so a START dump of an earlier START that arrives after a later command's
+pulse is stale and leaves the bit set. The stale bit is shown on
+``trk_stale``.
 
 A stale dump is recorded and then handled as a partial dump: it runs no loops,
 sends no update and leaves the record path after at most 30 cycles. Its record
 holds the dump as it arrived, with OVERRIDE and words 11 to 15 zero. It sets
 the break flag, and with the START flag it also clears the initialized bit and
 the status word. It is not presented on the feed, so ``dm_bj`` and ``dm_sync``
-see no dump of the old run after the pulse.
+see no dump of an old run after the pulse.
 
-A full run that is in service when the pulse comes (from the cycle after the
-sequencer took the dump to the cycle in which it sends the update) runs to its
-end and writes its loop state, status word, lock events and record, but sends
-no update. Bit 54 of record word 14 marks such a run. The START that follows
-reinitializes the loops, so the state it wrote is never used.
+A full run that is in service when a pulse of its channel comes (from the
+cycle after the sequencer took the dump to the cycle in which it sends the
+update) runs to its end and writes its loop state, status word, lock events
+and record, but sends no update. Bit 54 of record word 14 marks such a run.
+The START that follows reinitializes the loops, so the state it wrote is never
+used.
 
 The pulse clears the channel's pending jump and pending carrier step.
 ``bj_valid`` and ``sync_step_valid`` for the channel are ignored in the pulse
 cycle and while the stale bit is set.
+
+Old runs are kept away from new ones as follows.
+
+* Update and jump: a run sends its update only if its dump was not stale and
+  no pulse of the channel came during its service. An update sent before the
+  pulse reaches the engine before the START takes effect (at least
+  ``CMD_LEAD`` samples after the command), and the START clears it there.
+* Carrier step and jump request: ``dm_bj`` and ``dm_sync`` make a request at
+  most 15 cycles after the feed beat of a dump that was not stale. A pulse
+  after that beat clears what is pending and keeps the channel stale until
+  the START dump of the new run, which ends its first integration after the
+  start index, at least ``START_LEAD`` - ``CMD_LEAD`` samples (480 cycles)
+  after the pulse. Every request of the old run therefore meets the stale
+  bit.
+* Feed beat: every dump of an old run that is taken after the pulse is
+  stale, whatever its order of arrival, because its tag is not the channel's.
+* Sync slew: ``dm_regs`` discards a held request while ``trk_stale`` of its
+  channel is set (``registers.rst``).
+
+The tag tells runs apart as long as fewer than 16 START and STOP commands of
+the channel are accepted while one of its dumps waits in a slot. A dump waits
+at most 13,248 cycles (1,656 samples, see "Cycle budget"), so firmware must
+not have more than 15 START and STOP commands of one channel accepted within
+any 2,048 samples.
 
 The order of events at the boundaries gives the following outcomes.
 
@@ -183,10 +211,10 @@ The order of events at the boundaries gives the following outcomes.
 
    * - Case
      - Outcome
-   * - pulse in the cycle a dump of the channel is on ``dump_valid``, or in
-       the cycle after
+   * - dump of the old run taken after the pulse, in any order of arrival
      - the dump is stale
-   * - pulse in the cycle the sequencer takes a dump of the channel
+   * - pulse in the cycle the sequencer takes a dump of the channel, or in
+       one of the two cycles before the dispatch
      - the dump is stale
    * - pulse in the last cycle of a run, in which it sends its update
      - the update is not sent, and bit 54 of the run's record is set
@@ -195,25 +223,20 @@ The order of events at the boundaries gives the following outcomes.
      - the request is ignored
    * - START dump taken in the cycle a pulse of its channel comes
      - the dump is stale and the stale bit stays set
-   * - second START or STOP before the first START dump is taken
-     - the first START dump is marked and stale, and a later START dump
-       clears the bit
+   * - second START or STOP before the first START dump is taken, whatever
+       the order of that dump and the second pulse
+     - the first START dump is stale, and only the START dump of the second
+       START clears the bit
    * - START refused as late
-     - the channel stays stale until a later START dump, the untouched run
-       keeps its last rates, and its dumps are recorded as stale dumps
+     - nothing changes in dm_trk: the running channel keeps its run tag, is
+       not stale, and its dumps, updates, jumps and carrier steps go on as
+       before
    * - STOP with no later START
      - the dump at the STOP's boundary is stale, and the channel stays stale
    * - START dump with both entries of its channel occupied
      - the newer non-START entry is lost and counted as an overrun
 
-A dump that is on ``dump_valid`` two or more cycles after the pulse takes no
-mark. A START dump of an earlier START can arrive that late when a later
-START or STOP of the channel is written within ``CMD_LEAD`` samples before the
-end of the earlier START's first integration. That dump is not stale and
-clears the stale bit early, so a request for the channel made before the later
-command takes effect can stay pending into the later run.
-
-Reset clears the stale bits and the marks.
+Reset clears the stale bits and sets every run tag to 0, as the engine does.
 
 Cycle budget
 ------------
@@ -803,7 +826,7 @@ Bits    Field     Meaning
 ======= ========= =============================================================
 
 Reset clears every status word, every slot, every pending request and FIFO,
-the initialized bits and the stale bits. The state RAM is not reset, and no run reads it for a
+the initialized bits, the stale bits and the run tags. The state RAM is not reset, and no run reads it for a
 channel before initializing that channel.
 
 Ports
@@ -830,6 +853,7 @@ dump_slews              in    8 x ENGINES    slew count
 dump_code_rate          in    32 x ENGINES   code rate in force
 dump_carr_rate          in    32 x ENGINES   carrier rate in force
 dump_flags              in    8 x ENGINES    engine dump flags
+dump_run                in    4 x ENGINES    run tag
 upd_valid               out   ENGINES        update strobe
 upd_channel             out   5 x ENGINES    global channel
 upd_code_rate           out   32 x ENGINES   new code rate
@@ -847,8 +871,9 @@ sync_polarity           in    32             pilot polarity per channel
 sync_step_valid         in    1              carrier step request
 sync_step_channel       in    5              channel
 sync_step_dir           in    1              0 +125 Hz, 1 -125 Hz
-restart_valid           in    1              START or STOP on the command bus
-restart_channel         in    5              its channel
+restart_valid           in    ENGINES        START or STOP accepted (pulse)
+restart_channel         in    5 x ENGINES    its global channel
+restart_run             in    4 x ENGINES    its run tag
 sec_codes               in    4 x 25         SEC_CODE0 to SEC_CODE3, chip k at bit k,
                                              1 is -1
 ch_sec_sel              in    2 x 32         secondary code of each channel
@@ -881,9 +906,9 @@ feed_slews              out   8              slew count
 ======================= ===== ============== ==================================
 
 ``sec_codes`` and ``ch_sec_sel`` come from dm_regs (its ``sec_code`` and
-``ch_sec_sel`` outputs), ``restart_valid`` and ``restart_channel`` are its
-``chan_restart_valid`` and ``chan_restart_channel``, ``trk_stale`` goes to its
-input of that name, and ``ch_loop_cfg`` holds the active loop words of every
+``ch_sec_sel`` outputs), ``restart_valid``, ``restart_channel`` and
+``restart_run`` are the engines' ``run_valid``, ``run_channel`` and
+``run_tag``, ``trk_stale`` goes to the dm_regs input of that name, and ``ch_loop_cfg`` holds the active loop words of every
 channel. The record ports follow the handshake of dm_dma's record
 ports: a beat moves when valid and ready are both high, and ``last`` marks the
 final beat of a record.
