@@ -74,6 +74,7 @@ typedef struct {
   uint32_t code_rate;
   int32_t carr_rate;
   uint32_t flags;
+  uint32_t run;
 } dump_t;
 
 typedef struct {
@@ -103,8 +104,8 @@ int model_code_chip(int slot, int chip);
 
 /* engines */
 void engine_reset(void);
-void engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
-                    uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew);
+int engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
+                   uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew);
 void engine_sample(uint64_t index, int sample_i, int sample_q, int latch_now);
 void engine_update(const update_t *update);
 int engine_running(int channel);
@@ -118,7 +119,7 @@ void trk_set_sync(int channel, int done, int polarity);
 void trk_set_secondary_code(int index, uint32_t code);
 void trk_set_secondary_select(int channel, int index);
 void trk_dump(const dump_t *dump);
-void trk_restart(int channel);
+void trk_restart(int channel, uint32_t run);
 uint32_t trk_status(int channel);
 
 /* outputs of the units, consumed by the top */

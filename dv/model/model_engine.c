@@ -15,6 +15,7 @@
 #define GPS_SECONDARY 20
 #define E1_SLOTS 100
 #define HALF_CHIP 0x80000000ll
+#define RUN_TAGS 16
 
 typedef __int128 wide_t;
 
@@ -28,6 +29,7 @@ typedef struct {
   uint32_t code_rate;
   int32_t carr_rate;
   uint64_t mode;
+  uint32_t run;
 } start_command;
 
 typedef struct {
@@ -65,6 +67,8 @@ typedef struct {
   uint32_t jumps;
   uint32_t slews;
   uint32_t late_count;
+  uint32_t issued;
+  uint32_t run;
 
   int integrating;
   int partial_at_start;
@@ -205,6 +209,7 @@ static void begin_integration(channel_t *ch, int channel, uint64_t index, uint32
   ch->acc.code_rate = ch->code_rate;
   ch->acc.carr_rate = ch->carr_rate;
   ch->acc.flags = flags | (ch->length == GPS_CHIPS ? DUMP_GPS : 0);
+  ch->acc.run = ch->run;
   ch->partial_at_start = partial;
   ch->integrating = 1;
 }
@@ -266,6 +271,7 @@ static void begin_run(channel_t *ch) {
   ch->code_rate = ch->start.code_rate;
   ch->carr_rate = ch->start.carr_rate;
   ch->mode = ch->start.mode;
+  ch->run = ch->start.run;
   ch->jumps = 0;
   ch->slews = 0;
   ch->late_count = 0;
@@ -418,10 +424,16 @@ void engine_reset(void) {
   if (!tables_ready) build_tables();
 }
 
-void engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
-                    uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew) {
+/*
+ * A command with the sample index of its write. Every accepted START and STOP
+ * takes the channel's next run tag and restarts the channel in the loop
+ * processor; a START refused as late changes nothing. Returns 0 for a refused
+ * START.
+ */
+int engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
+                   uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew) {
   channel_t *ch;
-  if (channel < 0 || channel >= MODEL_CHANNELS) return;
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
   ch = &channels[channel];
 
   switch (op) {
@@ -429,8 +441,11 @@ void engine_command(int op, int channel, uint64_t index, uint64_t start_index, c
       if (start_index < index + START_LEAD) {
         model_emit_event(channel, EVT_START_LATE, index, NULL);
         regs_start_late(channel);
-        return;
+        return 0;
       }
+      ch->issued = (ch->issued + 1) % RUN_TAGS;
+      trk_restart(channel, ch->issued);
+      ch->start.run = ch->issued;
       ch->start.valid = 1;
       ch->start.effective = 0;
       ch->start.index = index;
@@ -446,6 +461,8 @@ void engine_command(int op, int channel, uint64_t index, uint64_t start_index, c
       break;
 
     case OP_STOP:
+      ch->issued = (ch->issued + 1) % RUN_TAGS;
+      trk_restart(channel, ch->issued);
       ch->stop.valid = 1;
       ch->stop.older = 0;
       ch->stop.index = index;
@@ -479,6 +496,7 @@ void engine_command(int op, int channel, uint64_t index, uint64_t start_index, c
     default:
       break;
   }
+  return 1;
 }
 
 void engine_update(const update_t *update) {

@@ -382,9 +382,8 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
     default:
       return;
   }
-  engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
-                 (int32_t)value_at(base + 0x58), mode, slew);
-  if (op == OP_START || op == OP_STOP) trk_restart(channel);
+  (void)engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
+                       (int32_t)value_at(base + 0x58), mode, slew);
 }
 
 static long long write_cycle = -1;

@@ -10,6 +10,7 @@ static int sync_polarity[MODEL_CHANNELS];
 static uint32_t secondary_codes[4];
 static int secondary_select[MODEL_CHANNELS];
 static int stale[MODEL_CHANNELS];
+static uint32_t run_tag[MODEL_CHANNELS];
 
 void trk_reset(void) {
   int channel;
@@ -17,6 +18,7 @@ void trk_reset(void) {
   memset(sync_done, 0, sizeof(sync_done));
   memset(sync_polarity, 0, sizeof(sync_polarity));
   memset(stale, 0, sizeof(stale));
+  memset(run_tag, 0, sizeof(run_tag));
 }
 
 void trk_set_verified(int channel, int verified) {
@@ -27,10 +29,11 @@ void trk_set_step(int channel, int dir) {
   if (channel >= 0 && channel < MODEL_CHANNELS) trk_loop_step(&loops[channel], dir);
 }
 
-/* a START or STOP keeps the old run away from the loops until the START dump */
-void trk_restart(int channel) {
+/* an accepted START or STOP keeps every older run away from the loops until the START dump of its own run */
+void trk_restart(int channel, uint32_t run) {
   if (channel < 0 || channel >= MODEL_CHANNELS) return;
   stale[channel] = 1;
+  run_tag[channel] = run;
   trk_loop_restart(&loops[channel]);
 }
 
@@ -105,8 +108,12 @@ void trk_dump(const dump_t *dump) {
   int k;
 
   convert(dump, &in);
-  if (stale[channel] && (dump->flags & DUMP_START)) stale[channel] = 0;
-  if (stale[channel]) {
+  if (dump->run != run_tag[channel]) {
+    stale[channel] = 1;
+  } else if (dump->flags & DUMP_START) {
+    stale[channel] = 0;
+  }
+  if (dump->run != run_tag[channel] || stale[channel]) {
     trk_loop_partial(loop, &in);
     trk_dump_record(&in, NULL, record);
     emit_record_unfed(record);
