@@ -47,6 +47,9 @@ void model_emit_chan_record(const record_t *record) { push_record(&expected[RING
 
 void model_emit_meas_record(const record_t *record) { push_record(&expected[RING_MEAS], record); }
 
+/* a whole event record of dm_time, LOST flag and lost count included */
+void model_emit_event_record(const record_t *record) { push_record(&expected[RING_EVENT], record); }
+
 void model_emit_event(int channel, int code, uint64_t index, const uint64_t *words) {
   record_t record;
   int k;
@@ -177,6 +180,7 @@ int model_word_ok(int ring, int record, int word, long long value) {
   if (word < 0 || word >= MODEL_RECORD_WORDS) return 0;
   r = &expected[ring].items[record];
   if (r->word[word] == (uint64_t)value) return 1;
+  if (word == 0 && ((r->word[0] ^ (uint64_t)value) & ~r->loose_word0) == 0) return 1;
   if (word != r->alternate_word) return 0;
   for (k = 0; k < r->alternates; k++) {
     if (r->alternate[k] == (uint64_t)value) return 1;

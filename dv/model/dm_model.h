@@ -46,11 +46,12 @@ extern "C" {
 #define MODEL_ALTERNATES 4
 
 /* a record word whose value depends on cycle timing that the model does not keep
-   may take one of the alternates instead */
+   may take one of the alternates instead, and the loose bits of word 0 either value */
 typedef struct {
   int ring;
   int words;
   uint64_t word[MODEL_RECORD_WORDS];
+  uint64_t loose_word0;
   int alternate_word;
   int alternates;
   uint64_t alternate[MODEL_ALTERNATES];
@@ -126,6 +127,7 @@ uint32_t trk_status(int channel);
 void model_emit_dump_record(const record_t *record);
 void model_emit_stale_dump_record(const record_t *record);
 void model_emit_event(int channel, int code, uint64_t index, const uint64_t *words);
+void model_emit_event_record(const record_t *record);
 void model_emit_update(const update_t *update);
 void model_emit_latch(const latch_t *latch);
 void model_emit_mode_applied(int channel);

@@ -1,3 +1,5 @@
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "dm_dpi.h"
@@ -7,7 +9,10 @@
 #define PERIOD_MIN 562500u
 #define PERIOD_MAX 56250000u
 #define PERIOD_RESET 56250000u
+#define DROPPED_MAX 65535u
 #define HISTORY 4
+#define BANKS 2
+#define EPOCH_DROPPED_BIT 9
 
 /*
  * The loop processor publishes a status word some cycles after the dump that
@@ -17,10 +22,25 @@
  */
 #define STATUS_WINDOW 2048
 
+/*
+ * A latch bank drains as fast as dm_dma takes its 32 records, which the model
+ * does not time. With the memory answering, a bank is free well within this
+ * many samples of its epoch or of the end of a hold of the record port, and it
+ * is never free before the hold ends, because the measurement queue holds
+ * only eight records. An epoch decided in between has no model answer.
+ */
+#define DRAIN_SAMPLES 20000
+
 typedef struct {
   uint64_t index;
   uint32_t status;
 } status_change_t;
+
+typedef struct {
+  int busy;
+  uint64_t busy_until;
+  uint64_t free_by;
+} bank_t;
 
 typedef struct {
   int running;
@@ -33,7 +53,16 @@ typedef struct {
   uint64_t pending_index;
   int channels;
 
+  bank_t banks[BANKS];
+  int last_filled;
+  int hold_valid;
+  uint64_t hold_from;
+  uint64_t hold_until;
+  int hold_dropped;
+  int flag_episodes;
+
   int latching;
+  int latch_loose;
   uint64_t latch_index;
   uint32_t latch_epoch;
   uint32_t latch_period;
@@ -47,6 +76,13 @@ static time_model_t model;
 static status_change_t history[MODEL_CHANNELS][HISTORY];
 static int history_count[MODEL_CHANNELS];
 
+static int faults;
+static char fault_reason[256];
+
+static void time_fault(const char *reason) {
+  if (faults++ == 0) snprintf(fault_reason, sizeof(fault_reason), "%s", reason);
+}
+
 static uint32_t clamp_period(uint32_t period) {
   if (period < PERIOD_MIN) return PERIOD_MIN;
   if (period > PERIOD_MAX) return PERIOD_MAX;
@@ -55,14 +91,30 @@ static uint32_t clamp_period(uint32_t period) {
 
 static void pps_reset(void);
 static void pps_global_taken(uint64_t epoch, int at_once);
+static void pps_advance(long long cycle);
+static void writer_reset(void);
+static void writer_run(long long until);
+static void writer_offer(int source, long long cycle, int code, uint64_t index, const uint64_t *words);
+
+#define SOURCE_PPS 0
+#define SOURCE_MARK 1
+#define SOURCE_DROP 2
+#define SOURCES 3
+
+/* the cycle in which the bus shows slot 0 of sample n */
+static long long sample_cycle(uint64_t n) { return model_fe_input_cycle((long long)n) + 3; }
 
 void time_reset(int channels) {
   pps_reset();
+  writer_reset();
   memset(&model, 0, sizeof(model));
   memset(history, 0, sizeof(history));
   memset(history_count, 0, sizeof(history_count));
   model.period = PERIOD_RESET;
   model.channels = channels;
+  model.last_filled = BANKS - 1;
+  faults = 0;
+  fault_reason[0] = 0;
 }
 
 void model_status_changed(int channel, uint64_t index, uint32_t status) {
@@ -94,8 +146,57 @@ static void status_at(int channel, uint64_t epoch) {
   model.latch_status[channel] = settled;
 }
 
+static int hold_covers(uint64_t index) {
+  return model.hold_valid && model.hold_from <= index && index < model.hold_until;
+}
+
+/* a bank filled at an epoch: busy until its records have left, which a hold of the record port delays */
+static void fill_bank(int bank, uint64_t epoch) {
+  bank_t *b = &model.banks[bank];
+  b->busy = 1;
+  if (hold_covers(epoch)) {
+    b->busy_until = model.hold_until;
+    b->free_by = model.hold_until + DRAIN_SAMPLES;
+  } else {
+    if (model.hold_valid && model.hold_from > epoch && model.hold_from < epoch + DRAIN_SAMPLES) {
+      time_fault("the record port was held while a latch bank was draining");
+    }
+    b->busy_until = epoch + 1;
+    b->free_by = epoch + DRAIN_SAMPLES;
+  }
+}
+
+/* in the decision cycle of an epoch: is the bank free? */
+static int bank_free(int bank, uint64_t epoch) {
+  bank_t *b = &model.banks[bank];
+  if (!b->busy) return 1;
+  if (epoch < b->busy_until) return 0;
+  if (epoch < b->free_by) time_fault("an epoch was decided while a latch bank could still be draining");
+  b->busy = 0;
+  return 1;
+}
+
+static void drop_epoch(uint64_t index) {
+  uint64_t words[6];
+  if (model.dropped < DROPPED_MAX) model.dropped++;
+  regs_meas_event(0, 1, 1);
+
+  /* EPOCH_DROPPED waits in the writer until the next record, which a hold keeps back */
+  if (!model.hold_dropped) model.flag_episodes++;
+  model.hold_dropped = 1;
+
+  memset(words, 0, sizeof(words));
+  words[0] = model.epoch;
+  writer_offer(SOURCE_DROP, sample_cycle(index), 0x23, index, words);
+}
+
 int time_sample(uint64_t index) {
   int channel;
+  int bank;
+  long long now = model_fe_input_cycle((long long)index) + 1;
+
+  pps_advance(now);
+  writer_run(now + 1);
   if (!model.running || index != model.next_epoch) return 0;
 
   /* an apply whose write came two samples or more before the epoch is seen in its decision cycle */
@@ -105,7 +206,18 @@ int time_sample(uint64_t index) {
     pps_global_taken(index, 0);
   }
 
+  bank = 1 - model.last_filled;
+  if (!bank_free(bank, index)) {
+    drop_epoch(index);
+    model.epoch++;
+    model.next_epoch = index + model.period;
+    return 0;
+  }
+
+  model.last_filled = bank;
+  fill_bank(bank, index);
   model.latching = 1;
+  model.latch_loose = model.hold_dropped || hold_covers(index);
   model.latch_index = index;
   model.latch_epoch = model.epoch;
   model.latch_period = model.period;
@@ -130,6 +242,7 @@ void time_latch(const latch_t *latch) {
   record.words = 8;
   record.word[0] = REC_MEAS | ((uint64_t)(latch->running & 1) << 10) | ((uint64_t)(latch->gps & 1) << 11) |
                    ((uint64_t)(channel & 0xff) << 16);
+  if (model.latch_loose) record.loose_word0 = (uint64_t)1 << EPOCH_DROPPED_BIT;
   record.word[1] = latch->index;
   record.word[2] = (uint64_t)latch->phase.fraction | ((uint64_t)(latch->phase.chip & 0xfff) << 32) |
                    ((uint64_t)(latch->phase.code_count & 0x1f) << 44) |
@@ -181,21 +294,237 @@ void time_apply(uint32_t period, uint64_t index) {
   model.pending_index = index;
 }
 
+/*
+ * The testbench holds the memory's write channels from one sample to another,
+ * so that dm_dma stops taking measurement records and the latch banks stay
+ * full. A bank filled while the hold lasts is busy until it ends.
+ */
+void model_meas_hold(long long from, long long until) {
+  int bank;
+  for (bank = 0; bank < BANKS; bank++) {
+    const bank_t *b = &model.banks[bank];
+    if (b->busy && (uint64_t)from < b->free_by && (uint64_t)from >= b->busy_until) {
+      time_fault("the record port was held while a latch bank was draining");
+    }
+  }
+  model.hold_valid = 1;
+  model.hold_from = (uint64_t)from;
+  model.hold_until = (uint64_t)until;
+  model.hold_dropped = 0;
+}
+
 int model_meas_running(void) { return model.running; }
 int model_meas_epoch(void) { return model.epoch == 0 ? 0 : (int)(model.epoch - 1); }
 int model_meas_dropped(void) { return (int)model.dropped; }
 int model_meas_period(void) { return (int)model.period; }
+int model_meas_flag_episodes(void) { return model.flag_episodes; }
+int model_time_faults(void) { return faults; }
+const char *model_time_fault_reason(void) { return fault_reason; }
+
+/*
+ * Event writer: the PPS, time-mark and dropped-epoch queues of two records
+ * each, served by whole records in turn. dm_dma keeps the event port ready,
+ * so a record leaves eight cycles after it is chosen. A pulse in cycle p
+ * enters at the end of p when its queue then holds fewer than two records; a
+ * record leaves at the start of the cycle of its beat 7.
+ */
+
+#define QUEUE_DEPTH 2
+#define RECORD_BEATS 8
+#define LOST_MAX 65535u
+#define LOST_BIT 9
+#define FAR_CYCLE ((long long)1 << 62)
+
+typedef struct {
+  int source;
+  long long cycle;
+  int lost_count;
+  record_t record;
+} pulse_t;
+
+typedef struct {
+  long long enter;
+  long long leave;
+} entry_t;
+
+typedef struct {
+  pulse_t *pulses;
+  int pulse_count;
+  int pulse_capacity;
+  entry_t entries[SOURCES][QUEUE_DEPTH];
+  int count[SOURCES];
+  int last_served;
+  long long free_from;
+  long long horizon;
+  uint32_t lost[SOURCES];
+  int lost_since[SOURCES];
+} writer_t;
+
+static writer_t writer;
+
+static void writer_reset(void) {
+  writer.pulse_count = 0;
+  memset(writer.entries, 0, sizeof(writer.entries));
+  memset(writer.count, 0, sizeof(writer.count));
+  memset(writer.lost, 0, sizeof(writer.lost));
+  memset(writer.lost_since, 0, sizeof(writer.lost_since));
+  writer.last_served = SOURCES - 1;
+  writer.free_from = -FAR_CYCLE;
+  writer.horizon = -FAR_CYCLE;
+}
+
+static pulse_t *new_pulse(int source, long long cycle) {
+  pulse_t *pulse;
+  if (cycle < writer.horizon) time_fault("an event pulse reached the model after its cycle was decided");
+  if (writer.pulse_count == writer.pulse_capacity) {
+    writer.pulse_capacity = writer.pulse_capacity ? 2 * writer.pulse_capacity : 64;
+    writer.pulses = (pulse_t *)realloc(writer.pulses, (size_t)writer.pulse_capacity * sizeof(pulse_t));
+  }
+  pulse = &writer.pulses[writer.pulse_count++];
+  memset(pulse, 0, sizeof(*pulse));
+  pulse->source = source;
+  pulse->cycle = cycle;
+  return pulse;
+}
+
+static void writer_offer(int source, long long cycle, int code, uint64_t index, const uint64_t *words) {
+  pulse_t *pulse = new_pulse(source, cycle);
+  int k;
+  pulse->record.ring = RING_EVENT;
+  pulse->record.words = 8;
+  pulse->record.word[0] = REC_EVENT | ((uint64_t)(code & 0xff) << 16);
+  pulse->record.word[1] = index;
+  for (k = 0; k < 5; k++) pulse->record.word[2 + k] = words[k];
+}
+
+/* records dropped without a pulse, counted as lost at the end of a cycle */
+static void writer_lose(int source, long long cycle, int count) {
+  pulse_t *pulse = new_pulse(source, cycle);
+  pulse->lost_count = count;
+}
+
+static void purge(int source, long long cycle) {
+  int k = 0;
+  while (k < writer.count[source]) {
+    if (writer.entries[source][k].leave <= cycle) {
+      int j;
+      for (j = k + 1; j < writer.count[source]; j++) writer.entries[source][j - 1] = writer.entries[source][j];
+      writer.count[source]--;
+    } else {
+      k++;
+    }
+  }
+}
+
+static int occupancy(int source, long long cycle) {
+  purge(source, cycle);
+  return writer.count[source];
+}
+
+/* earliest cycle, from the writer's point of view, at which a record can be chosen */
+static long long next_choice(void) {
+  long long earliest = FAR_CYCLE;
+  int source;
+  int k;
+  for (source = 0; source < SOURCES; source++) {
+    for (k = 0; k < writer.count[source]; k++) {
+      if (writer.entries[source][k].leave == FAR_CYCLE && writer.entries[source][k].enter + 1 < earliest) {
+        earliest = writer.entries[source][k].enter + 1;
+      }
+    }
+  }
+  if (earliest == FAR_CYCLE) return FAR_CYCLE;
+  return earliest > writer.free_from ? earliest : writer.free_from;
+}
+
+static void choose(long long cycle) {
+  int step;
+  for (step = 1; step <= SOURCES; step++) {
+    int source = (writer.last_served + step) % SOURCES;
+    int k;
+    for (k = 0; k < writer.count[source]; k++) {
+      entry_t *entry = &writer.entries[source][k];
+      if (entry->leave == FAR_CYCLE && entry->enter < cycle) {
+        entry->leave = cycle + RECORD_BEATS;
+        writer.free_from = cycle + RECORD_BEATS;
+        writer.last_served = source;
+        return;
+      }
+    }
+  }
+}
+
+static void take_pulse(const pulse_t *pulse) {
+  int source = pulse->source;
+  record_t record;
+  if (pulse->lost_count > 0) {
+    uint32_t total = writer.lost[source] + (uint32_t)pulse->lost_count;
+    writer.lost[source] = total > LOST_MAX ? LOST_MAX : total;
+    writer.lost_since[source] = 1;
+    return;
+  }
+  if (occupancy(source, pulse->cycle) >= QUEUE_DEPTH) {
+    if (writer.lost[source] < LOST_MAX) writer.lost[source]++;
+    writer.lost_since[source] = 1;
+    return;
+  }
+  writer.entries[source][writer.count[source]].enter = pulse->cycle;
+  writer.entries[source][writer.count[source]].leave = FAR_CYCLE;
+  writer.count[source]++;
+  record = pulse->record;
+  record.word[7] = writer.lost[source];
+  if (writer.lost_since[source]) record.word[0] |= (uint64_t)1 << LOST_BIT;
+  writer.lost_since[source] = 0;
+  model_emit_event_record(&record);
+}
+
+/* decide every pulse and choice before a cycle; a loss count goes after the pulses of its cycle */
+static void writer_run(long long until) {
+  for (;;) {
+    long long choice = next_choice();
+    int first = -1;
+    int k;
+    for (k = 0; k < writer.pulse_count; k++) {
+      const pulse_t *pulse = &writer.pulses[k];
+      if (first < 0 || pulse->cycle < writer.pulses[first].cycle ||
+          (pulse->cycle == writer.pulses[first].cycle && writer.pulses[first].lost_count > 0 && pulse->lost_count == 0)) {
+        first = k;
+      }
+    }
+    if (first >= 0 && writer.pulses[first].cycle < until && writer.pulses[first].cycle <= choice) {
+      pulse_t pulse = writer.pulses[first];
+      writer.pulses[first] = writer.pulses[--writer.pulse_count];
+      take_pulse(&pulse);
+      continue;
+    }
+    if (choice < until) {
+      choose(choice);
+      continue;
+    }
+    break;
+  }
+  if (until > writer.horizon) writer.horizon = until;
+}
+
+int model_evt_lost(int source) {
+  if (source < 0 || source >= SOURCES) return 0;
+  return (int)writer.lost[source];
+}
 
 /* PPS and time mark */
 
 #define PPS_MIN_LEAD 14
 #define PPS_DECISION_CYCLES 5
-#define PPS_NEXT_CYCLES 3
+#define PPS_BACKLOG_CYCLES 4
+#define PPS_NEXT_FIRED 3
+#define PPS_NEXT_LATE 8
 #define PPS_DUE_CYCLES 2
+#define PPS_CHECK_CYCLES 4
 #define PPS_PERIOD_MIN 16
 #define PPS_EDGES 8
 #define TM_MIN_SPACING 16
 #define TM_MISSED_MAX 255
+#define TM_VALID_CYCLES 2
 #define MODE_HISTORY 16
 #define PPS_MODE_OFF 0
 #define PPS_MODE_FREE 1
@@ -212,7 +541,11 @@ typedef struct {
   int mode;
 } mode_change_t;
 
-/* an edge from its start cycle: skipped in start + 5 when late, else fired in its own cycle */
+/*
+ * An edge from its start cycle: a late steered command is skipped in start +
+ * 5, a late edge of a series joins the backlog of skip reports in start + 4,
+ * and any other edge fires in its own cycle.
+ */
 typedef struct {
   long long start;
   long long fire;
@@ -234,6 +567,16 @@ typedef struct {
   int edge_count;
   time96_t period;
 
+  time96_t *backlog;
+  long long *backlog_cycle;
+  int backlog_head;
+  int backlog_count;
+  int backlog_capacity;
+  long long report_check;
+  long long last_pulse;
+  long long last_report;
+  long long last_arm;
+
   long long pulse_start;
   long long pulse_end;
   int fired;
@@ -249,10 +592,19 @@ typedef struct {
 static pps_model_t pps;
 
 static void pps_reset(void) {
+  time96_t *backlog = pps.backlog;
+  long long *backlog_cycle = pps.backlog_cycle;
+  int capacity = pps.backlog_capacity;
   memset(&pps, 0, sizeof(pps));
+  pps.backlog = backlog;
+  pps.backlog_cycle = backlog_cycle;
+  pps.backlog_capacity = capacity;
   pps.pulse_start = -1;
   pps.pulse_end = -1;
   pps.write_cycle = -1;
+  pps.last_pulse = -1;
+  pps.last_report = -1;
+  pps.last_arm = -1;
 }
 
 /* the capture edge of sample 0, where sample time 0 lies */
@@ -275,7 +627,10 @@ static int pps_mode_at(long long cycle) {
   return mode;
 }
 
-static long long edge_event(const pps_edge_t *edge) { return edge->late ? edge->start + PPS_DECISION_CYCLES : edge->fire; }
+static long long edge_event(const pps_edge_t *edge) {
+  if (!edge->late) return edge->fire;
+  return edge->start + (edge->series ? PPS_BACKLOG_CYCLES : PPS_DECISION_CYCLES);
+}
 
 static void update_armed(void) {
   int armed = 0;
@@ -303,8 +658,39 @@ static void remove_edge(int index) {
   pps.edge_count--;
 }
 
+static void backlog_push(time96_t time, long long cycle) {
+  int tail;
+  if (pps.backlog_count == pps.backlog_capacity) {
+    int capacity = pps.backlog_capacity ? 2 * pps.backlog_capacity : 64;
+    time96_t *times = (time96_t *)malloc((size_t)capacity * sizeof(time96_t));
+    long long *cycles = (long long *)malloc((size_t)capacity * sizeof(long long));
+    int k;
+    for (k = 0; k < pps.backlog_count; k++) {
+      times[k] = pps.backlog[(pps.backlog_head + k) % pps.backlog_capacity];
+      cycles[k] = pps.backlog_cycle[(pps.backlog_head + k) % pps.backlog_capacity];
+    }
+    free(pps.backlog);
+    free(pps.backlog_cycle);
+    pps.backlog = times;
+    pps.backlog_cycle = cycles;
+    pps.backlog_head = 0;
+    pps.backlog_capacity = capacity;
+  }
+  tail = (pps.backlog_head + pps.backlog_count) % pps.backlog_capacity;
+  pps.backlog[tail] = time;
+  pps.backlog_cycle[tail] = cycle;
+  pps.backlog_count++;
+}
+
+/* a new command or mode change in cycle t: the waiting reports are counted as lost at the end of t + 1 */
+static void backlog_flush(long long cycle) {
+  if (pps.backlog_count > 0) writer_lose(SOURCE_PPS, cycle + 1, pps.backlog_count);
+  pps.backlog_count = 0;
+  pps.backlog_head = 0;
+}
+
 static void pps_fire(const pps_edge_t *edge) {
-  uint64_t words[6];
+  uint64_t words[5];
   int32_t qerr;
   long long position = edge->fire - pps_origin();
   uint32_t width = regs_value(0x10234);
@@ -314,35 +700,81 @@ static void pps_fire(const pps_edge_t *edge) {
   words[0] = (uint64_t)(edge->time >> 32);
   words[1] = (uint64_t)(uint32_t)edge->time | ((uint64_t)(uint32_t)qerr << 32);
   words[2] = (uint64_t)(position & 7);
-  model_emit_event(0, 0x20, (uint64_t)(position >> 3), words);
+  writer_offer(SOURCE_PPS, edge->fire, 0x20, (uint64_t)(position >> 3), words);
   regs_pps_fired((uint32_t)qerr);
   if (!(edge->fire - 1 >= pps.pulse_start && edge->fire - 1 < pps.pulse_end)) pps.rises++;
   pps.pulse_start = edge->fire;
   pps.pulse_end = edge->fire + 8 * (long long)(width ? width : 1);
   pps.fired++;
+  pps.last_pulse = edge->fire;
 }
 
-static void pps_skip(const pps_edge_t *edge) {
-  uint64_t words[6];
+static void pps_skip(time96_t time, long long cycle) {
+  uint64_t words[5];
   memset(words, 0, sizeof(words));
-  words[0] = (uint64_t)(edge->time >> 32);
-  words[1] = (uint64_t)(uint32_t)edge->time;
-  model_emit_event(0, 0x21, (uint64_t)model_fe_index_at(edge->start + PPS_DECISION_CYCLES), words);
+  words[0] = (uint64_t)(time >> 32);
+  words[1] = (uint64_t)(uint32_t)time;
+  writer_offer(SOURCE_PPS, cycle, 0x21, (uint64_t)model_fe_index_at(cycle), words);
   regs_pps_skipped();
   pps.skipped++;
+  pps.last_pulse = cycle;
 }
 
 /* a change of mode in cycle t drops every edge whose event would come later, and pps falls after t */
 static void pps_drop_all(long long cycle) {
   pps.edge_count = 0;
   update_armed();
+  backlog_flush(cycle);
   if (pps.pulse_end > cycle + 1) pps.pulse_end = cycle + 1;
 }
 
-/* bring the model up to a cycle: edge events first, then mode changes, in cycle order */
+/* an edge fires in cycle f, two cycles after it is due, so it is due in f - 2 */
+static int edge_due_near(long long cycle) {
+  int k;
+  for (k = 0; k < pps.edge_count; k++) {
+    const pps_edge_t *edge = &pps.edges[k];
+    if (!edge->late && (edge->fire == cycle + 1 || edge->fire == cycle + 2)) return 1;
+  }
+  return 0;
+}
+
+static int mode_changes_in(long long cycle) {
+  int k;
+  for (k = 0; k < pps.change_count; k++) {
+    if (pps.changes[k].cycle == cycle && pps.changes[k].mode != pps_mode_at(cycle - 1)) return 1;
+  }
+  return 0;
+}
+
+/*
+ * The oldest skip report is given in u + 1 when its late decision came in u
+ * or before, the PPS queue is empty and nothing else of the PPS meets it, so a
+ * late edge that finds both empty is reported in a + 5.
+ */
+static void report_check(long long cycle) {
+  pps.report_check = cycle + 1;
+  if (pps.backlog_count == 0 || pps.backlog_cycle[pps.backlog_head] > cycle) return;
+  if (pps.last_pulse == cycle || edge_due_near(cycle) || pps.last_arm == cycle || mode_changes_in(cycle)) return;
+  writer_run(cycle);
+  if (occupancy(SOURCE_PPS, cycle) != 0) return;
+  pps_skip(pps.backlog[pps.backlog_head], cycle + 1);
+  pps.last_report = cycle + 1;
+  pps.backlog_head = (pps.backlog_head + 1) % pps.backlog_capacity;
+  pps.backlog_count--;
+}
+
+static long long next_report_check(void) {
+  long long earliest;
+  if (pps.backlog_count == 0) return PPS_NEVER;
+  earliest = pps.backlog_cycle[pps.backlog_head];
+  return earliest > pps.report_check ? earliest : pps.report_check;
+}
+
+/* bring the model up to a cycle: edge events, then mode changes, then the report check, in cycle order */
 static void pps_advance(long long cycle) {
   for (;;) {
     long long next = cycle + 1;
+    long long report = next_report_check();
     int chosen = -1;
     int k;
     for (k = 0; k < pps.edge_count; k++) {
@@ -351,10 +783,15 @@ static void pps_advance(long long cycle) {
         chosen = k;
       }
     }
-    if (pps.applied < pps.change_count && pps.changes[pps.applied].cycle < next) {
+    if (pps.applied < pps.change_count && pps.changes[pps.applied].cycle < next &&
+        pps.changes[pps.applied].cycle <= report) {
       int before = pps_mode_at(pps.changes[pps.applied].cycle - 1);
       pps.applied++;
       if (pps.changes[pps.applied - 1].mode != before) pps_drop_all(pps.changes[pps.applied - 1].cycle);
+      continue;
+    }
+    if (report < next && report <= cycle) {
+      report_check(report);
       continue;
     }
     if (chosen < 0) break;
@@ -362,12 +799,15 @@ static void pps_advance(long long cycle) {
     {
       pps_edge_t edge = pps.edges[chosen];
       remove_edge(chosen);
-      if (edge.late) {
-        pps_skip(&edge);
+      if (edge.late && edge.series) {
+        backlog_push(edge.time, next);
+        add_edge(edge.start + PPS_NEXT_LATE, edge.time + pps.period, 1, 0);
+      } else if (edge.late) {
+        pps_skip(edge.time, next);
       } else {
         pps_fire(&edge);
+        if (edge.series) add_edge(next + PPS_NEXT_FIRED, edge.time + pps.period, 1, 0);
       }
-      if (edge.series) add_edge(next + PPS_NEXT_CYCLES, edge.time + pps.period, 1, 0);
       update_armed();
     }
   }
@@ -413,8 +853,8 @@ static void pps_global_taken(uint64_t epoch, int at_once) {
 
 /*
  * The write of PPS_TIME_HI in its handshake cycle; pps_arm follows two
- * cycles later. The new command drops every edge whose skip would come
- * after the arm and every armed edge not yet due.
+ * cycles later. The new command drops every edge still in its check and
+ * every armed edge not yet due, and empties the backlog of skip reports.
  */
 void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long handshake) {
   time96_t time = ((time96_t)time_hi << 64) | ((time96_t)time_lo << 32) | time_frac;
@@ -422,19 +862,22 @@ void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long h
   int mode;
   int k;
 
-  pps_advance(arm);
+  pps_advance(arm - 1);
+  if (pps.last_report > arm) time_fault("a skip report was decided before the arm that empties its backlog");
   mode = pps_mode_at(arm);
   if (mode != PPS_MODE_STEERED && mode != PPS_MODE_FREE) return;
+  pps.last_arm = arm;
 
   for (k = pps.edge_count - 1; k >= 0; k--) {
     pps_edge_t *edge = &pps.edges[k];
-    if (edge->late ? edge->start + PPS_DECISION_CYCLES > arm : edge->fire > arm + PPS_DUE_CYCLES) {
+    if (edge->late ? edge->start >= arm - PPS_CHECK_CYCLES : edge->fire > arm + PPS_DUE_CYCLES) {
       remove_edge(k);
     } else {
       edge->series = 0;
       edge->steered = 0;
     }
   }
+  backlog_flush(arm);
   if (mode == PPS_MODE_FREE) {
     uint32_t whole = regs_value(0x10230);
     pps.period = ((time96_t)whole << 32) | regs_value(0x10250);
@@ -457,7 +900,7 @@ int model_pps_level(long long cycle) {
 int model_tm_mark(long long edge) {
   long long position = edge - pps_origin();
   long long rise = edge + 1;
-  uint64_t words[6];
+  uint64_t words[5];
 
   pps_advance(rise);
   if (pps_mode_at(rise) != PPS_MODE_TIME_MARK) return 0;
@@ -472,7 +915,7 @@ int model_tm_mark(long long edge) {
   memset(words, 0, sizeof(words));
   words[0] = (uint64_t)(position >> 3);
   words[1] = (uint64_t)(position & 7) << 29;
-  model_emit_event(0, 0x22, (uint64_t)(position >> 3), words);
+  writer_offer(SOURCE_MARK, rise + TM_VALID_CYCLES, 0x22, (uint64_t)(position >> 3), words);
   regs_tm_mark((uint64_t)(position >> 3), (uint32_t)((position & 7) << 29));
   return 1;
 }
@@ -483,25 +926,34 @@ static int pulse_meets(long long fire, long long first, long long last) {
   return fire <= last && end > first;
 }
 
-/* no pulse is high and no edge fires or is skipped from cycle first to cycle last, as far as the model knows now */
+/*
+ * No pulse is high and no edge fires, is skipped or is reported from cycle
+ * first to cycle last, as far as the model knows now. Skip reports wait for
+ * the event writer, so a series with reports pending or to come is never
+ * quiet.
+ */
 int model_pps_quiet(long long first, long long last) {
   int k;
   if (pps.pulse_end > first && pps.pulse_start <= last) return 0;
+  if (pps.backlog_count > 0) return 0;
   for (k = 0; k < pps.edge_count; k++) {
     const pps_edge_t *edge = &pps.edges[k];
     time96_t time = edge->time;
+    long long start = edge->start;
     long long fire = edge->fire;
-    if (edge->late) {
-      if (edge->start + PPS_DECISION_CYCLES >= first && edge->start + PPS_DECISION_CYCLES <= last) return 0;
-      if (!edge->series) continue;
-      time += pps.period;
-      fire = pps_edge_cycle(time, NULL);
-    }
+    int late = edge->late;
     for (;;) {
+      if (late) {
+        if (edge->series) return 0;
+        if (start + PPS_DECISION_CYCLES >= first && start + PPS_DECISION_CYCLES <= last) return 0;
+        break;
+      }
       if (pulse_meets(fire, first, last)) return 0;
       if (!edge->series || fire > last) break;
+      start = fire + PPS_NEXT_FIRED;
       time += pps.period;
       fire = pps_edge_cycle(time, NULL);
+      late = fire < start + PPS_MIN_LEAD;
     }
   }
   return 1;
@@ -510,6 +962,7 @@ int model_pps_quiet(long long first, long long last) {
 int model_pps_fired(void) { return pps.fired; }
 int model_pps_skipped(void) { return pps.skipped; }
 int model_pps_rises(void) { return pps.rises; }
+int model_pps_backlog(void) { return pps.backlog_count; }
 int model_pps_mode(long long cycle) {
   pps_advance(cycle);
   return pps_mode_at(cycle);
