@@ -3,6 +3,12 @@
   import "DPI-C" function int model_tm_mark(input longint edge_cycle);
   import "DPI-C" function int model_pps_mode(input longint cycle);
   import "DPI-C" function int model_pps_quiet(input longint first, input longint last);
+  import "DPI-C" function int model_pps_backlog();
+  import "DPI-C" function void model_meas_hold(input longint first, input longint last);
+  import "DPI-C" function int model_meas_flag_episodes();
+  import "DPI-C" function int model_time_faults();
+  import "DPI-C" function string model_time_fault_reason();
+  import "DPI-C" function int model_evt_lost(input int source);
 
   localparam int ADDR_IRQ_ENABLE = 'h10014;
   localparam int ADDR_PPS_MODE = 'h10220;
@@ -145,7 +151,7 @@
   endtask
 
   // reset and alignment without the interrupt watch, because these tests enable the PPS interrupts
-  task automatic pps_bring_up();
+  task automatic pps_bring_up_ring(input int event_log2);
     model_reset();
     model_regs_reset(ENGINES);
     random_backpressure();
@@ -153,9 +159,13 @@
     reset_for(urandom_range_int(4, 20));
     wait_aligned();
     host.set_delays(0, 0);
-    ring_setup(3, EVENT_RING, 6);
+    ring_setup(3, EVENT_RING, event_log2);
     marks_scanned = 0;
     pps_check = 1;
+  endtask
+
+  task automatic pps_bring_up();
+    pps_bring_up_ring(6);
   endtask
 
   function automatic void pps_verdict(input string what, input int minimum_cycles);
@@ -796,6 +806,289 @@
              replaced, planned, boundaries[1], int'(signed'(slew_chips)), boundaries[2]);
   endtask
 
+  localparam int SOURCE_PPS = 0;
+  localparam int SOURCE_DROP = 2;
+  localparam int EVT_PPS_FIRED = 'h20;
+  localparam int EVT_PPS_SKIPPED = 'h21;
+  localparam int EVT_EPOCH_DROPPED = 'h23;
+  localparam int MEAS_QUEUE_RECORDS = 8;
+  localparam int IRQ_EPOCH_DROPPED = 1 << 16;
+  localparam int MEAS_EPOCH_DROPPED = 1 << 9;
+
+  function automatic void time_verdict();
+    if (model_time_faults() != 0) fail($sformatf("reference model: %s", model_time_fault_reason()));
+  endfunction
+
+  // commands whose time has passed, their PPS_TIME_HI writes five cycles apart from a planned cycle: each check
+  // then ends before the next arm, and the skips come faster than the event writer takes them
+  task automatic pps_past_burst(input int commands, input longint planned);
+    logic [95:0] past = time_at_edge(model_pps_origin() + 8 * longint'(urandom_range_int(1, 3)), random_error());
+    pps_reg_write(ADDR_PPS_TIME_FRAC, past[31:0]);
+    pps_reg_write(ADDR_PPS_TIME_LO, past[63:32]);
+    for (int k = 0; k < commands; k++) timed_write_planned(ADDR_PPS_TIME_HI, past[95:64], planned + 5 * k);
+  endtask
+
+  // the memory holds its write channels while three starts follow each other: the first start's epoch 0 fills one
+  // latch bank, the second start's the other, and the third start's epoch 0 finds the first still full and is
+  // dropped. Its epoch 1 comes after the hold. Past commands in quick succession lose PPS records in dm_time's
+  // queue before the hold, and more meet the dropped-epoch record in the event writer.
+  task automatic test_epoch_dropped();
+    longint origins[3];
+    longint hold_from;
+    longint hold_until;
+    longint drop_cycle;
+    longint flagged_epoch = -1;
+    int flagged = 0;
+    int flagged_channel = -1;
+    int drop_records = 0;
+    int lost_before;
+    logic [63:0] words[16];
+
+    pps_bring_up();
+    ring_setup(0, MEAS_RING, 7);
+    pps_reg_write(ADDR_MEAS_PERIOD, PERIOD_10MS);
+    pps_mode_apply(PPS_STEERED);
+
+    pps_past_burst(8, arming_cycle_after(longint'(cycle) + 40));
+    repeat (200) @(posedge clk);
+    pps_expect_status("after eight past commands five cycles apart");
+    lost_before = model_evt_lost(SOURCE_PPS);
+    if (lost_before == 0) fail("testbench: the burst lost no PPS record in the model");
+    pps_drain();
+    pps_clear_status();
+
+    // three starts 400 samples apart inside the hold
+    hold_from = sample_now() + 100;
+    origins[0] = hold_from + 300;
+    origins[1] = origins[0] + 400;
+    origins[2] = origins[1] + 400;
+    hold_until = origins[2] + 3000;
+    model_meas_hold(hold_from, hold_until);
+    wait_sample(hold_from);
+    memory.configure(0, 0, b_delay_min, b_delay_max);
+    meas_start(origins[0]);
+    wait_sample(origins[0] + 100);
+    meas_start(origins[1]);
+    wait_sample(origins[1] + 100);
+    meas_start(origins[2]);
+
+    // the dropped-epoch record and five more past commands meet in the event writer
+    drop_cycle = model_fe_input_cycle(origins[2]) + 3;
+    wait_cycle(drop_cycle - 300);
+    pps_past_burst(5, drop_cycle - 9 - longint'(urandom_range_int(0, 6)));
+    wait_sample(hold_until);
+    memory.configure(aw_ready_percent, w_ready_percent, b_delay_min, b_delay_max);
+    run_until(hold_until + 3000);
+    if (model_meas_dropped() != 1 || model_meas_epoch() != 0) fail("testbench: the model did not drop epoch 0 of the third start");
+    expect_register(ADDR_MEAS_EPOCH, 32'd0, 32'hffff_ffff, "MEAS_EPOCH after the drop");
+    expect_register(ADDR_MEAS_DROPPED, 32'd1, 32'hffff_ffff, "MEAS_DROPPED after the drop");
+    model_read(ADDR_MEAS_STATUS, MEAS_EPOCH_DROPPED);
+    model_read(ADDR_IRQ_STATUS, IRQ_EPOCH_DROPPED);
+
+    // epoch 1 of the third start carries the dropped count
+    run_until(origins[2] + longint'(PERIOD_10MS) + 3000);
+    pps_drain();
+
+    // exactly one record carries EPOCH_DROPPED: the first of the first start's epoch 0 that dm_time showed after the
+    // drop, past the eight that dm_dma's measurement queue took
+    for (int k = 0; k < ring_checked[0]; k++) begin
+      ring_record(0, k, words);
+      if (words[0][9]) begin
+        flagged++;
+        flagged_channel = int'(words[0][23:16]);
+        flagged_epoch = longint'(words[1]);
+      end
+    end
+    if (ring_compared[0] != 3 * EPOCH_RECORDS) fail($sformatf("%0d measurement records compared", ring_compared[0]));
+    if (flagged != 1 || model_meas_flag_episodes() != 1) begin
+      fail($sformatf("%0d records carry EPOCH_DROPPED, the model flags %0d drops", flagged, model_meas_flag_episodes()));
+    end
+    if (flagged_epoch != origins[0] || flagged_channel <= MEAS_QUEUE_RECORDS) begin
+      fail($sformatf("EPOCH_DROPPED on channel %0d of the epoch at %0d, the first start's epoch 0 is at %0d",
+                     flagged_channel, flagged_epoch, origins[0]));
+    end
+
+    // one dropped-epoch record, of the third start's epoch 0
+    for (int k = 0; k < ring_checked[3]; k++) begin
+      ring_record(3, k, words);
+      if (words[0][3:0] == 4'd4 && int'(words[0][23:16]) == EVT_EPOCH_DROPPED) begin
+        drop_records++;
+        if (words[1] != 64'(origins[2]) || words[2] != 64'd0) begin
+          fail($sformatf("dropped-epoch record for sample %0d, epoch %0d", words[1], words[2]));
+        end
+      end
+    end
+    if (drop_records != 1) fail($sformatf("%0d dropped-epoch records", drop_records));
+    expect_register(ADDR_MEAS_EPOCH, 32'd1, 32'hffff_ffff, "MEAS_EPOCH");
+    expect_register(ADDR_MEAS_DROPPED, 32'd1, 32'hffff_ffff, "MEAS_DROPPED");
+    pps_expect_status("after the hold");
+    expect_all_published(0, sample_now() - 2000);
+    time_verdict();
+    pps_verdict("test_epoch_dropped", 20000);
+    $display("test_epoch_dropped: starts at %0d, %0d and %0d, the third's epoch 0 dropped, EPOCH_DROPPED on channel %0d; %s",
+             origins[0], origins[1], origins[2], flagged_channel,
+             $sformatf("PPS records lost %0d then %0d", lost_before, model_evt_lost(SOURCE_PPS)));
+  endtask
+
+  // PPS records of a series, in ring order
+  typedef struct {
+    int code;
+    logic [95:0] series_time;
+    logic [63:0] words[8];
+  } series_record_t;
+
+  series_record_t series_records[$];
+  int series_scanned;
+
+  task automatic pps_series_scan();
+    logic [63:0] words[16];
+    pps_drain();
+    while (series_scanned < ring_checked[3]) begin
+      series_record_t record;
+      ring_record(3, series_scanned, words);
+      record.code = int'(words[0][23:16]);
+      record.series_time = {words[2], words[3][31:0]};
+      foreach (record.words[w]) record.words[w] = words[w];
+      if (words[0][3:0] == 4'd4 && (record.code == EVT_PPS_FIRED || record.code == EVT_PPS_SKIPPED)) begin
+        series_records.push_back(record);
+      end
+      series_scanned++;
+    end
+  endtask
+
+  // run until the series has fired a number of edges and its backlog is empty, draining as it goes
+  task automatic pps_series_run(input int edges, input longint limit);
+    int fired_before = model_pps_fired();
+    do begin
+      repeat (3000) @(posedge clk);
+      pps_series_scan();
+      if (longint'(cycle) > limit) fail($sformatf("the series fired %0d edges with %0d reports waiting by cycle %0d",
+                                                  model_pps_fired() - fired_before, model_pps_backlog(), limit));
+    end while (model_pps_fired() - fired_before < edges || model_pps_backlog() != 0);
+    repeat (500) @(posedge clk);
+    pps_series_scan();
+  endtask
+
+  localparam longint PPS_MIN_CHECK = 14;
+  localparam int SERIES_EDGES_MAX = 1 << 20;
+
+  // from the arming cycle and the series alone: edge k starts its check 8 cycles after a late edge and 3 after a
+  // fired one, is late when it fires less than 14 cycles after its start (16 positions after R), and every record
+  // of the series comes once, the skipped ones in edge order and the fired ones in edge order
+  function automatic int series_check(input logic [95:0] first, input logic [95:0] period, input longint arm);
+    logic [95:0] edge_time = first;
+    longint start = arm;
+    int skipped = 0;
+    int next_fire = 0;
+    series_record_t fired_records[$];
+    series_record_t skip_records[$];
+    foreach (series_records[k]) begin
+      logic [95:0] offset = series_records[k].series_time - first;
+      if (offset % period != 96'd0 || offset / period >= 96'(SERIES_EDGES_MAX)) continue;
+      if (series_records[k].code == EVT_PPS_FIRED) fired_records.push_back(series_records[k]);
+      else skip_records.push_back(series_records[k]);
+    end
+    for (int k = 0; k < SERIES_EDGES_MAX && next_fire < fired_records.size(); k++) begin
+      logic [95:0] rounded = edge_time + 96'(1 << 28);
+      logic [66:0] position = rounded[95:29];
+      longint fire = model_pps_origin() + longint'(position);
+      logic [31:0] error = {{3{edge_time[28]}}, edge_time[28:0]};
+      if (fire < start + PPS_MIN_CHECK) begin
+        if (skipped >= skip_records.size() || skip_records[skipped].series_time !== edge_time) begin
+          fail($sformatf("series edge %0d at %h is late, but skip record %0d of %0d has another time", k, edge_time,
+                         skipped, skip_records.size()));
+          return skipped;
+        end
+        skipped++;
+        start += 8;
+      end else begin
+        if (fired_records[next_fire].series_time !== edge_time ||
+            fired_records[next_fire].words[1] !== 64'(position >> 3) ||
+            fired_records[next_fire].words[4][2:0] !== position[2:0] ||
+            fired_records[next_fire].words[3][63:32] !== error) begin
+          fail($sformatf("series edge %0d at %h fires at %0d.%0d with error %h; fired record %h %h %h", k, edge_time,
+                         position >> 3, position[2:0], error, fired_records[next_fire].words[1],
+                         fired_records[next_fire].words[3], fired_records[next_fire].words[4]));
+          return skipped;
+        end
+        next_fire++;
+        start = fire + 3;
+      end
+      edge_time += period;
+    end
+    if (skipped != skip_records.size()) fail($sformatf("%0d skip records, %0d late edges", skip_records.size(), skipped));
+    return skipped;
+  endfunction
+
+  // free-running series whose times lie far in the past: every edge before the series catches up is skipped with
+  // its own report, which the event writer paces, and every later edge fires on its nearest cycle; a new command
+  // and a mode change while reports wait count them as lost
+  task automatic test_pps_past();
+    logic [95:0] first;
+    logic [95:0] period;
+    longint planned;
+    longint lag;
+    int width;
+    int skipped;
+    int lost;
+
+    pps_bring_up_ring(12);
+    memory.configure(100, 100, 1, 20);
+    pps_mode_apply(PPS_FREE);
+
+    for (int series = 0; series < 2; series++) begin
+      period = {32'(urandom_range_int(16, 40)), 32'($urandom)};
+      width = urandom_range_int(0, 4);
+      lag = longint'(urandom_range_int(8000, 30000));
+      pps_reg_write(ADDR_PPS_PERIOD, period[63:32]);
+      pps_reg_write(ADDR_PPS_PERIOD_FRAC, period[31:0]);
+      pps_reg_write(ADDR_PPS_WIDTH, 32'(width));
+      wait_sample(lag + 500);
+      planned = arming_cycle_after(longint'(cycle) + 60);
+      first = time_at_edge(planned - 8 * lag, random_error());
+      series_records.delete();
+      series_scanned = ring_checked[3];
+      pps_command(first, planned);
+      pps_series_run(12, planned + 16 * lag + 200000);
+      skipped = series_check(first, period, planned + 2);
+      if (skipped < 100) fail($sformatf("testbench: only %0d edges of series %0d were late", skipped, series));
+      pps_expect_status($sformatf("after series %0d caught up", series));
+      pps_clear_status();
+      $display("test_pps_past: series %0d, %0d samples in the past, period %h, %0d edges skipped, %0d fired", series,
+               lag, period, skipped, model_pps_fired());
+    end
+
+    // a new command while reports wait: they are lost and the next PPS record carries the count
+    lost = model_evt_lost(SOURCE_PPS);
+    planned = arming_cycle_after(longint'(cycle) + 60);
+    pps_command(time_at_edge(planned - 8 * (sample_now() / 2), random_error()), planned);
+    repeat (800) @(posedge clk);
+    if (model_pps_backlog() == 0) fail("testbench: no reports wait for the replacement");
+    planned = longint'(cycle) + 40;
+    pps_command(time_at_edge(planned + longint'(urandom_range_int(400, 800)), random_error()), planned);
+    repeat (200) @(posedge clk);
+    if (model_evt_lost(SOURCE_PPS) == lost) fail("testbench: the replacement lost no report in the model");
+    pps_series_run(4, longint'(cycle) + 400000);
+    pps_expect_status("after a series replaced with reports waiting");
+    pps_clear_status();
+
+    // a mode change while reports wait loses them too
+    lost = model_evt_lost(SOURCE_PPS);
+    planned = arming_cycle_after(longint'(cycle) + 60);
+    pps_command(time_at_edge(planned - 8 * (sample_now() / 2), random_error()), planned);
+    repeat (800) @(posedge clk);
+    if (model_pps_backlog() == 0) fail("testbench: no reports wait for the mode change");
+    pps_mode_apply_now(PPS_STEERED);
+    repeat (200) @(posedge clk);
+    if (model_evt_lost(SOURCE_PPS) == lost) fail("testbench: the mode change lost no report in the model");
+    pps_command_lead(urandom_range_int(100, 400), random_error(), planned);
+    wait_cycle(planned + 200);
+    pps_series_scan();
+    pps_expect_status("after the mode change and a steered edge");
+    time_verdict();
+    pps_verdict("test_pps_past", 100000);
+  endtask
+
   task automatic run_pps_ring_test(input string name);
     case (name)
       "pps_steered": test_pps_steered();
@@ -806,6 +1099,8 @@
       "ring_disable": test_ring_disable();
       "r2_top": test_r2_top();
       "slew_replaced": test_slew_replaced();
+      "epoch_dropped": test_epoch_dropped();
+      "pps_past": test_pps_past();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
