@@ -1356,7 +1356,8 @@
       "acq_irq": test_acq_irq();
       "acq_e1": test_acq_e1();
       "ring_full_32": test_ring_full_32();
-      "chan_gps_track", "chan_replicas", "chan_mode_regs", "chan_acq_gps", "bj_top_early", "bj_top_queue", "bj_top_late", "bj_top_fail", "bj_top_meet", "sync_coh": run_chan_test(name);
+      "chan_gps_track", "chan_replicas", "chan_mode_regs", "chan_acq_gps", "bj_top_early", "bj_top_queue", "bj_top_late", "bj_top_fail", "bj_top_meet", "sync_coh",
+          "chan_late_start", "chan_restarts": run_chan_test(name);
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past": run_pps_ring_test(name);
       default: fail($sformatf("unknown test %s", name));

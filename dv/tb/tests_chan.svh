@@ -719,6 +719,228 @@
              truth, doppler, peak_delay, found_hz, record_words[4][63:32]);
   endtask
 
+  localparam int CH_START_LATE = 'h100;
+  localparam int IRQ_START_LATE = 'h1000;
+  localparam int EVT_START_LATE = 'h14;
+  localparam int EVT_CODE_LOCK = 'h10;
+  localparam int EVT_CODE_UNLOCK = 'h11;
+  localparam int DUMP_START = 1 << 10;
+
+  // a CH_CMD write whose handshake falls in a planned sample, which the bump-jump and sync models also see
+  task automatic chan_command_in_sample(input int channel, input int command, input longint planned);
+    write_in_sample(channel_register(channel, CH_CMD), 32'(command), planned);
+    model_chan_command(channel, command);
+  endtask
+
+  // a locked GPS channel gets a START whose start index is less than START_LEAD after the write: the engine
+  // refuses it, the shadow loop fields become active, and the run goes on with its updates
+  task automatic test_chan_late_start();
+    int channel = urandom_range_int(0, 31);
+    int slot = GPS_BASE + urandom_range_int(0, 31);
+    real doppler = real'(urandom_range_int(-3000, 3000));
+    int lead = urandom_range_int(-3000, 63);
+    logic [31:0] words[10];
+    logic [31:0] code_rates[$];
+    longint start;
+    longint planned;
+    longint lock;
+    int sat;
+    int after = 0;
+
+    chan_bring_up(8);
+    start = sample_now() + 3000;
+    sat = add_gps_before_epoch(slot, 45.0, doppler, start, 20.0 + real'(urandom_range_int(0, 200)));
+    chan_loop(1, 0, doppler, words);
+    chan_shadow(channel, chan_mode(REPLICA_BPSK, REPLICA_BPSK, slot, slot, 0), 32'h8000_4000, 32'd0, words);
+    chan_start(channel, sat, 1, 0.0, doppler, start);
+
+    // run dump by dump until code lock, and one dump more
+    do chan_run_until(sample_now() + longint'(GPS_EPOCH_SAMPLES));
+    while (chan_event_index(channel, EVT_CODE_LOCK) < 0 && sample_now() < start + longint'(16.0 * GPS_EPOCH_SAMPLES));
+    lock = chan_event_index(channel, EVT_CODE_LOCK);
+    if (lock < 0) begin
+      chan_print_dumps(channel);
+      fail("the GPS channel gained no code lock");
+    end
+
+    // a smaller DLL gain in the shadow set, a garbage start phase and a start index short of the lead, written in
+    // the middle of a dump
+    wait_sample(model_next_boundary(channel) - longint'(GPS_EPOCH_SAMPLES) / 2);
+    words[1] = coefficient(3.0 * 2.0 * 8589934592.0 / (2.6667 * SAMPLE_RATE));
+    channel_write(channel, CH_LOOP_CTRL + 4, words[1]);
+    host.set_delays(0, 0);
+    planned = sample_now() + 40;
+    channel_write(channel, CH_START_LO, 32'(planned + longint'(lead)));
+    channel_write(channel, CH_START_HI, 32'((planned + longint'(lead)) >> 32));
+    channel_write(channel, CH_START_FRAC, $urandom);
+    channel_write(channel, CH_START_POS, 32'(urandom_range_int(0, 1022)));
+    channel_write(channel, CH_CODE_RATE, $urandom);
+    chan_command_in_sample(channel, CMD_START, planned);
+    host.set_delays(1, 1);
+    chan_run_until(planned + longint'(5.0 * GPS_EPOCH_SAMPLES));
+
+    // the refusal shows only in its flag, interrupt and event; the run keeps its lock and takes its updates
+    expect_register(channel_register(channel, CH_STATUS), CH_RUNNING | CH_START_LATE, CH_RUNNING | CH_START_LATE,
+                    "CH_STATUS after the late start");
+    expect_register(ADDR_IRQ_STATUS, IRQ_START_LATE, IRQ_START_LATE, "IRQ_STATUS.START_LATE");
+    if (chan_event_count(channel, EVT_START_LATE) != 1 || chan_event_index(channel, EVT_START_LATE) != planned) begin
+      fail($sformatf("%0d start-late events, the first at %0d, expected one at %0d", chan_event_count(channel,
+                     EVT_START_LATE), chan_event_index(channel, EVT_START_LATE), planned));
+    end
+    if (chan_event_count(channel, EVT_CODE_UNLOCK) != 0) fail("the channel lost code lock after the refused start");
+    foreach (chan_dumps[k]) begin
+      if (chan_dumps[k].channel != channel || chan_dumps[k].first <= longint'(planned)) continue;
+      after++;
+      if (chan_dumps[k].header[DUMP_START] || chan_dumps[k].header[9]) begin
+        fail($sformatf("dump at %0d after the refused start has header %h", chan_dumps[k].first, chan_dumps[k].header));
+      end
+    end
+    foreach (dumps_seen[k]) begin
+      if (dumps_seen[k].channel == channel && dumps_seen[k].first > longint'(planned) &&
+          !(dumps_seen[k].code_rate inside {code_rates})) begin
+        code_rates.push_back(dumps_seen[k].code_rate);
+      end
+    end
+    if (after < 4 || code_rates.size() < 2) fail($sformatf("%0d dumps with %0d code rates after the refused start", after,
+                                                           code_rates.size()));
+    chan_finish(60000);
+    $display("test_chan_late_start: channel %0d locked at %0d, START refused at %0d with a lead of %0d, %0d dumps after",
+             channel, lock, planned, lead, after);
+  endtask
+
+  // the chip, fraction and code count that channels started at a common phase show at a later sample
+  function automatic logic [31:0] common_position(input longint start, input int chip, input logic [31:0] fraction,
+                                                  input logic [31:0] code_rate, input longint at, output logic [31:0] at_fraction);
+    longint unsigned total = (longint'(chip) << 32) + longint'(fraction) + longint'(at - start) * longint'(code_rate);
+    longint unsigned chips = total >> 32;
+    at_fraction = total[31:0];
+    return 32'(chips % GPS_CHIPS) | (32'((chips / GPS_CHIPS) % GPS_PERIODS) << 12);
+  endfunction
+
+  // the shadow set and start registers of a GPS channel on the common phase of the background channels, with their
+  // override rates, so it shares their boundaries; the command is written separately
+  task automatic restart_setup(input int channel, input longint start, input int chip, input logic [31:0] fraction,
+                               input logic [31:0] code_rate, input longint at);
+    logic [31:0] at_fraction;
+    logic [31:0] position = common_position(start, chip, fraction, code_rate, at, at_fraction);
+    logic [31:0] loop_words[10];
+    chan_loop(1, 1, 0.0, loop_words);
+    loop_words[8] = code_rate;
+    chan_shadow(channel, chan_mode(REPLICA_BPSK, REPLICA_BPSK, GPS_SLOT0 + channel, GPS_SLOT0 + (channel + 7) % 32, 0),
+                32'h8000_4000, 32'd0, loop_words);
+    channel_write(channel, CH_START_LO, 32'(at));
+    channel_write(channel, CH_START_HI, 32'(at >> 32));
+    channel_write(channel, CH_START_FRAC, at_fraction);
+    channel_write(channel, CH_START_POS, position);
+    channel_write(channel, CH_START_SEC, 32'd0);
+    channel_write(channel, CH_START_CARR, $urandom);
+    channel_write(channel, CH_CODE_RATE, code_rate);
+    channel_write(channel, CH_CARR_RATE, 32'd0);
+  endtask
+
+  // the first sample indices of a channel's published dumps, and those of its full dumps recorded as stale, which
+  // carry neither OVERRIDE nor loop words although every run here has OVERRIDE set
+  task automatic restart_dumps(input int channel, output longint firsts[$], output longint stale[$]);
+    logic [63:0] words[16];
+    firsts.delete();
+    stale.delete();
+    for (int k = 0; k < ring_checked[1]; k++) begin
+      if (k + (1 << ring_log2[1]) < ring_checked[1]) continue;
+      ring_record(1, k, words);
+      if (int'(words[0][23:16]) != channel) continue;
+      firsts.push_back(longint'(words[1]));
+      if (!words[0][9] && !words[0][15]) begin
+        stale.push_back(longint'(words[1]));
+        for (int w = 11; w < 16; w++) begin
+          if (words[w] != 64'd0) fail($sformatf("stale dump of channel %0d at %0d has word %0d %h", channel, words[1], w, words[w]));
+        end
+      end
+    end
+  endtask
+
+  // 30 GPS channels and two restarted ones dump in the same sample, so every dump waits its turn in the loop
+  // processor while the memory holds its write channels. One channel gets START, then a STOP two samples before the
+  // end of its first integration, then START again; the other START, a second START three samples before that
+  // end, then a STOP. Every record of every run is compared with the model.
+  task automatic test_chan_restarts();
+    int first = urandom_range_int(0, 31);
+    int second = (first + urandom_range_int(1, 31)) % 32;
+    int background = 0;
+    logic [31:0] code_rate = 32'(longint'(CHIP_RATE / SAMPLE_RATE * TWO_POW_32 + 0.5)) + 32'(urandom_range_int(-2000, 2000));
+    int chip = GPS_CHIPS - urandom_range_int(100, 900);
+    logic [31:0] fraction = $urandom;
+    longint start;
+    longint boundary[6];
+    longint firsts[$];
+    longint stale[$];
+    longint expected[$];
+
+    tracking_bring_up();
+    ring_setup(1, DUMP_RING, 8);
+    ring_setup(3, EVENT_RING, 6);
+    memory.configure(25, 25, 500, 1000);
+
+    // the background channels
+    host.set_delays(0, 0);
+    start = sample_now() + 1200;
+    for (int channel = 0; channel < 32; channel++) begin
+      if (channel == first || channel == second) continue;
+      start_gps_channel(channel, GPS_SLOT0 + channel, GPS_SLOT0 + (channel + 7) % 32, start, chip, fraction, code_rate,
+                        32'h8000_4000);
+    end
+    wait_sample(start + 1);
+    while (background == first || background == second) background++;
+    for (int k = 0; k < 6; k++) boundary[k] = model_boundary_after(background, k + 2);
+    if (boundary[0] < start) fail("testbench: the background channels do not run");
+
+    // both restarted channels start on the common phase and end their first integration at boundary 0
+    restart_setup(first, start, chip, fraction, code_rate, boundary[0] - 20000);
+    channel_write(first, CH_CMD, CMD_START);
+    restart_setup(second, start, chip, fraction, code_rate, boundary[0] - 19000);
+    channel_write(second, CH_CMD, CMD_START);
+    wait_sample(boundary[0] - 200);
+    if (model_next_boundary(first) != boundary[0] || model_next_boundary(second) != boundary[0]) begin
+      fail("testbench: the restarted channels do not share the common boundary");
+    end
+
+    // the memory takes nothing while the 32 dumps of boundary 0 are written; a STOP on the first channel and a
+    // second START on the other come just before that boundary
+    restart_setup(second, start, chip, fraction, code_rate, boundary[0] + 3000);
+    memory.configure(0, 0, 500, 1000);
+    write_in_sample(channel_register(second, CH_CMD), CMD_START, boundary[0] - 3);
+    write_in_sample(channel_register(first, CH_CMD), CMD_STOP, boundary[0] - 2);
+    wait_sample(boundary[0] + 500);
+    memory.configure(25, 25, 500, 1000);
+
+    // the first channel starts again a few dumps later, and the second is stopped two samples before a boundary
+    run_until(boundary[1] + 5000);
+    restart_setup(first, start, chip, fraction, code_rate, boundary[1] + 8000);
+    channel_write(first, CH_CMD, CMD_START);
+    wait_sample(boundary[2] - 300);
+    write_in_sample(channel_register(second, CH_CMD), CMD_STOP, boundary[2] - 2);
+    run_until(boundary[4] + 4000);
+    host.set_delays(1, 1);
+
+    // first channel: START dump at boundary 0, the stopped run's last dump, then the new run from boundary 2
+    restart_dumps(first, firsts, stale);
+    expected = '{boundary[0] - 20000, boundary[0], boundary[1] + 8000, boundary[2], boundary[3]};
+    if (firsts != expected) fail($sformatf("the first channel's dumps start at %p, expected %p", firsts, expected));
+    expected = '{boundary[0]};
+    if (stale != expected) fail($sformatf("the first channel's stale full dumps start at %p", stale));
+    // second channel: the first run's START dump, the second run from its START dump to the stop at boundary 3
+    restart_dumps(second, firsts, stale);
+    expected = '{boundary[0] - 19000, boundary[0] + 3000, boundary[1], boundary[2]};
+    if (firsts != expected) fail($sformatf("the second channel's dumps start at %p, expected %p", firsts, expected));
+    expected = '{boundary[2]};
+    if (stale != expected) fail($sformatf("the second channel's stale full dumps start at %p", stale));
+    if (model_channel_running(first) != 1 || model_channel_running(second) != 0) fail("testbench: model channel states");
+    expect_register(channel_register(first, CH_STATUS), CH_RUNNING, CH_RUNNING | CH_START_LATE, "CH_STATUS of the first channel");
+    expect_register(channel_register(second, CH_STATUS), 32'd0, CH_RUNNING | CH_START_LATE, "CH_STATUS of the second channel");
+    chan_finish(8000);
+    $display("test_chan_restarts: channels %0d and %0d restarted around the boundaries %0d, %0d and %0d; %0d dump records",
+             first, second, boundary[0], boundary[1], boundary[2], ring_compared[1]);
+  endtask
+
   task automatic run_chan_test(input string name);
     case (name)
       "chan_gps_track": test_chan_gps_track();
@@ -731,6 +953,8 @@
       "bj_top_fail": test_bj_fail();
       "bj_top_meet": test_bj_meet();
       "sync_coh": test_sync_coh();
+      "chan_late_start": test_chan_late_start();
+      "chan_restarts": test_chan_restarts();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
