@@ -332,14 +332,21 @@ these hold in cycle *u*:
   pipeline), so ``pps_fired`` is low in cycles *u* + 1 and *u* + 2,
 * ``pps_arm`` is low and ``pps_mode`` does not change.
 
-A late edge that finds the backlog empty and the queue empty is therefore
-reported in cycle *a* + 5, as a late steered command is. Word 1 of the record
-is ``sample_index`` in the cycle of the pulse, as for every skipped record. A fired edge of the same series can therefore be
-reported before the skip reports of edges ahead of it, and the times in the
-records tell them apart. Because a report enters only an empty queue, the
-fired record that follows always finds room, and a series loses no skip
-report to a full queue. With ``m_evt_ready`` high and no other source in the
-writer, a report is given every ten cycles.
+A late edge that finds the backlog and the queue empty is reported in cycle
+*a* + 5, as a late steered command is. Word 1 of the record is
+``sample_index`` in the cycle of the pulse, as for every skipped record.
+Because reports wait for an empty queue, a fired edge of the same series can
+be reported before the skip reports of the edges ahead of it, and the times in
+the records tell them apart. A report leaves room for the fired record that
+follows it, and a series loses no skip report to a full queue. With
+``m_evt_ready`` high and no other source in the writer, a report is given
+every ten cycles.
+
+The backlog keeps the time of its oldest report and a count, because its
+edges are consecutive: late edges come only before the first fired edge of a
+series, as long as the bus advances one position a cycle. A bus that jumps
+ahead, which only a testbench drives, could make an edge after a fired one
+late and would give its report a wrong time.
 
 The backlog counts up to 2^32 - 1 reports. While it is full, the next edge
 starts in the first cycle at or after its start cycle above in which the
@@ -651,7 +658,9 @@ next mark flags. A reset in the middle of a record closes the directed cases.
 records and the record stream rules. For the PPS it asserts that ``pps`` rises
 only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
-edge fires two cycles before the bus shows its position, and that ``pps``
-stays low in time-mark mode. It also asserts the spacing and fraction of time
+edge fires two cycles before the bus shows its position, that a series gives a
+skip report only into an empty PPS queue, that its reports are dropped only by
+a new command or a mode change, that no late edge joins a backlog after a fired
+edge of its series, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
 marks, the missed count, the framing and hold rules of event records, the
 zero words, and that a record with LOST carries a non-zero lost count.
