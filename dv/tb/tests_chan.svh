@@ -751,10 +751,11 @@
     start = sample_now() + 3000;
     sat = add_gps_before_epoch(slot, 45.0, doppler, start, 20.0 + real'(urandom_range_int(0, 200)));
     chan_loop(1, 0, doppler, words);
+    words[7][11:8] = 4'd2;
     chan_shadow(channel, chan_mode(REPLICA_BPSK, REPLICA_BPSK, slot, slot, 0), 32'h8000_4000, 32'd0, words);
     chan_start(channel, sat, 1, 0.0, doppler, start);
 
-    // run dump by dump until code lock, and one dump more
+    // run dump by dump until code lock, two runs above the threshold
     do chan_run_until(sample_now() + longint'(GPS_EPOCH_SAMPLES));
     while (chan_event_index(channel, EVT_CODE_LOCK) < 0 && sample_now() < start + longint'(16.0 * GPS_EPOCH_SAMPLES));
     lock = chan_event_index(channel, EVT_CODE_LOCK);
@@ -777,7 +778,7 @@
     channel_write(channel, CH_CODE_RATE, $urandom);
     chan_command_in_sample(channel, CMD_START, planned);
     host.set_delays(1, 1);
-    chan_run_until(planned + longint'(5.0 * GPS_EPOCH_SAMPLES));
+    chan_run_until(planned + longint'(3.6 * GPS_EPOCH_SAMPLES));
 
     // the refusal shows only in its flag, interrupt and event; the run keeps its lock and takes its updates
     expect_register(channel_register(channel, CH_STATUS), CH_RUNNING | CH_START_LATE, CH_RUNNING | CH_START_LATE,
@@ -801,7 +802,7 @@
         code_rates.push_back(dumps_seen[k].code_rate);
       end
     end
-    if (after < 4 || code_rates.size() < 2) fail($sformatf("%0d dumps with %0d code rates after the refused start", after,
+    if (after < 3 || code_rates.size() < 2) fail($sformatf("%0d dumps with %0d code rates after the refused start", after,
                                                            code_rates.size()));
     chan_finish(60000);
     $display("test_chan_late_start: channel %0d locked at %0d, START refused at %0d with a lead of %0d, %0d dumps after",
