@@ -15,7 +15,8 @@ starts a new integration, the old sums leave on the dump port.
 the others), ``dm_nco_control`` (decisions and operand registers around the
 intake), ``dm_nco_intake`` (update intake, pending registers, control state,
 threshold compares and swap-set targets), ``dm_nco_stage`` (command arrival
-and staging), ``dm_nco_events`` (refused starts and the event queue),
+and staging), ``dm_nco_run`` (issue counts and run tags),
+``dm_nco_events`` (refused starts and the event queue),
 ``dm_nco_phase`` (NCO state and arithmetic), ``dm_nco_window`` (code windows
 and fetches), ``dm_nco_replica`` (tap phases, subcarriers and levels) and
 ``dm_nco_slew`` (slew normalization).
@@ -743,8 +744,9 @@ The checkers in ``dv/checkers/dm_engine_checker.sv``, bound by
        request
 
 The unit test in ``dv/unit/engine`` drives one engine (``dm_nco`` and
-``dm_corr``) and compares every dump, latch record and event with a
-sample-level C model written from this document. The model keeps the code
+``dm_corr``) and compares every dump with its run tag, latch record, event
+and ``run_valid`` pulse with a sample-level C model written from this
+document. The model keeps the code
 phase as one integer modulo *M*, so it checks the engine's digit arithmetic
 and slew normalization independently. The plusarg ``mode`` selects the
 stimulus:

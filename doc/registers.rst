@@ -1407,8 +1407,8 @@ Verification
 ``dv/checkers/dm_regs_checker.sv``, bound by ``dv/checkers/dm_regs_bind.sv``,
 asserts the AXI4-Lite and code memory handshakes, the register response
 latencies and the sync slew rules: a request held until ``sync_slew_ready``,
-``sync_slew_ready`` only in cycle *t0(c)* + 9 and never within seven cycles
-after a command on the bus, a SLEW of the requested channel, chips and
+``sync_slew_ready`` only in cycle *t0(c)* + 9 and, for a request that is not
+void, never within seven cycles after a command on the bus, a SLEW of the requested channel, chips and
 sample index in the same cycle, or no command for a page that the build
 lacks or a void request, and no SLEW while the channel's SLEW_PENDING was set.
 It also asserts that an ACQ_CMD write is answered in
@@ -1441,19 +1441,21 @@ stretches instead of sending slew requests, and the model also predicts every
      - 3,000 accesses with gaps of up to 12 cycles, a request raised in 5% of
        the cycles without one
      - all checks, at least one slew sent, one taken for an absent page, one
-       held back by a firmware command, one discarded after a restart, one
-       discarded on a stale channel and one held by a pending SLEW
+       held back by a firmware command, one discarded on a stale channel and
+       one held by a pending SLEW
    * - ``regs_sync_busy``
      - gaps of up to 2 cycles, so most samples carry a firmware write, and a
        request raised in 20% of the cycles without one
      - as above
    * - ``regs_sync_restart``
-     - a request held by firmware writes across a START and then a STOP of
-       its channel, a request while SLEW_PENDING is set, a request just after
-       a firmware SLEW of its channel, and a request for a stale channel
-     - all checks, each request discarded or held as the model predicts, and
-       at least one discarded after a restart, one on a stale channel and one
-       held
+     - a request held by firmware writes across a START of its channel with
+       ``trk_stale`` low, a request whose channel turns stale while firmware
+       writes fill every sample, a request while SLEW_PENDING is set, a
+       request just after a firmware SLEW of its channel, and a request for a
+       stale channel
+     - all checks, the request across the START sent, each other request
+       discarded or held as the model predicts, and at least one discarded in
+       a sample with a firmware command and one held
    * - ``regs_acq_hold``
      - 3,000 writes with gaps of up to 3 cycles, half of them to ACQ_CMD
        (one, none or both command bits) and the rest to the acquisition

@@ -13,7 +13,7 @@ module dm_corr #(
     input [  5:0] nco_q,
     input [  5:0] nco_carr_index,
     input [ 11:0] nco_levels,
-    input [234:0] nco_header,
+    input [238:0] nco_header,
 
     output         dump_valid,
     output [  4:0] dump_channel,
@@ -27,7 +27,8 @@ module dm_corr #(
     output [  7:0] dump_slews,
     output [ 31:0] dump_code_rate,
     output [ 31:0] dump_carr_rate,
-    output [  7:0] dump_flags
+    output [  7:0] dump_flags,
+    output [  3:0] dump_run
 );
 
   `include "dm_defs.vh"
@@ -225,7 +226,8 @@ module dm_corr #(
       .dump_slews      (dump_slews),
       .dump_code_rate  (dump_code_rate),
       .dump_carr_rate  (dump_carr_rate),
-      .dump_flags      (dump_flags)
+      .dump_flags      (dump_flags),
+      .dump_run        (dump_run)
   );
 
 endmodule

@@ -6,7 +6,7 @@ module dm_corr_acc #(
 
     input         dump_request,
     input [  2:0] dump_slot,
-    input [234:0] dump_header,
+    input [238:0] dump_header,
 
     input         acc_valid,
     input [  2:0] acc_channel,
@@ -25,7 +25,8 @@ module dm_corr_acc #(
     output reg [  7:0] dump_slews,
     output reg [ 31:0] dump_code_rate,
     output reg [ 31:0] dump_carr_rate,
-    output reg [  7:0] dump_flags
+    output reg [  7:0] dump_flags,
+    output reg [  3:0] dump_run
 );
 
   `include "dm_defs.vh"
@@ -51,7 +52,7 @@ module dm_corr_acc #(
     dump_channel <= {ENGINE_ID, dump_slot};
     dump_sums <= sums_reg[dump_slot];
     {dump_first_index, dump_length, dump_code_phase, dump_epoch, dump_second, dump_jumps,
-        dump_slews, dump_code_rate, dump_carr_rate, dump_flags} <= dump_header;
+        dump_slews, dump_code_rate, dump_carr_rate, dump_flags, dump_run} <= dump_header;
   end
 
   // read, then add and write back

@@ -68,6 +68,7 @@
 `define DM_JUMP_EARLY 2'd2
 
 // dump port
+`define DM_RUN_W 4
 `define DM_DUMP_SUMS_W 384
 `define DM_ACC_W 32
 `define DM_LENGTH_W 18

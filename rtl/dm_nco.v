@@ -42,6 +42,9 @@ module dm_nco #(
     output [ 4:0] mode_applied_channel,
     output        start_late_valid,
     output [ 4:0] start_late_channel,
+    output        run_valid,
+    output [ 4:0] run_channel,
+    output [ 3:0] run_tag,
 
     output        ev_valid,
     output [ 4:0] ev_channel,
@@ -62,7 +65,7 @@ module dm_nco #(
     output reg [  5:0] nco_q,
     output reg [  5:0] nco_carr_index,
     output     [ 11:0] nco_levels,
-    output reg [234:0] nco_header
+    output reg [238:0] nco_header
 );
 
   `include "dm_defs.vh"
@@ -160,6 +163,8 @@ module dm_nco #(
   reg [31:0] hdr_code_rate_reg[0:CHANNELS-1];
   reg [31:0] hdr_carr_rate_reg[0:CHANNELS-1];
   reg [6:0] hdr_flags_reg[0:CHANNELS-1];
+  reg [3:0] hdr_run_reg[0:CHANNELS-1];
+  wire [31:0] run_tags;
 
   wire [127:0] mode_slots;
 
@@ -326,6 +331,10 @@ module dm_nco #(
       .mode_applied_channel(mode_applied_channel),
       .start_late_valid    (start_late_valid),
       .start_late_channel  (start_late_channel),
+      .run_valid           (run_valid),
+      .run_channel         (run_channel),
+      .run_tag             (run_tag),
+      .run_tags            (run_tags),
       .ev_valid            (ev_valid),
       .ev_channel          (ev_channel),
       .ev_code             (ev_code),
@@ -429,6 +438,7 @@ module dm_nco #(
       hdr_code_rate_reg[c7] <= n7_code_rate;
       hdr_carr_rate_reg[c7] <= n7_carr_rate;
       hdr_flags_reg[c7] <= n7_flags;
+      hdr_run_reg[c7] <= run_tags[c7*4+:4];
     end
   end
 
@@ -460,7 +470,8 @@ module dm_nco #(
       hdr_slews_reg[c7],
       hdr_code_rate_reg[c7],
       hdr_carr_rate_reg[c7],
-      dump_flags_out
+      dump_flags_out,
+      hdr_run_reg[c7]
     };
     latch_channel <= {ENGINE_ID, c7};
     latch_sample_index <= n7_index;

@@ -106,6 +106,10 @@ module dm_nco_intake #(
     output [63:0] ch_late_count,
     output        start_late_valid,
     output [ 4:0] start_late_channel,
+    output        run_valid,
+    output [ 4:0] run_channel,
+    output [ 3:0] run_tag,
+    output [31:0] run_tags,
     output        ev_valid,
     output [ 4:0] ev_channel,
     output [ 7:0] ev_code,
@@ -230,6 +234,8 @@ module dm_nco_intake #(
 
   // command arrival and staging
   wire refused;
+  wire accept_valid;
+  wire accept_start;
   wire [2:0] arrive_channel;
   wire [CHANNELS-1:0] batch_start;
   wire [CHANNELS-1:0] batch_stop;
@@ -273,6 +279,8 @@ module dm_nco_intake #(
       .cmd_slew              (cmd_slew),
       .cmd_mode              (cmd_mode),
       .refused               (refused),
+      .accept_valid          (accept_valid),
+      .accept_start          (accept_start),
       .arrive_channel        (arrive_channel),
       .batch_start           (batch_start),
       .batch_stop            (batch_stop),
@@ -603,6 +611,26 @@ module dm_nco_intake #(
       .ev_channel        (ev_channel),
       .ev_code           (ev_code),
       .ev_index          (ev_index)
+  );
+
+  // run tags
+  dm_nco_run #(
+      .ENGINE(ENGINE)
+  ) u_run (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .accept_valid   (accept_valid),
+      .accept_start   (accept_start),
+      .accept_channel (arrive_channel),
+      .commit         (commit_reg),
+      .batch_start    (batch_start),
+      .decide_valid   (decide_valid),
+      .decide_channel (decide_channel),
+      .decide_start_go(decide_start_go),
+      .run_valid      (run_valid),
+      .run_channel    (run_channel),
+      .run_tag        (run_tag),
+      .run_tags       (run_tags)
   );
 
   // status

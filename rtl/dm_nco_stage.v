@@ -19,6 +19,8 @@ module dm_nco_stage #(
     input [63:0] cmd_mode,
 
     output         refused,
+    output         accept_valid,
+    output         accept_start,
     output [  2:0] arrive_channel,
     output [  7:0] batch_start,
     output [  7:0] batch_stop,
@@ -99,6 +101,8 @@ module dm_nco_stage #(
   wire arrive_slew = command_here && (cmd_op == `DM_CMD_SLEW);
   wire arrive_mode = command_here && (cmd_op == `DM_CMD_MODE);
   assign refused = arrive_start && start_late;
+  assign accept_valid = arrive_stop || (arrive_start && !start_late);
+  assign accept_start = arrive_start;
   wire [MODE_W-1:0] arrive_mode_value = {
     clamp_spacing(cmd_mode[`DM_MODE_VE_SPACING]),
     clamp_spacing(cmd_mode[`DM_MODE_E_SPACING]),

@@ -71,8 +71,6 @@ module dm_regs #(
     output [31:0] cmd_carr_rate,
     output [63:0] cmd_slew,
     output [63:0] cmd_mode,
-    output        chan_restart_valid,
-    output [ 4:0] chan_restart_channel,
 
     input  [32*ENGINES-1:0] ch_state,
     input  [64*ENGINES-1:0] ch_late_count,
@@ -487,8 +485,6 @@ module dm_regs #(
       .cmd_carr_rate       (cmd_carr_rate),
       .cmd_slew            (cmd_slew),
       .cmd_mode            (cmd_mode),
-      .restart_valid       (chan_restart_valid),
-      .restart_channel     (chan_restart_channel),
       .sample_valid        (sample_valid),
       .sample_index        (sample_index),
       .sync_slew_valid     (sync_slew_valid),

@@ -26,8 +26,6 @@ module dm_regs_chan #(
     output reg [31:0] cmd_carr_rate,
     output reg [63:0] cmd_slew,
     output reg [63:0] cmd_mode,
-    output reg        restart_valid,
-    output reg [ 4:0] restart_channel,
 
     input         sample_valid,
     input  [63:0] sample_index,
@@ -190,18 +188,15 @@ module dm_regs_chan #(
 
   // held request
   localparam STATE_SLEW_PENDING = 2;
-  reg sync_void_reg;
   reg [CHANNELS-1:0] slew_now_reg;
   reg [CHANNELS-1:0] slew_last_reg;
 
-  wire restart_go = cmd_go & (cmd_bits[CMD_BIT_START] | cmd_bits[CMD_BIT_STOP]);
   wire slew_go = cmd_go & cmd_bits[CMD_BIT_SLEW];
   wire sync_present = sync_slew_channel < CHANNELS;
-  wire sync_restarted = restart_valid & (restart_channel == sync_slew_channel);
 
-  // A request made before a START or STOP of its channel, or while dm_trk
-  // still holds the channel stale, belongs to the old run and is discarded.
-  wire sync_void = sync_void_reg | sync_restarted | trk_stale[sync_slew_channel];
+  // A request that meets its channel stale in dm_trk belongs to a run that an
+  // accepted START or STOP has ended, and is discarded in any sample.
+  wire sync_void = trk_stale[sync_slew_channel];
 
   // A firmware SLEW that has not applied yet is not replaced. SLEW_PENDING
   // shows a SLEW only after the engine's commit, so a SLEW of the previous
@@ -211,7 +206,7 @@ module dm_regs_chan #(
 
   wire window_end = window_age_reg[WINDOW_END-1];
   wire window_fw = window_fw_reg | cmd_go;
-  wire sync_take = window_end & sync_slew_valid & ~window_fw & (sync_void | ~sync_slew_busy);
+  wire sync_take = window_end & sync_slew_valid & (sync_void | (~window_fw & ~sync_slew_busy));
   wire sync_send = sync_take & sync_present & ~sync_void;
 
   always @(posedge clk) begin
@@ -234,16 +229,6 @@ module dm_regs_chan #(
 
   assign sync_slew_ready = sync_ready_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sync_void_reg <= 1'b0;
-    end else if (sync_ready_reg) begin
-      sync_void_reg <= 1'b0;
-    end else if (sync_slew_valid && sync_restarted) begin
-      sync_void_reg <= 1'b1;
-    end
-  end
-
   // firmware slews of this and the previous sample
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -257,21 +242,6 @@ module dm_regs_chan #(
       end
     end else if (slew_go) begin
       slew_now_reg[wr_channel] <= 1'b1;
-    end
-  end
-
-  // restart mark for dm_trk, with the command on the bus
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      restart_valid <= 1'b0;
-    end else begin
-      restart_valid <= restart_go;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmd_go) begin
-      restart_channel <= wr_page;
     end
   end
 

@@ -125,6 +125,9 @@ module dm_top #(
   wire [  5*ENGINES-1:0] mode_applied_channel;
   wire [    ENGINES-1:0] start_late_valid;
   wire [  5*ENGINES-1:0] start_late_channel;
+  wire [    ENGINES-1:0] run_valid;
+  wire [  5*ENGINES-1:0] run_channel;
+  wire [  4*ENGINES-1:0] run_tag;
   wire [    ENGINES-1:0] ev_valid;
   wire [  5*ENGINES-1:0] ev_channel;
   wire [  8*ENGINES-1:0] ev_code;
@@ -144,6 +147,7 @@ module dm_top #(
   wire [ 32*ENGINES-1:0] dump_code_rate;
   wire [ 32*ENGINES-1:0] dump_carr_rate;
   wire [  8*ENGINES-1:0] dump_flags;
+  wire [  4*ENGINES-1:0] dump_run;
   wire [    ENGINES-1:0] upd_valid;
   wire [  5*ENGINES-1:0] upd_channel;
   wire [ 32*ENGINES-1:0] upd_code_rate;
@@ -264,8 +268,6 @@ module dm_top #(
   wire                   sync_slew_ready;
   wire [            4:0] sync_slew_channel;
   wire [           31:0] sync_slew_chips;
-  wire                   chan_restart_valid;
-  wire [            4:0] chan_restart_channel;
   wire [           31:0] trk_stale;
   wire                   sync_rec_valid;
   wire                   sync_rec_ready;
@@ -396,7 +398,7 @@ module dm_top #(
       wire [  5:0] nco_q;
       wire [  5:0] nco_carr_index;
       wire [ 11:0] nco_levels;
-      wire [234:0] nco_header;
+      wire [238:0] nco_header;
 
       dm_nco #(
           .ENGINE(engine)
@@ -437,6 +439,9 @@ module dm_top #(
           .mode_applied_channel(mode_applied_channel[5*engine+:5]),
           .start_late_valid    (start_late_valid[engine]),
           .start_late_channel  (start_late_channel[5*engine+:5]),
+          .run_valid           (run_valid[engine]),
+          .run_channel         (run_channel[5*engine+:5]),
+          .run_tag             (run_tag[4*engine+:4]),
           .ev_valid            (ev_valid[engine]),
           .ev_channel          (ev_channel[5*engine+:5]),
           .ev_code             (ev_code[8*engine+:8]),
@@ -484,7 +489,8 @@ module dm_top #(
           .dump_slews      (dump_slews[8*engine+:8]),
           .dump_code_rate  (dump_code_rate[32*engine+:32]),
           .dump_carr_rate  (dump_carr_rate[32*engine+:32]),
-          .dump_flags      (dump_flags[8*engine+:8])
+          .dump_flags      (dump_flags[8*engine+:8]),
+          .dump_run        (dump_run[4*engine+:4])
       );
     end
   endgenerate
@@ -507,6 +513,7 @@ module dm_top #(
       .dump_code_rate   (dump_code_rate),
       .dump_carr_rate   (dump_carr_rate),
       .dump_flags       (dump_flags),
+      .dump_run         (dump_run),
       .upd_valid        (upd_valid),
       .upd_channel      (upd_channel),
       .upd_code_rate    (upd_code_rate),
@@ -524,8 +531,9 @@ module dm_top #(
       .sync_step_valid  (sync_step_valid),
       .sync_step_channel(sync_step_channel),
       .sync_step_dir    (sync_step_dir),
-      .restart_valid    (chan_restart_valid),
-      .restart_channel  (chan_restart_channel),
+      .restart_valid    (run_valid),
+      .restart_channel  (run_channel),
+      .restart_run      (run_tag),
       .sec_codes        (sec_code),
       .ch_sec_sel       (ch_sec_sel),
       .ev_valid         (ev_valid),
@@ -866,8 +874,6 @@ module dm_top #(
       .cmd_carr_rate       (cmd_carr_rate),
       .cmd_slew            (cmd_slew),
       .cmd_mode            (cmd_mode),
-      .chan_restart_valid  (chan_restart_valid),
-      .chan_restart_channel(chan_restart_channel),
       .ch_state            (ch_state),
       .ch_late_count       (ch_late_count),
       .mode_applied_valid  (mode_applied_valid),

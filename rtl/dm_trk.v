@@ -16,6 +16,7 @@ module dm_trk #(
     input  [ 32*ENGINES-1:0] dump_code_rate,
     input  [ 32*ENGINES-1:0] dump_carr_rate,
     input  [  8*ENGINES-1:0] dump_flags,
+    input  [  4*ENGINES-1:0] dump_run,
     output [    ENGINES-1:0] upd_valid,
     output [  5*ENGINES-1:0] upd_channel,
     output [ 32*ENGINES-1:0] upd_code_rate,
@@ -33,8 +34,9 @@ module dm_trk #(
     input                    sync_step_valid,
     input  [            4:0] sync_step_channel,
     input                    sync_step_dir,
-    input                    restart_valid,
-    input  [            4:0] restart_channel,
+    input  [    ENGINES-1:0] restart_valid,
+    input  [  5*ENGINES-1:0] restart_channel,
+    input  [  4*ENGINES-1:0] restart_run,
     input  [       4*25-1:0] sec_codes,
     input  [       32*2-1:0] ch_sec_sel,
     input  [    ENGINES-1:0] ev_valid,
@@ -94,6 +96,7 @@ module dm_trk #(
   wire [       EW-1:0] disp_entry;
   wire                 disp_stale;
   wire [8*ENGINES-1:0] stale;
+  wire [8*ENGINES-1:0] restart_hit;
   wire [5*ENGINES-1:0] overrun_channel;
   wire                 rec_load;
   wire [       1023:0] rec_words;
@@ -198,8 +201,11 @@ module dm_trk #(
       .dump_channel   (dump_channel),
       .dump_entry     (dump_entry),
       .core_ready     (core_ready),
+      .dump_run       (dump_run),
       .restart_valid  (restart_valid),
       .restart_channel(restart_channel),
+      .restart_run    (restart_run),
+      .restart_hit    (restart_hit),
       .disp_valid     (disp_valid),
       .disp_channel   (disp_channel),
       .disp_entry     (disp_entry),
@@ -449,8 +455,7 @@ module dm_trk #(
       .sync_step_valid  (sync_step_valid),
       .sync_step_channel(sync_step_channel),
       .sync_step_dir    (sync_step_dir),
-      .restart_valid    (restart_valid),
-      .restart_channel  (restart_channel),
+      .restart_hit      (restart_hit),
       .stale            (stale),
       .step_take_reg    (step_take_reg),
       .coast_reg        (coast_reg),

@@ -26,8 +26,7 @@ module dm_trk_chan #(
     input                       sync_step_valid,
     input      [           4:0] sync_step_channel,
     input                       sync_step_dir,
-    input                       restart_valid,
-    input      [           4:0] restart_channel,
+    input      [ 8*ENGINES-1:0] restart_hit,
     input      [ 8*ENGINES-1:0] stale,
     input                       step_take_reg,
     input                       coast_reg,
@@ -140,7 +139,7 @@ module dm_trk_chan #(
   // A restart that comes while the run is in service withholds its update.
   // The run still writes its state and record, which the START reinitializes.
   reg  run_stale_reg;
-  wire run_restart = restart_valid && restart_channel == ch_reg;
+  wire run_restart = restart_hit[ch_index];
   wire withheld = run_stale_reg | run_restart;
 
   always @(posedge clk) begin
@@ -192,7 +191,7 @@ module dm_trk_chan #(
         end
       end
       for (channel = 0; channel < NCH; channel = channel + 1) begin
-        if (restart_valid && restart_channel == channel[4:0]) begin
+        if (restart_hit[channel]) begin
           jump_pending_reg[channel] <= 1'b0;
           step_pending_reg[channel] <= 1'b0;
         end else if (!stale[channel]) begin

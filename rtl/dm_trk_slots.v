@@ -6,9 +6,12 @@ module dm_trk_slots #(
     input      [    ENGINES-1:0] dump_valid,
     input      [  5*ENGINES-1:0] dump_channel,
     input      [619*ENGINES-1:0] dump_entry,
+    input      [  4*ENGINES-1:0] dump_run,
     input                        core_ready,
-    input                        restart_valid,
-    input      [            4:0] restart_channel,
+    input      [    ENGINES-1:0] restart_valid,
+    input      [  5*ENGINES-1:0] restart_channel,
+    input      [  4*ENGINES-1:0] restart_run,
+    output     [  8*ENGINES-1:0] restart_hit,
     output reg                   disp_valid,
     output reg [            4:0] disp_channel,
     output     [          618:0] disp_entry,
@@ -30,6 +33,7 @@ module dm_trk_slots #(
   reg [ENGINES-1:0] in_valid_reg;
   reg [5*ENGINES-1:0] in_channel_reg;
   reg [EW*ENGINES-1:0] in_entry_reg;
+  reg [4*ENGINES-1:0] in_run_reg;
 
   // per-channel entry state
   reg [NCH-1:0] occ0_reg;
@@ -48,31 +52,35 @@ module dm_trk_slots #(
   reg [ENGINES-1:0] overrun_next;
   reg [5*ENGINES-1:0] overrun_channel_next;
 
-  // restart marks
+  // run tags and stale bits
   reg [NCH-1:0] start0_reg;
   reg [NCH-1:0] start1_reg;
-  reg [NCH-1:0] mark0_reg;
-  reg [NCH-1:0] mark1_reg;
+  reg [3:0] tag0_reg[0:NCH-1];
+  reg [3:0] tag1_reg[0:NCH-1];
+  reg [3:0] run_reg[0:NCH-1];
   reg [NCH-1:0] stale_reg;
-  reg restart_last_reg;
-  reg [4:0] restart_last_channel_reg;
   reg read_stale_reg;
   reg read_start_reg;
   reg disp_stale_reg;
   reg disp_start_reg;
   reg [NCH-1:0] start0_next;
   reg [NCH-1:0] start1_next;
-  reg [NCH-1:0] mark0_next;
-  reg [NCH-1:0] mark1_next;
   reg [NCH-1:0] stale_next;
 
-  wire [NCH-1:0] restart_hit;
-  wire [NCH-1:0] restart_last_hit;
-  genvar mark;
+  // each engine announces the accepted commands of its own channels
+  genvar hit;
   generate
-    for (mark = 0; mark < NCH; mark = mark + 1) begin : g_restart
-      assign restart_hit[mark] = restart_valid && restart_channel == mark;
-      assign restart_last_hit[mark] = restart_last_reg && restart_last_channel_reg == mark;
+    for (hit = 0; hit < NCH; hit = hit + 1) begin : g_restart
+      localparam [4:0] CHANNEL_ID = hit;
+      assign restart_hit[hit] = restart_valid[hit/8] && restart_channel[5*(hit/8)+:5] == CHANNEL_ID;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          run_reg[hit] <= 4'd0;
+        end else if (restart_hit[hit]) begin
+          run_reg[hit] <= restart_run[4*(hit/8)+:4];
+        end
+      end
     end
   endgenerate
 
@@ -90,8 +98,9 @@ module dm_trk_slots #(
                                         older_reg[pointer_index] : occ1_reg[pointer_index];
   wire [1:0] pointer_engine = ENGINES == 1 ? 2'd0 : pointer_channel[4:3];
   wire pointer_start = pointer_entry ? start1_reg[pointer_index] : start0_reg[pointer_index];
-  wire pointer_mark = pointer_entry ? mark1_reg[pointer_index] : mark0_reg[pointer_index];
-  wire pointer_stale = pointer_mark | restart_hit[pointer_index] |
+  wire [3:0] pointer_tag = pointer_entry ? tag1_reg[pointer_index] : tag0_reg[pointer_index];
+  wire pointer_old = pointer_tag != run_reg[pointer_index];
+  wire pointer_stale = pointer_old | restart_hit[pointer_index] |
                        (stale_reg[pointer_index] & ~pointer_start);
   reg engine_busy;
   integer b;
@@ -119,6 +128,7 @@ module dm_trk_slots #(
     end
     in_channel_reg <= dump_channel;
     in_entry_reg   <= dump_entry;
+    in_run_reg     <= dump_run;
   end
 
   // entry allocation
@@ -164,7 +174,6 @@ module dm_trk_slots #(
   // occupancy update
   integer           e;
   reg     [CHW-1:0] write_channel;
-  reg               write_mark;
   always @(*) begin
     occ0_next            = occ0_reg;
     occ1_next            = occ1_reg;
@@ -173,11 +182,8 @@ module dm_trk_slots #(
     overrun_channel_next = in_channel_reg;
     start0_next          = start0_reg;
     start1_next          = start1_reg;
-    mark0_next           = mark0_reg | restart_hit;
-    mark1_next           = mark1_reg | restart_hit;
     stale_next           = stale_reg | restart_hit;
     write_channel        = {CHW{1'b0}};
-    write_mark           = 1'b0;
     if (disp_valid && disp_start_reg && !disp_stale) begin
       stale_next[disp_channel[CHW-1:0]] = 1'b0;
     end
@@ -191,22 +197,40 @@ module dm_trk_slots #(
     for (e = 0; e < ENGINES; e = e + 1) begin
       if (in_valid_reg[e]) begin
         write_channel = in_channel_reg[5*e+:CHW];
-        write_mark    = restart_hit[write_channel] | restart_last_hit[write_channel];
         if (write_go[e]) begin
           if (write_entry[e]) begin
             occ1_next[write_channel]   = 1'b1;
             older_next[write_channel]  = 1'b0;
             start1_next[write_channel] = in_entry_reg[EW*e+START_BIT];
-            mark1_next[write_channel]  = write_mark;
           end else begin
             occ0_next[write_channel]   = 1'b1;
             older_next[write_channel]  = 1'b1;
             start0_next[write_channel] = in_entry_reg[EW*e+START_BIT];
-            mark0_next[write_channel]  = write_mark;
           end
         end
         if (!write_go[e] || write_replace[e]) begin
           overrun_next[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // entry tags
+  integer t;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (t = 0; t < NCH; t = t + 1) begin
+        tag0_reg[t] <= 4'd0;
+        tag1_reg[t] <= 4'd0;
+      end
+    end else begin
+      for (t = 0; t < ENGINES; t = t + 1) begin
+        if (write_go[t]) begin
+          if (write_entry[t]) begin
+            tag1_reg[in_channel_reg[5*t+:CHW]] <= in_run_reg[4*t+:4];
+          end else begin
+            tag0_reg[in_channel_reg[5*t+:CHW]] <= in_run_reg[4*t+:4];
+          end
         end
       end
     end
@@ -228,26 +252,20 @@ module dm_trk_slots #(
       overrun_channel  <= {5 * ENGINES{1'b0}};
       start0_reg       <= {NCH{1'b0}};
       start1_reg       <= {NCH{1'b0}};
-      mark0_reg        <= {NCH{1'b0}};
-      mark1_reg        <= {NCH{1'b0}};
       stale_reg        <= {NCH{1'b0}};
-      restart_last_reg <= 1'b0;
       read_stale_reg   <= 1'b0;
       read_start_reg   <= 1'b0;
       disp_stale_reg   <= 1'b0;
       disp_start_reg   <= 1'b0;
     end else begin
-      occ0_reg         <= occ0_next;
-      occ1_reg         <= occ1_next;
-      older_reg        <= older_next;
-      start0_reg       <= start0_next;
-      start1_reg       <= start1_next;
-      mark0_reg        <= mark0_next;
-      mark1_reg        <= mark1_next;
-      stale_reg        <= stale_next;
-      restart_last_reg <= restart_valid;
-      overrun          <= overrun_next;
-      overrun_channel  <= overrun_channel_next;
+      occ0_reg        <= occ0_next;
+      occ1_reg        <= occ1_next;
+      older_reg       <= older_next;
+      start0_reg      <= start0_next;
+      start1_reg      <= start1_next;
+      stale_reg       <= stale_next;
+      overrun         <= overrun_next;
+      overrun_channel <= overrun_channel_next;
       if (read_go | scan_go) begin
         pointer_reg <= (pointer_reg == NCH - 1) ? 5'd0 : pointer_reg + 5'd1;
       end
@@ -295,12 +313,8 @@ module dm_trk_slots #(
     end
   end
 
-  always @(posedge clk) begin
-    restart_last_channel_reg <= restart_channel;
-  end
-
   // A restart in the dispatch cycle still counts, so no dump of the old run
-  // starts a full run once the command is on the bus.
+  // starts a full run once the engine has accepted the command.
   assign disp_stale = disp_stale_reg | restart_hit[disp_channel[CHW-1:0]];
   assign disp_entry = entry_reg;
   assign stale = stale_reg;

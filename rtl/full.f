@@ -15,6 +15,7 @@ rtl/dm_time.v
 rtl/dm_nco_slew.v
 rtl/dm_nco_stage.v
 rtl/dm_nco_events.v
+rtl/dm_nco_run.v
 rtl/dm_nco_intake.v
 rtl/dm_nco_control.v
 rtl/dm_nco_window.v

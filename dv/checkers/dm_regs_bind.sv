@@ -39,8 +39,6 @@ bind dm_regs dm_regs_checker #(
     .sync_slew_ready     (sync_slew_ready),
     .sync_slew_channel   (sync_slew_channel),
     .sync_slew_chips     (sync_slew_chips),
-    .chan_restart_valid  (chan_restart_valid),
-    .chan_restart_channel(chan_restart_channel),
     .trk_stale           (trk_stale),
     .ch_state            (ch_state)
 );

@@ -39,8 +39,6 @@ module dm_regs_checker #(
     input                  sync_slew_ready,
     input [           4:0] sync_slew_channel,
     input [          31:0] sync_slew_chips,
-    input                  chan_restart_valid,
-    input [           4:0] chan_restart_channel,
     input [          31:0] trk_stale,
     input [32*ENGINES-1:0] ch_state
 );
@@ -218,8 +216,13 @@ module dm_regs_checker #(
       rst_n, WINDOW_LAST
   ));
 
+  // requests voided by a stale channel
+  wire void_now = trk_stale[sync_slew_channel];
+
   a_sync_slew_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && !$past(
+      void_now
+  ) |-> !$past(
       cmd_valid, 1
   ) && !$past(
       cmd_valid, 2
@@ -235,25 +238,8 @@ module dm_regs_checker #(
       cmd_valid, 7
   ));
 
-  // requests voided by a restart of their channel or by a stale channel
-  logic request_void;
-  always @(posedge clk) begin
-    if (!rst_n || sync_slew_ready) request_void <= 1'b0;
-    else if (sync_slew_valid && chan_restart_valid && chan_restart_channel == sync_slew_channel)
-      request_void <= 1'b1;
-  end
-  wire void_now = request_void || trk_stale[sync_slew_channel] ||
-      (chan_restart_valid && chan_restart_channel == sync_slew_channel);
   wire slew_pending_now = int'(sync_slew_channel) < CHANNELS &&
       ch_state[4*(int'(sync_slew_channel)%CHANNELS)+2];
-
-  a_restart_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    chan_restart_valid == (cmd_valid && (cmd_op == OP_START || cmd_op == OP_STOP)));
-
-  a_restart_channel :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    chan_restart_valid |-> chan_restart_channel == cmd_channel);
 
   a_sync_slew_void :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && $past(

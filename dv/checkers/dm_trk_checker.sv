@@ -23,8 +23,7 @@ module dm_trk_checker #(
     input                   lock_room,
     input                   feed_valid,
     input                   disp_stale,
-    input                   restart_valid,
-    input [            4:0] restart_channel,
+    input [  8*ENGINES-1:0] restart_hit,
     input [           31:0] trk_stale,
     input [            6:0] step_reg
 );
@@ -92,15 +91,19 @@ module dm_trk_checker #(
 
   // restarts: a stale dump takes the record path only, and no update leaves for
   // a channel that was restarted before its run ended
-  a_restart_stale: assert property (@(posedge clk) disable iff (!rst_n)
-      restart_valid && int'(restart_channel) < 8 * ENGINES |=> trk_stale[$past(restart_channel)]);
+  generate
+    for (genvar c = 0; c < 8 * ENGINES; c++) begin : g_restart
+      a_restart_stale: assert property (@(posedge clk) disable iff (!rst_n)
+          restart_hit[c] |=> trk_stale[c]);
+    end
+  endgenerate
   a_stale_record_only: assert property (@(posedge clk) disable iff (!rst_n)
       disp_valid && disp_stale |=> step_reg == S_PARTIAL);
   generate
     for (genvar e = 0; e < ENGINES; e++) begin : g_stale
       a_update_fresh: assert property (@(posedge clk) disable iff (!rst_n)
           upd_valid[e] |-> !$past(trk_stale[upd_channel[5*e+:5]]) &&
-          !($past(restart_valid) && $past(restart_channel) == upd_channel[5*e+:5]));
+          !$past(restart_hit[upd_channel[5*e+:5]]));
     end
   endgenerate
 
@@ -140,8 +143,7 @@ bind dm_trk dm_trk_checker #(
     .lock_room  (lock_room),
     .feed_valid (feed_valid),
     .disp_stale (disp_stale),
-    .restart_valid(restart_valid),
-    .restart_channel(restart_channel),
+    .restart_hit(restart_hit),
     .trk_stale  (trk_stale),
     .step_reg   (step_reg)
 );

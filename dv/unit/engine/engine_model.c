@@ -30,6 +30,7 @@ struct mode {
 
 struct channel {
   int running, waiting, start_pend;
+  int issue, start_tag, run_tag;
   int64_t start_thresh, start_index;
   u128 start_phi_digits[4]; /* N, K, C, F */
   uint32_t start_carr, start_code_rate, start_carr_rate;
@@ -64,7 +65,7 @@ struct channel {
 };
 
 struct dump_record {
-  int channel, length, epoch, second, jumps, slews, flags;
+  int channel, length, epoch, second, jumps, slews, flags, run;
   int64_t first, phase;
   uint32_t code_rate, carr_rate;
   int32_t sums[12];
@@ -81,12 +82,17 @@ struct event_record {
   int64_t index;
 };
 
+struct run_record {
+  int channel, tag;
+};
+
 static uint32_t code_memory[CODE_WORDS];
 static struct channel ch[CHANNELS];
 static struct dump_record dumps[QUEUE];
 static struct latch_record latches[QUEUE];
 static struct event_record events[QUEUE];
-static int dump_head, dump_tail, latch_head, latch_tail, event_head, event_tail;
+static struct run_record runs[QUEUE];
+static int dump_head, dump_tail, latch_head, latch_tail, event_head, event_tail, run_head, run_tail;
 
 
 static int code_length(int long_code) { return long_code ? 1023 : 4092; }
@@ -158,6 +164,15 @@ static void push_event(int channel, int code, int64_t index) {
   e->index = index;
 }
 
+/* an accepted START or STOP takes the next tag of its channel */
+static int issue_tag(int channel, struct channel *c) {
+  struct run_record *r = &runs[run_tail++ % QUEUE];
+  c->issue = (c->issue + 1) & 15;
+  r->channel = channel;
+  r->tag = c->issue;
+  return c->issue;
+}
+
 static void emit_dump(int s, struct channel *c, int cap_only) {
   struct dump_record *d = &dumps[dump_tail++ % QUEUE];
   uint32_t f;
@@ -174,6 +189,7 @@ static void emit_dump(int s, struct channel *c, int cap_only) {
   d->code_rate = c->first_code_rate;
   d->carr_rate = c->first_carr_rate;
   d->flags = c->flags | (cap_only ? F_PARTIAL : 0);
+  d->run = c->run_tag;
   memcpy(d->sums, c->sums, sizeof d->sums);
 }
 
@@ -234,6 +250,7 @@ static void integrate(int s, struct channel *c, int64_t index, int sample_i, int
 void model_reset(void) {
   memset(ch, 0, sizeof ch);
   dump_head = dump_tail = latch_head = latch_tail = event_head = event_tail = 0;
+  run_head = run_tail = 0;
 }
 
 void model_code(int address, int word) {
@@ -253,6 +270,7 @@ void model_command(int op, int channel, int64_t index, int64_t start_index, int 
         push_event(channel, 0x14, index);
         return;
       }
+      c->start_tag = issue_tag(channel, c);
       c->start_pend = 1;
       c->waiting = 0;
       c->start_thresh = index + CMD_LEAD;
@@ -268,6 +286,7 @@ void model_command(int op, int channel, int64_t index, int64_t start_index, int 
       c->stop_old = c->mode_old = c->slew_old = 1;
       break;
     case OP_STOP:
+      issue_tag(channel, c);
       c->stop_pend = 1;
       c->stop_old = 0;
       c->stop_thresh = index + CMD_LEAD;
@@ -368,6 +387,7 @@ void model_sample(int64_t n, int sample_i, int sample_q, int latch) {
       c->code_rate = c->start_code_rate;
       c->carr_rate = c->start_carr_rate;
       c->mode = c->start_mode;
+      c->run_tag = c->start_tag;
       c->jumps = c->slews = c->late_count = 0;
       partial = 1;
     }
@@ -463,7 +483,8 @@ void model_sample(int64_t n, int sample_i, int sample_q, int latch) {
 }
 
 int model_dump(int *channel, int64_t *first, int *length, int64_t *phase, int *epoch, int *second,
-               int *jumps, int *slews, int *code_rate, int *carr_rate, int *flags, int *sums) {
+               int *jumps, int *slews, int *code_rate, int *carr_rate, int *flags, int *run,
+               int *sums) {
   struct dump_record *d;
   if (dump_head == dump_tail) return 0;
   d = &dumps[dump_head++ % QUEUE];
@@ -478,6 +499,7 @@ int model_dump(int *channel, int64_t *first, int *length, int64_t *phase, int *e
   *code_rate = (int)d->code_rate;
   *carr_rate = (int)d->carr_rate;
   *flags = d->flags;
+  *run = d->run;
   memcpy(sums, d->sums, sizeof d->sums);
   return 1;
 }
@@ -499,6 +521,15 @@ int model_event(int *channel, int *code, int64_t *index) {
   *channel = e->channel;
   *code = e->code;
   *index = e->index;
+  return 1;
+}
+
+int model_run(int *channel, int *tag) {
+  struct run_record *r;
+  if (run_head == run_tail) return 0;
+  r = &runs[run_head++ % QUEUE];
+  *channel = r->channel;
+  *tag = r->tag;
   return 1;
 }
 

@@ -46,7 +46,12 @@ module tb_engine;
     output int code_rate,
     output int carr_rate,
     output int flags,
+    output int run,
     output int sums[12]
+  );
+  import "DPI-C" function int model_run(
+    output int channel,
+    output int tag
   );
   import "DPI-C" function int model_latch(
     output int channel,
@@ -135,6 +140,10 @@ module tb_engine;
   logic [31:0] dump_code_rate;
   logic [31:0] dump_carr_rate;
   logic [7:0] dump_flags;
+  logic [3:0] dump_run;
+  logic run_valid;
+  logic [4:0] run_channel;
+  logic [3:0] run_tag;
 
   always #1 clk = ~clk;
 
@@ -177,6 +186,9 @@ module tb_engine;
       .mode_applied_channel(mode_applied_channel),
       .start_late_valid    (start_late_valid),
       .start_late_channel  (start_late_channel),
+      .run_valid           (run_valid),
+      .run_channel         (run_channel),
+      .run_tag             (run_tag),
       .ev_valid            (ev_valid),
       .ev_channel          (ev_channel),
       .ev_code             (ev_code),
@@ -197,7 +209,8 @@ module tb_engine;
       .dump_slews          (dump_slews),
       .dump_code_rate      (dump_code_rate),
       .dump_carr_rate      (dump_carr_rate),
-      .dump_flags          (dump_flags)
+      .dump_flags          (dump_flags),
+      .dump_run            (dump_run)
   );
 
   // test selection
@@ -310,7 +323,7 @@ module tb_engine;
 
 
   always @(posedge clk) begin
-    int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags;
+    int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags, run;
     int sums [12];
     int words[ 8];
     int code;
@@ -339,6 +352,7 @@ module tb_engine;
               code_rate,
               carr_rate,
               flags,
+              run,
               sums
           )) begin
         fail($sformatf("unexpected dump of channel %0d at %0d", dump_channel, dump_first_index));
@@ -348,9 +362,9 @@ module tb_engine;
             dump_epoch != 5'(epoch) || dump_second != 16'(second) ||
             dump_jumps != 8'(jumps) || dump_slews != 8'(slews) ||
             dump_code_rate != 32'(code_rate) || dump_carr_rate != 32'(carr_rate) ||
-            dump_flags != 8'(flags)) begin
+            dump_flags != 8'(flags) || dump_run != 4'(run)) begin
           fail($sformatf(
-               "dump header: seen ch %0d first %0d len %0d phase %h K %0d N %0d j %0d s %0d rates %h %h flags %h; expected ch %0d first %0d len %0d phase %h K %0d N %0d j %0d s %0d rates %h %h flags %h",
+               "dump header: seen ch %0d first %0d len %0d phase %h K %0d N %0d j %0d s %0d rates %h %h flags %h run %0d; expected ch %0d first %0d len %0d phase %h K %0d N %0d j %0d s %0d rates %h %h flags %h run %0d",
                dump_channel,
                dump_first_index,
                dump_length,
@@ -362,6 +376,7 @@ module tb_engine;
                dump_code_rate,
                dump_carr_rate,
                dump_flags,
+               dump_run,
                ENGINE * 8 + channel,
                first,
                length,
@@ -372,7 +387,8 @@ module tb_engine;
                slews,
                code_rate,
                carr_rate,
-               flags
+               flags,
+               run
                ));
         end
         for (int k = 0; k < 12; k++) begin
@@ -416,6 +432,14 @@ module tb_engine;
                words[7], words[6], words[5], words[4], words[3], words[2], words[1], words[0]
              }
              ));
+      end
+    end
+    if (rst_n && run_valid) begin
+      if (!model_run(channel, run)) begin
+        fail("unexpected run tag pulse");
+      end else if (run_channel != 5'(ENGINE * 8 + channel) || run_tag != 4'(run)) begin
+        fail($sformatf("run tag pulse: seen %0d %0d expected %0d %0d", run_channel, run_tag,
+                       ENGINE * 8 + channel, run));
       end
     end
     if (rst_n && ev_valid) begin
@@ -1130,7 +1154,7 @@ module tb_engine;
         issue_planned();
     end
     begin
-      int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code;
+      int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code, run;
       int sums [12];
       int words[ 8];
       longint first, phase, index;
@@ -1146,12 +1170,14 @@ module tb_engine;
               code_rate,
               carr_rate,
               flags,
+              run,
               sums
           ) && first + length < end_index)
         fail($sformatf("expected dump of channel %0d at %0d never came", channel, first));
       if (model_latch(channel, index, words) && index < end_index)
         fail("expected latch record never came");
       if (model_event(channel, code, index) && index < end_index) fail("expected event never came");
+      if (model_run(channel, run)) fail("expected run tag pulse never came");
     end
     for (int s = 0; s < 8; s++) begin
       if (ch_late_count[s*8+:8] != 8'(model_late_count(s)))
@@ -1250,6 +1276,9 @@ module engine_pair #(
     output [  4:0] mode_applied_channel,
     output         start_late_valid,
     output [  4:0] start_late_channel,
+    output         run_valid,
+    output [  4:0] run_channel,
+    output [  3:0] run_tag,
     output         ev_valid,
     output [  4:0] ev_channel,
     output [  7:0] ev_code,
@@ -1270,7 +1299,8 @@ module engine_pair #(
     output [  7:0] dump_slews,
     output [ 31:0] dump_code_rate,
     output [ 31:0] dump_carr_rate,
-    output [  7:0] dump_flags
+    output [  7:0] dump_flags,
+    output [  3:0] dump_run
 );
 
   logic nco_valid;
@@ -1282,7 +1312,7 @@ module engine_pair #(
   logic [5:0] nco_q;
   logic [5:0] nco_carr_index;
   logic [11:0] nco_levels;
-  logic [234:0] nco_header;
+  logic [238:0] nco_header;
 
   dm_nco #(
       .ENGINE(ENGINE)
@@ -1323,6 +1353,9 @@ module engine_pair #(
       .mode_applied_channel(mode_applied_channel),
       .start_late_valid    (start_late_valid),
       .start_late_channel  (start_late_channel),
+      .run_valid           (run_valid),
+      .run_channel         (run_channel),
+      .run_tag             (run_tag),
       .ev_valid            (ev_valid),
       .ev_channel          (ev_channel),
       .ev_code             (ev_code),
@@ -1370,7 +1403,8 @@ module engine_pair #(
       .dump_slews      (dump_slews),
       .dump_code_rate  (dump_code_rate),
       .dump_carr_rate  (dump_carr_rate),
-      .dump_flags      (dump_flags)
+      .dump_flags      (dump_flags),
+      .dump_run        (dump_run)
   );
 
 endmodule

@@ -112,8 +112,6 @@ module tb_regs_sync;
   wire sync_slew_ready;
   logic [4:0] sync_slew_channel;
   logic [31:0] sync_slew_chips;
-  wire chan_restart_valid;
-  wire [4:0] chan_restart_channel;
   logic [31:0] trk_stale;
   logic [4*CHANNELS-1:0] ch_state;
 
@@ -199,8 +197,6 @@ module tb_regs_sync;
       .cmd_carr_rate       (cmd_carr_rate),
       .cmd_slew            (cmd_slew),
       .cmd_mode            (cmd_mode),
-      .chan_restart_valid  (chan_restart_valid),
-      .chan_restart_channel(chan_restart_channel),
       .ch_state            (ch_state),
       .ch_late_count       ('0),
       .mode_applied_valid  ('0),
@@ -334,11 +330,9 @@ module tb_regs_sync;
   logic [1:0] pilot_active[PAGES];
   command_t expected_cmd[longint];
   bit expected_ready[longint];
-  int expected_restart[longint];
   longint fw_slew_sample[PAGES];
-  bit request_void;
-  longint sync_void_restart;
   longint sync_void_stale;
+  longint sync_void_with_command;
   longint sync_held;
   int state_pct;
   int stale_pct;
@@ -412,7 +406,6 @@ module tb_regs_sync;
       command.op = bits[0] ? 3'd1 : bits[1] ? 3'd2 : bits[2] ? 3'd3 : 3'd4;
       command.index = sample_index;
       expected_cmd[cycle+2] = command;
-      if (bits[0] || bits[1]) expected_restart[cycle+2] = channel;
       if (bits[2]) fw_slew_sample[channel] = sample_now;
       fw_command_in[sample_now] = 1;
       fw_commands++;
@@ -438,15 +431,15 @@ module tb_regs_sync;
     if (cycle % SAMPLE_CYCLES != 0 || reset_end < 0 || cycle - SAMPLE_CYCLES < reset_end) return;
     sample = sample_now - 1;
     if (!sync_slew_valid) return;
-    if (fw_command_in.exists(sample)) begin
-      sync_deferred++;
+    // a stale channel discards it, whatever else its sample holds
+    if (trk_stale[sync_slew_channel]) begin
+      expected_ready[cycle+1] = 1;
+      sync_void_stale++;
+      if (fw_command_in.exists(sample)) sync_void_with_command++;
       return;
     end
-    // a restart since the request rose, or a stale channel, discards it
-    if (request_void || trk_stale[sync_slew_channel]) begin
-      expected_ready[cycle+1] = 1;
-      if (request_void) sync_void_restart++;
-      else sync_void_stale++;
+    if (fw_command_in.exists(sample)) begin
+      sync_deferred++;
       return;
     end
     // a firmware SLEW pending in the engine, or sent in the previous sample, holds it
@@ -474,13 +467,6 @@ module tb_regs_sync;
   task automatic check_outputs();
     command_t want;
     bit ready_want;
-    bit restart_want;
-    restart_want = expected_restart.exists(cycle);
-    if (chan_restart_valid !== restart_want)
-      fail($sformatf("chan_restart_valid %0b, model %0b", chan_restart_valid, restart_want));
-    else if (restart_want && chan_restart_channel !== 5'(expected_restart[cycle]))
-      fail($sformatf(
-           "restart of channel %0d, model %0d", chan_restart_channel, expected_restart[cycle]));
     ready_want = expected_ready.exists(cycle);
     if (sync_slew_ready !== ready_want)
       fail($sformatf("sync_slew_ready %0b, model %0b", sync_slew_ready, ready_want));
@@ -677,15 +663,8 @@ module tb_regs_sync;
       // outputs in the cycle that just ended
       check_outputs();
       acq_step();
-      // a START or STOP on the bus voids a request that is up and not taken
-      if (expected_restart.exists(
-              cycle
-          ) && sync_slew_valid && !sync_slew_ready &&
-              int'(sync_slew_channel) == expected_restart[cycle])
-        request_void = 1;
       expected_cmd.delete(cycle);
       expected_ready.delete(cycle);
-      expected_restart.delete(cycle);
       if (cmd_valid === 1'b1 && cmd_op == 3'd1)
         if (ch_pilot_replica[2*cmd_channel+:2] !== pilot_active[cmd_channel])
           fail($sformatf(
@@ -698,8 +677,7 @@ module tb_regs_sync;
       // decisions of this cycle, before the write performed at its end
       sync_decision();
       if (sync_slew_valid && sync_slew_ready) begin
-        request_up   = 0;
-        request_void = 0;
+        request_up = 0;
         sync_slew_valid <= 1'b0;
       end
       begin
@@ -1029,19 +1007,37 @@ module tb_regs_sync;
     longint held;
     longint sent;
 
-    // a request held across a START, then across a STOP, of its channel
-    for (int k = 0; k < 2; k++) begin
-      voided = sync_void_restart;
-      fork
-        hold_with_writes(11, 6);
-        raise_request(3);
-      join
-      if (!request_up) fail("directed request went out before the restart");
-      write_command(3, k == 0 ? 32'h1 : 32'h2);
-      wait_request_taken(400, "request across a restart");
-      if (sync_void_restart != voided + 1)
-        fail($sformatf("request across a %s was not discarded", k == 0 ? "START" : "STOP"));
-    end
+    // A request held across a START of its channel is still sent, because only
+    // dm_trk knows whether the engine accepted the START.
+    voided = sync_void_stale;
+    sent = sync_sent;
+    fork
+      hold_with_writes(11, 6);
+      raise_request(3);
+    join
+    if (!request_up) fail("directed request went out before the START");
+    write_command(3, 32'h1);
+    wait_request_taken(400, "request across a START");
+    if (sync_void_stale != voided || sync_sent != sent + 1)
+      fail("a request across a START with its channel not stale was not sent");
+
+    // a request whose channel turns stale while firmware commands fill every
+    // sample is discarded at once
+    voided = sync_void_stale;
+    sent = sync_sent;
+    fork
+      hold_with_writes(11, 8);
+      begin
+        raise_request(4);
+        repeat (2 * SAMPLE_CYCLES) @(posedge clk);
+        trk_stale[4] <= 1'b1;
+      end
+    join_any
+    wait_request_taken(4 * SAMPLE_CYCLES, "request turning stale among firmware commands");
+    wait fork;
+    trk_stale[4] <= 1'b0;
+    if (sync_void_stale != voided + 1 || sync_sent != sent)
+      fail("a request on a channel turning stale was not discarded");
 
     // a request while the engine holds a firmware SLEW of the channel
     held = sync_held;
@@ -1107,7 +1103,6 @@ module tb_regs_sync;
     sync_slew_chips = '0;
     trk_stale = '0;
     ch_state = '0;
-    request_void = 0;
     force_request = 0;
     state_pct = 1;
     stale_pct = 1;
@@ -1178,8 +1173,8 @@ module tb_regs_sync;
     $display("sync requests deferred by a firmware command %0d times, %0d held over a sample",
              sync_deferred, sync_same_sample);
     $display(
-        "sync requests discarded after a restart %0d, on a stale channel %0d, held by a SLEW %0d",
-        sync_void_restart, sync_void_stale, sync_held);
+        "sync requests discarded on a stale channel %0d (%0d in a sample with a firmware command), held by a SLEW %0d",
+        sync_void_stale, sync_void_with_command, sync_held);
     if (mode == "hold") begin
       $display("writes %0d answered %0d, ACQ_CMD held %0d times for %0d cycles, at most %0d",
                writes_issued, writes_answered, writes_held, held_cycles, longest_wait);
@@ -1193,7 +1188,7 @@ module tb_regs_sync;
     end else begin
       if (mode != "restart" && (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0))
         fail("a sync slew case was not reached");
-      if (sync_void_restart == 0 || sync_void_stale == 0 || sync_held == 0)
+      if (sync_void_stale == 0 || sync_held == 0 || (mode == "restart" && sync_void_with_command == 0))
         fail("a discarded or held sync slew case was not reached");
     end
     if (failures == 0) $display("TEST PASSED");

@@ -13,7 +13,7 @@ module tb_trk;
                                       output longint first_index, output int length,
                                       output longint code_phase, output int epoch, output int second,
                                       output int jumps, output int slews, output int code_rate,
-                                      output int carr_rate, output int flags);
+                                      output int carr_rate, output int flags, output int run);
   import "DPI-C" function int tb_cfg_changed();
   import "DPI-C" function int tb_cfg_word(input int channel, input int word);
   import "DPI-C" function void tb_sync(output int done, output int polarity, output int sec_code,
@@ -21,7 +21,7 @@ module tb_trk;
   import "DPI-C" function void tb_requests(output int bj_valid, output int bj_channel, output int bj_dir,
                                            output int step_valid, output int step_channel,
                                            output int step_dir);
-  import "DPI-C" function void tb_restart(output int valid, output int channel);
+  import "DPI-C" function void tb_restart(output int valid, output int channel, output int run);
   import "DPI-C" function int tb_engine_event(input int engine, output int channel, output int code,
                                               output longint index);
   import "DPI-C" function void tb_ready(output int rec_ready, output int evt_ready);
@@ -53,6 +53,7 @@ module tb_trk;
   logic [    32*ENGINES-1:0] dump_code_rate;
   logic [    32*ENGINES-1:0] dump_carr_rate;
   logic [     8*ENGINES-1:0] dump_flags;
+  logic [     4*ENGINES-1:0] dump_run;
   logic [       ENGINES-1:0] upd_valid;
   logic [     5*ENGINES-1:0] upd_channel;
   logic [    32*ENGINES-1:0] upd_code_rate;
@@ -70,8 +71,9 @@ module tb_trk;
   logic                      sync_step_valid;
   logic [               4:0] sync_step_channel;
   logic                      sync_step_dir;
-  logic                      restart_valid;
-  logic [               4:0] restart_channel;
+  logic [       ENGINES-1:0] restart_valid;
+  logic [     5*ENGINES-1:0] restart_channel;
+  logic [     4*ENGINES-1:0] restart_run;
   logic [              31:0] trk_stale;
   logic [              24:0] sec_code;
   logic [          4*25-1:0] sec_codes;
@@ -120,6 +122,7 @@ module tb_trk;
       .dump_code_rate   (dump_code_rate),
       .dump_carr_rate   (dump_carr_rate),
       .dump_flags       (dump_flags),
+      .dump_run         (dump_run),
       .upd_valid        (upd_valid),
       .upd_channel      (upd_channel),
       .upd_code_rate    (upd_code_rate),
@@ -139,6 +142,7 @@ module tb_trk;
       .sync_step_dir    (sync_step_dir),
       .restart_valid    (restart_valid),
       .restart_channel  (restart_channel),
+      .restart_run      (restart_run),
       .sec_codes        (sec_codes),
       .ch_sec_sel       (ch_sec_sel),
       .ev_valid         (ev_valid),
@@ -193,6 +197,7 @@ module tb_trk;
     dump_code_rate = '0;
     dump_carr_rate = '0;
     dump_flags = '0;
+    dump_run = '0;
     ch_loop_cfg = '0;
     ch_bj_cfg = '0;
     bj_valid = 1'b0;
@@ -204,8 +209,9 @@ module tb_trk;
     sync_step_valid = 1'b0;
     sync_step_channel = '0;
     sync_step_dir = 1'b0;
-    restart_valid = 1'b0;
+    restart_valid = '0;
     restart_channel = '0;
+    restart_run = '0;
     sec_code = '0;
     ch_sec_sel = {$urandom(), $urandom()};
     ev_valid = '0;
@@ -234,11 +240,11 @@ module tb_trk;
       longint first_index;
       longint code_phase;
       longint index;
-      int length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code;
+      int length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code, run;
       int done, polarity, secondary, verified;
       int rec_ready, evt_ready;
       int bj_v, bj_c, bj_d, step_v, step_c, step_d;
-      int restart_v, restart_c;
+      int restart_v, restart_c, restart_r;
 
       cycle <= cycle + 1;
 
@@ -270,7 +276,7 @@ module tb_trk;
 
       for (int e = 0; e < ENGINES; e++) begin
         if (tb_dump(e, channel, sums, first_index, length, code_phase, epoch, second, jumps, slews,
-                    code_rate, carr_rate, flags) != 0) begin
+                    code_rate, carr_rate, flags, run) != 0) begin
           dump_valid[e] <= 1'b1;
           dump_channel[5*e+:5] <= channel[4:0];
           dump_sums[384*e+:384] <= sums;
@@ -284,6 +290,7 @@ module tb_trk;
           dump_code_rate[32*e+:32] <= code_rate;
           dump_carr_rate[32*e+:32] <= carr_rate;
           dump_flags[8*e+:8] <= flags[7:0];
+          dump_run[4*e+:4] <= run[3:0];
         end else begin
           dump_valid[e] <= 1'b0;
         end
@@ -315,9 +322,12 @@ module tb_trk;
       sync_step_valid <= step_v[0];
       sync_step_channel <= step_c[4:0];
       sync_step_dir <= step_d[0];
-      tb_restart(restart_v, restart_c);
-      restart_valid <= restart_v[0];
-      restart_channel <= restart_c[4:0];
+      tb_restart(restart_v, restart_c, restart_r);
+      for (int e = 0; e < ENGINES; e++) begin
+        restart_valid[e] <= restart_v[0] && restart_c / 8 == e;
+        restart_channel[5*e+:5] <= restart_c[4:0];
+        restart_run[4*e+:4] <= restart_r[3:0];
+      end
 
       tb_ready(rec_ready, evt_ready);
       m_rec_ready <= rec_ready[0];

@@ -66,6 +66,8 @@ typedef struct {
   int started;
   int stale;
   int arrival_stale;
+  int tag;
+  int live_tag;
 
   signal_channel_t signal;
   int active;
@@ -95,6 +97,7 @@ typedef struct {
   trk_dump_t dump;
   uint64_t release;
   int drop;
+  int run;
 } send_t;
 
 typedef struct {
@@ -361,7 +364,7 @@ static void retire(channel_t *channel) {
   }
 }
 
-static void expect_dump(const trk_dump_t *dump) {
+static void expect_dump(const trk_dump_t *dump, int run) {
   channel_t *channel = &bench.channels[dump->channel];
   entry_t *entry;
   if (channel->count == QUEUE) {
@@ -373,9 +376,15 @@ static void expect_dump(const trk_dump_t *dump) {
   entry->dump = *dump;
   entry->partial = (dump->flags & TRK_FLAG_PARTIAL) != 0;
 
-  /* a dump that arrives after a restart and before the START dump belongs to the old run */
-  if (dump->flags & TRK_FLAG_START) channel->arrival_stale = 0;
-  else entry->stale = channel->arrival_stale;
+  /* a dump of another run, or one that arrives after a restart and before the
+     START dump of the new run, belongs to an old run */
+  if (run != channel->tag) {
+    entry->stale = 1;
+  } else if (dump->flags & TRK_FLAG_START) {
+    channel->arrival_stale = 0;
+  } else {
+    entry->stale = channel->arrival_stale;
+  }
 }
 
 static void schedule_dump(const trk_dump_t *dump, uint64_t release, int drop) {
@@ -389,6 +398,14 @@ static void schedule_dump(const trk_dump_t *dump, uint64_t release, int drop) {
   send->dump = *dump;
   send->release = release;
   send->drop = drop;
+  send->run = -1;
+}
+
+/* a dump of a given run, instead of the run the channel is in when it arrives */
+static void schedule_dump_run(const trk_dump_t *dump, uint64_t release, int run) {
+  int engine = dump->channel >> 3;
+  schedule_dump(dump, release, 0);
+  bench.sends[engine][(bench.send_head[engine] + bench.send_count[engine] - 1) % SEND_QUEUE].run = run;
 }
 
 static void schedule_request(int kind, int channel, int dir, uint64_t release) {
@@ -444,6 +461,7 @@ static void restart_channel(int channel_index) {
   trk_loop_restart(&channel->model);
   channel->stale = 1;
   channel->arrival_stale = 1;
+  channel->tag = (channel->tag + 1) & 15;
 }
 
 static void check_update(int engine, int channel_index, uint32_t code_rate, uint32_t carr_rate, int jump,
@@ -1671,13 +1689,37 @@ static int scenario_restart(uint64_t now) {
       bench.directed_done[2] = 1;
       return 0;
 
+    /* two restarts, then the START dump of the first: it and the full dump
+       of its run are stale, a request between them is ignored, and only the
+       START dump of the second restart ends the stale state */
+    case 6: {
+      int first = (bench.channels[RESTART_TARGET].tag + 1) & 15;
+      trk_dump_t dump;
+      schedule_restart(RESTART_TARGET, release);
+      schedule_restart(RESTART_TARGET, release + 50);
+      random_dump(RESTART_TARGET, 1, 1, &dump);
+      dump.flags |= TRK_FLAG_START | TRK_FLAG_PARTIAL;
+      schedule_dump_run(&dump, release + 100, first);
+      random_dump(RESTART_TARGET, 0, 0, &dump);
+      dump.flags &= ~(TRK_FLAG_START | TRK_FLAG_PARTIAL);
+      schedule_dump_run(&dump, release + 300, first);
+      schedule_request(1, RESTART_TARGET, 1, release + 500);
+      schedule_request(2, RESTART_TARGET, 1, release + 510);
+      restart_dump(RESTART_TARGET, 1, 1, release + 800, 0);
+      restart_dump(RESTART_TARGET, 0, 0, release + 2000, 0);
+      schedule_request(1, RESTART_TARGET, 2, release + 2800);
+      restart_dump(RESTART_TARGET, 0, 0, release + 4000, 0);
+      bench.directed_done[3] = 1;
+      return 0;
+    }
+
     default:
       return 1;
   }
 }
 
 static int finish_restart(void) {
-  for (int i = 0; i < 3; i++)
+  for (int i = 0; i < 4; i++)
     if (!bench.directed_done[i]) fail("restart case %d did not run", i);
   printf("trk_restart: %d stale dump records, %d runs with the update withheld, %d requests ignored\n",
          bench.stale_records, bench.withheld_records, bench.ignored_requests);
@@ -1833,7 +1875,8 @@ int tb_cycle(long long cycle) {
 }
 
 int tb_dump(int engine, int *channel, svBitVecVal *sums, long long *first_index, int *length, long long *code_phase,
-            int *epoch, int *second, int *jumps, int *slews, int *code_rate, int *carr_rate, int *flags) {
+            int *epoch, int *second, int *jumps, int *slews, int *code_rate, int *carr_rate, int *flags,
+            int *run) {
   send_t *send;
   const trk_dump_t *dump;
   if (bench.reset_cycles > 0 || bench.send_count[engine] == 0) return 0;
@@ -1854,7 +1897,16 @@ int tb_dump(int engine, int *channel, svBitVecVal *sums, long long *first_index,
   *code_rate = (int)dump->code_rate;
   *carr_rate = (int)dump->carr_rate;
   *flags = (int)dump->flags;
-  if (!send->drop) expect_dump(dump);
+  {
+    channel_t *target = &bench.channels[dump->channel];
+    if (send->run >= 0) {
+      *run = send->run;
+    } else {
+      if (dump->flags & TRK_FLAG_START) target->live_tag = target->tag;
+      *run = target->live_tag;
+    }
+  }
+  if (!send->drop) expect_dump(dump, *run);
   bench.last_dump_cycle = bench.cycle + 1;
   bench.last_activity = bench.cycle;
   return 1;
@@ -1990,14 +2042,15 @@ int tb_engine_event(int engine, int *channel, int *code, long long *index) {
   return 1;
 }
 
-void tb_restart(int *valid, int *channel_index) {
-  *valid = *channel_index = 0;
+void tb_restart(int *valid, int *channel_index, int *run) {
+  *valid = *channel_index = *run = 0;
   if (bench.reset_cycles > 0) return;
   for (int i = 0; i < bench.restart_count; i++) {
     if (bench.restarts[i].release > bench.cycle) continue;
     *valid = 1;
     *channel_index = bench.restarts[i].channel;
     restart_channel(bench.restarts[i].channel);
+    *run = bench.channels[bench.restarts[i].channel].tag;
     bench.restarts[i] = bench.restarts[--bench.restart_count];
     bench.last_activity = bench.cycle;
     return;
