@@ -22,8 +22,8 @@ into one 64-byte unit on ``m_rec``.
 ============== ==============================================================
 Module         Contents
 ============== ==============================================================
-dm_sync        beat capture, channel state RAM, state machine, requests,
-               outputs
+dm_sync        beat capture, channel state RAM, requests, outputs
+dm_sync_fsm    state machine and the results of a beat
 dm_sync_beat   magnitudes, sign history, code-count checks, soft symbol,
                step power and slew chips
 dm_sync_corr   50 hypotheses, popcounts, match, encoding and offset
@@ -541,6 +541,20 @@ the same reference model on the feed that dm_trk produces.
    * - ``sync_reset``
      - three resets in mid-traffic, backpressure at 60 %
      - the model resets with the design, resync after every reset
+   * - ``sync_jump_slew``
+     - 32 channels at 45 dB-Hz with code-count offsets of 1 to 24 periods, a
+       +0.5 chip jump (even channels) or a -0.5 chip jump (odd channels) at
+       the boundary where the sync slew applies, so the dump that shows the
+       slew is partial
+     - one slew per channel, sync on every channel with the code count
+       corrected, every record and output as the model predicts
+   * - ``sync_restart_loss``
+     - as ``sync_stall``, with 16 channels restarted just after the stall,
+       while their pending LOSS flag waits
+     - LOSS on the first symbol record accepted after a drop, also when it is
+       the record that the START beat closes, LOST cleared by the restart and
+       set only by a later drop, at least one loss flagged in the run after
+       the drop
    * - ``sync_stall``
      - ``m_rec_ready`` held low for 150,000 cycles while 32 channels emit
        symbols

@@ -6,6 +6,7 @@ module dm_sync_beat (
     input      [31:0] data_i,
     input      [ 4:0] epoch,
     input      [ 7:0] slews,
+    input             short_jump,
     input             phase_lock,
     input      [ 4:0] shift,
     input      [24:0] hist,
@@ -59,7 +60,8 @@ module dm_sync_beat (
   wire sign = pilot_i[31];
   wire cont = last_valid && epoch == next_epoch(last_epoch);
   wire slewed = last_valid && slews != last_slews;
-  wire [5:0] expected_sum = {1'b0, last_epoch} + {1'b0, offset} + 6'd1;
+  // the half chip left after a -0.5 chip jump lies in the code period before the slew's
+  wire [5:0] expected_sum = {1'b0, last_epoch} + {1'b0, offset} + {5'd0, !short_jump};
   wire [4:0] expected_epoch = (expected_sum >= CHIPS) ? expected_sum[4:0] - CHIPS[4:0] :
       expected_sum[4:0];
 

@@ -19,8 +19,10 @@
 #define TWO_PI 6.283185307179586
 #define CN0_TRIALS 10
 #define CN0_LIMIT 60
+#define HALF_CHIP_SAMPLES 27
 
-enum { TEST_PHASES = 1, TEST_CN0, TEST_NOISE, TEST_SYMBOLS, TEST_HALF, TEST_RESET, TEST_STALL };
+enum { TEST_PHASES = 1, TEST_CN0, TEST_NOISE, TEST_SYMBOLS, TEST_HALF, TEST_RESET, TEST_STALL, TEST_JUMP_SLEW,
+       TEST_RESTART_LOSS };
 
 typedef struct {
   uint64_t state;
@@ -43,6 +45,11 @@ typedef struct {
   int lock_off_to;
   int slip_at;
   int jump_at;
+  int jump_with_slew;
+  int restart_at;
+  int restarts;
+  long sync_events;
+  int32_t sync_chips;
   long ignore_from;
   long ignore_to;
 
@@ -72,6 +79,8 @@ typedef struct {
   int worst_trial;
   long skipped;
   int loss_expected;
+  int skipped_starts;
+  long loss_across_restart;
 } channel_t;
 
 static struct {
@@ -188,13 +197,39 @@ static void make_dump(int c) {
     ch->slews = 0;
     ch->index = rng_next(&bench.rng) >> 20;
     beat->flags = SYNC_FLAG_START | SYNC_FLAG_PARTIAL | (ch->gps ? SYNC_FLAG_GPS : 0);
+    beat->length = 1000 + (uint32_t)below(200000);
     beat->first_index = ch->index;
     beat->epoch = ch->epoch;
     beat->slews = ch->slews;
     for (int i = 0; i < 12; i++) bench.beat_sums[i] = to_sum(NOISE_SIGMA * rng_gauss(&bench.rng));
-    ch->index += 1000 + (uint64_t)below(200000);
+    ch->index += beat->length;
     ch->epoch = (ch->epoch + 1) % 25;
     ch->base_index = ch->index;
+    return;
+  }
+
+  /* a jump at the boundary where the slew applies: the dump that shows the
+     slew is partial, half a chip short after +0.5 chip, and half a chip long
+     in the code period before after -0.5 chip */
+  if (ch->slew_pending && ch->slew_delay == 0 && ch->jump_with_slew) {
+    int periods = ch->slew_periods;
+    int late = ch->jump_with_slew == 1;
+    ch->slew_pending = 0;
+    ch->epoch = (uint32_t)(((int)ch->epoch + periods % 25 + 25) % 25);
+    ch->offset = ((ch->offset - periods) % 25 + 25) % 25;
+    ch->slews = (ch->slews + 1) & 0xff;
+    beat->flags = SYNC_FLAG_PARTIAL | SYNC_FLAG_JUMPED | SYNC_FLAG_SLEWED;
+    beat->first_index = ch->index;
+    beat->slews = ch->slews;
+    beat->length = late ? DUMP_LENGTH - HALF_CHIP_SAMPLES : HALF_CHIP_SAMPLES;
+    beat->epoch = late ? ch->epoch : (ch->epoch + 24) % 25;
+    for (int i = 0; i < 12; i++) bench.beat_sums[i] = to_sum(NOISE_SIGMA * rng_gauss(&bench.rng));
+    ch->index += beat->length;
+    if (late) {
+      ch->epoch = (ch->epoch + 1) % 25;
+      if (ch->epoch == 0) ch->second = (ch->second + 1) & 0xffff;
+      ch->dumps++;
+    }
     return;
   }
 
@@ -202,6 +237,7 @@ static void make_dump(int c) {
   if (ch->jump_at >= 0 && ch->dumps == ch->jump_at) {
     ch->jump_at = -1;
     beat->flags = SYNC_FLAG_PARTIAL | SYNC_FLAG_JUMPED | (ch->gps ? SYNC_FLAG_GPS : 0);
+    beat->length = DUMP_LENGTH - HALF_CHIP_SAMPLES;
     beat->first_index = ch->index;
     beat->epoch = ch->epoch;
     beat->slews = ch->slews;
@@ -261,6 +297,7 @@ static void make_dump(int c) {
   beat->first_index = ch->index;
   beat->epoch = ch->epoch;
   beat->slews = ch->slews;
+  beat->length = DUMP_LENGTH - (uint32_t)below(3);
   ch->index += DUMP_LENGTH;
   ch->epoch = (ch->epoch + 1) % 25;
   if (ch->epoch == 0) ch->second = (ch->second + 1) & 0xffff;
@@ -325,12 +362,15 @@ static void skip_dropped(void) {
       if ((bench.record[0] & 15) == 5) {
         if (loss != bench.channels[c].loss_expected)
           fail("channel %d: symbol record LOSS %d after %ld dropped records", c, loss, bench.channels[c].skipped);
+        if (loss && bench.model.records[bench.model.record_head].starts > bench.channels[c].skipped_starts)
+          bench.channels[c].loss_across_restart++;
         bench.channels[c].loss_expected = 0;
       }
       bench.model.records[bench.model.record_head].words[0] = bench.record[0];
       return;
     }
     bench.channels[c].skipped++;
+    bench.channels[c].skipped_starts = bench.model.records[bench.model.record_head].starts;
     bench.channels[c].loss_expected = 1;
     bench.skipped++;
     bench.model.record_head = (bench.model.record_head + 1) % SYNC_QUEUE_LIMIT;
@@ -434,6 +474,21 @@ static void setup(void) {
       bench.stall_from = 90000 + (uint64_t)below(5000);
       bench.stall_to = bench.stall_from + 150000;
       break;
+    case TEST_JUMP_SLEW:
+      bench.dumps_per_channel = 150;
+      for (int c = 0; c < CHANNELS; c++) {
+        bench.channels[c].offset = 1 + c % 24;
+        bench.channels[c].jump_with_slew = 1 + (c & 1);
+      }
+      break;
+    case TEST_RESTART_LOSS:
+      /* restarts just after the stall, while the pending LOSS of the dropped records waits */
+      bench.dumps_per_channel = 470;
+      bench.stall = 1;
+      bench.stall_from = 90000 + (uint64_t)below(5000);
+      bench.stall_to = bench.stall_from + 150000;
+      for (int c = 0; c < CHANNELS; c += 2) bench.channels[c].restart_at = 366 + below(6);
+      break;
     case TEST_RESET:
       bench.dumps_per_channel = 260;
       bench.rec_ready_percent = 60;
@@ -519,15 +574,43 @@ static void summary(void) {
              worst);
       break;
     case TEST_STALL:
-      printf("sync_stall: %ld records received, %ld dropped at the full queue\n", bench.records, bench.skipped);
+    case TEST_RESTART_LOSS: {
+      long across = 0, restarted = 0;
+      printf("%s: %ld records received, %ld dropped at the full queue\n",
+             bench.test == TEST_STALL ? "sync_stall" : "sync_restart_loss", bench.records, bench.skipped);
       if (bench.skipped == 0) fail("the stall dropped no record");
       for (int c = 0; c < CHANNELS; c++) {
+        channel_t *ch = &bench.channels[c];
         int lost = (bench.status_seen[c] >> 7) & 1;
-        if (lost != (bench.channels[c].skipped > 0))
-          fail("channel %d: LOST %d with %ld dropped records", c, lost, bench.channels[c].skipped);
+        int lost_expected = ch->skipped > 0 && ch->skipped_starts == bench.model.channels[c].starts;
+        if (lost != lost_expected)
+          fail("channel %d: LOST %d with %ld dropped records, the last in run %d of %d", c, lost, ch->skipped,
+               ch->skipped_starts, bench.model.channels[c].starts);
         if (!((bench.done_seen >> c) & 1)) fail("channel %d not synced at the end", c);
+        across += ch->loss_across_restart;
+        restarted += ch->restarts;
+      }
+      if (bench.test == TEST_RESTART_LOSS) {
+        printf("sync_restart_loss: %ld channels restarted, %ld losses flagged in the run after the drop\n", restarted,
+               across);
+        if (restarted == 0 || across == 0) fail("no loss was carried across a restart");
       }
       break;
+    }
+    case TEST_JUMP_SLEW: {
+      int gained = 0;
+      for (int c = 0; c < CHANNELS; c++) {
+        channel_t *ch = &bench.channels[c];
+        if (!((bench.done_seen >> c) & 1)) fail("channel %d not synced at the end", c);
+        if (ch->offset != 0) fail("channel %d: code count off by %d periods", c, ch->offset);
+        gained += (bench.done_seen >> c) & 1;
+      }
+      printf("sync_jump_slew: %d channels synced with a jump at the slew's boundary, %ld slews, last sync at full "
+             "dump %d\n", gained, bench.slews_seen, worst);
+      if (bench.slews_seen != CHANNELS) fail("%ld slew requests for %d channels", bench.slews_seen, CHANNELS);
+      if (bench.model.gained != CHANNELS) fail("the model gained sync %ld times", bench.model.gained);
+      break;
+    }
     case TEST_RESET:
       printf("sync_reset: %d resets, %ld records, last sync at full dump %d\n", 3, bench.records, worst);
       for (int c = 0; c < CHANNELS; c++)
@@ -567,6 +650,8 @@ int tb_init(const char *test, int seed) {
   else if (!strcmp(test, "sync_half")) bench.test = TEST_HALF;
   else if (!strcmp(test, "sync_reset")) bench.test = TEST_RESET;
   else if (!strcmp(test, "sync_stall")) bench.test = TEST_STALL;
+  else if (!strcmp(test, "sync_jump_slew")) bench.test = TEST_JUMP_SLEW;
+  else if (!strcmp(test, "sync_restart_loss")) bench.test = TEST_RESTART_LOSS;
   else return 1;
   bench.rng.state = (uint64_t)seed * 0x9e3779b97f4a7c15ull + 0x632be59bd9b4e019ull;
   sync_model_reset(&bench.model);
@@ -681,6 +766,12 @@ int tb_cycle(long long cycle) {
     for (int k = 0; k < CHANNELS && !bench.channels[c].active; k++) c = (c + 1) % CHANNELS;
     bench.next_channel = (c + 1) % CHANNELS;
     if (bench.test == TEST_CN0) restart_trial(c);
+    if (bench.channels[c].restart_at > 0 && bench.channels[c].dumps == bench.channels[c].restart_at) {
+      bench.channels[c].restart_at = 0;
+      bench.channels[c].restarts++;
+      bench.channels[c].started = 0;
+      bench.channels[c].sync_at = -1;
+    }
     compare_outputs();
     bench.inputs.phase_lock = 0;
     make_dump(c);
@@ -707,12 +798,14 @@ int tb_cycle(long long cycle) {
 
 int tb_reset_request(void) { return bench.reset_hold > 0; }
 
-int tb_feed(int *channel, int *flags, svBitVecVal *sums, long long *first_index, int *epoch, int *slews) {
+int tb_feed(int *channel, int *flags, svBitVecVal *sums, long long *first_index, int *length, int *epoch,
+            int *slews) {
   if (!bench.beat_valid) return 0;
   *channel = bench.beat.channel;
   *flags = (int)bench.beat.flags;
   for (int i = 0; i < 12; i++) sums[i] = (svBitVecVal)bench.beat_sums[i];
   *first_index = (long long)bench.beat.first_index;
+  *length = (int)bench.beat.length;
   *epoch = (int)bench.beat.epoch;
   *slews = (int)bench.beat.slews;
   return 1;

@@ -21,6 +21,7 @@ static void push_record(sync_model_t *model, const uint64_t *words) {
   if (model->record_count >= SYNC_QUEUE_LIMIT) return;
   tail = (model->record_head + model->record_count) % SYNC_QUEUE_LIMIT;
   memcpy(model->records[tail].words, words, sizeof(model->records[tail].words));
+  model->records[tail].starts = model->channels[(words[0] >> 24) & 0xff].starts;
   model->record_count++;
 }
 
@@ -123,6 +124,22 @@ static uint8_t soft_symbol(int32_t data, int data_pol, int shift) {
   return (uint8_t)(int8_t)value;
 }
 
+static void enter_synced(sync_model_t *model, int c, const sync_beat_t *beat, int data_invert) {
+  sync_channel_model_t *ch = &model->channels[c];
+  int ds = ch->d <= 12 ? ch->d : ch->d - 25;
+  uint32_t chips = (uint32_t)(ds * 4092);
+  ch->state = SYNC_SYNCED;
+  ch->data_pol = ch->pol ^ data_invert;
+  ch->sym_count = 0;
+  ch->done = 1;
+  ch->polarity = ch->pol;
+  push_event(model, c, 0x40, beat->first_index,
+             (uint64_t)ch->d | (uint64_t)ch->pol << 8 | (uint64_t)ch->data_pol << 9 | (uint64_t)chips << 32, 0);
+  push_event(model, c, 0x43, beat->first_index, (uint64_t)ch->data_pol | (uint64_t)ch->pol << 1, 0);
+  model->irq_count++;
+  model->gained++;
+}
+
 void sync_model_beat(sync_model_t *model, const sync_beat_t *beat, const sync_inputs_t *in) {
   int c = beat->channel;
   sync_channel_model_t *ch = &model->channels[c];
@@ -144,20 +161,43 @@ void sync_model_beat(sync_model_t *model, const sync_beat_t *beat, const sync_in
   match_t match;
   int errors;
 
+  /* a restart clears LOST before it queues the record it closes; the pending LOSS flag stays */
   if (beat->flags & (SYNC_FLAG_START | SYNC_FLAG_GPS)) {
     uint32_t number = ch->number;
-    int lost_pending = ch->lost_pending;
-    if (ch->sym_count)
+    int starts = ch->starts + 1;
+    int lost_pending, sym_count = ch->sym_count;
+    ch->starts = starts;
+    ch->lost_sticky = 0;
+    if (sym_count)
       push_symbols(model, c, ch->sym_count, ch->rec_index, ch->rec_number, ch->rec_epoch, ch->rec_pol, ch->syms);
     lost_pending = ch->lost_pending;
     memset(ch, 0, sizeof(*ch));
     ch->number = number;
     ch->lost_pending = lost_pending;
+    ch->starts = starts;
     ch->gps = (beat->flags & SYNC_FLAG_GPS) != 0;
     return;
   }
   ch->gps = 0;
-  if (beat->flags & SYNC_FLAG_PARTIAL) return;
+
+  /* the first dump that shows a sent slew is checked even when a jump made it partial */
+  if (beat->flags & SYNC_FLAG_PARTIAL) {
+    int short_jump = (beat->flags & SYNC_FLAG_JUMPED) && beat->length < 65536;
+    int expected;
+    if (ch->state != SYNC_SLEW || !slew_sent || !ch->last_valid || beat->slews == ch->last_slews) return;
+    expected = (ch->last_epoch + 1 + ch->d - short_jump + SYNC_CHIPS) % SYNC_CHIPS;
+    if (epoch == expected) {
+      enter_synced(model, c, beat, data_invert);
+      ch->fill = 0;
+    } else {
+      ch->state = SYNC_SEARCH;
+      ch->fill = 0;
+    }
+    ch->last_epoch = epoch;
+    ch->last_valid = 1;
+    ch->last_slews = beat->slews;
+    return;
+  }
 
   cont = ch->last_valid && epoch == next_epoch(ch->last_epoch);
   slewed = ch->last_valid && beat->slews != ch->last_slews;
@@ -217,23 +257,9 @@ void sync_model_beat(sync_model_t *model, const sync_beat_t *beat, const sync_in
       } else if (slewed) {
         int expected = (ch->last_epoch + 1 + ch->d) % SYNC_CHIPS;
         if (ch->last_valid && epoch == expected) {
-          ch->state = SYNC_SYNCED;
+          enter_synced(model, c, beat, data_invert);
           ch->hist = ((ch->hist >> 1) | (uint32_t)sign << 24) & MASK25;
           ch->fill = 1;
-          ch->data_pol = ch->pol ^ data_invert;
-          ch->sym_count = 0;
-          ch->done = 1;
-          ch->polarity = ch->pol;
-          {
-            int ds = ch->d <= 12 ? ch->d : ch->d - 25;
-            uint32_t chips = (uint32_t)(ds * 4092);
-            push_event(model, c, 0x40, beat->first_index,
-                       (uint64_t)ch->d | (uint64_t)ch->pol << 8 | (uint64_t)ch->data_pol << 9 | (uint64_t)chips << 32,
-                       0);
-          }
-          push_event(model, c, 0x43, beat->first_index, (uint64_t)ch->data_pol | (uint64_t)ch->pol << 1, 0);
-          model->irq_count++;
-          model->gained++;
         } else {
           ch->state = SYNC_SEARCH;
           ch->fill = 0;

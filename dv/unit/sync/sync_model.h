@@ -35,6 +35,7 @@ typedef struct {
   uint64_t first_index;
   uint32_t epoch;
   uint32_t slews;
+  uint32_t length;
 } sync_beat_t;
 
 typedef struct {
@@ -66,11 +67,13 @@ typedef struct {
   int slew_sent;
   int lost_pending;
   int lost_sticky;
+  int starts;
   uint16_t status;
 } sync_channel_model_t;
 
 typedef struct {
   uint64_t words[SYNC_RECORD_WORDS];
+  int starts;
 } sync_record_t;
 
 typedef struct {

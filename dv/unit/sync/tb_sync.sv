@@ -32,6 +32,7 @@ module tb_sync;
     output int flags,
     output bit [383:0] sums,
     output longint first_index,
+    output int length,
     output int epoch,
     output int slews
   );
@@ -152,7 +153,7 @@ module tb_sync;
   always @(posedge clk) begin
     if (running) begin
       int result;
-      int channel, flags, epoch, slews, cfg, rec_ready, slew_ready;
+      int channel, flags, length, epoch, slews, cfg, rec_ready, slew_ready;
       bit [383:0] sums;
       bit [511:0] status_in;
       bit [99:0] code_in;
@@ -176,13 +177,13 @@ module tb_sync;
 
       rst_n <= tb_reset_request() == 0;
 
-      if (tb_feed(channel, flags, sums, first_index, epoch, slews) != 0) begin
+      if (tb_feed(channel, flags, sums, first_index, length, epoch, slews) != 0) begin
         feed_valid <= 1'b1;
         feed_channel <= channel[4:0];
         feed_flags <= flags[7:0];
         feed_sums <= sums;
         feed_first_index <= first_index;
-        feed_length <= 18'd225000 - 18'(cycle % 3);
+        feed_length <= length[17:0];
         feed_epoch <= epoch[4:0];
         feed_second <= 16'($urandom());
         feed_jumps <= 8'($urandom());
