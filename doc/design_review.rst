@@ -6,7 +6,8 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second set of cases (S) was
 worked through the plan later, and a third (N) through the additions that
 brought the dump feed, the bump-jump and sync units, the channel-event merge
-and PPS steering. Each row gives the failing case, its severity, the fix now
+and PPS steering. N13 and N14 were found afterwards in the restart rules and
+led to the run tags. Each row gives the failing case, its severity, the fix now
 in the specification, and the test or run that covers it. A row whose fix is
 not built says so, and the README lists it as a known issue.
 
@@ -170,9 +171,11 @@ not built says so, and the README lists it as a known issue.
        check miss the applied slew, so sync restarts its search and reports
        a zero slew.
      - medium
-     - Not built: the check should accept the first dump whose slew count
-       changed, with the jump's epoch offset.
-     - none
+     - The first dump whose slew count changed is the check dump, full or
+       partial, and a short JUMPED dump (the half chip after a -0.5 chip
+       jump) lowers the expected code count by one (``sync.rst``).
+     - ``sync_jump_slew`` (+0.5 and -0.5 chip jumps at the slew's boundary
+       on 32 channels)
    * - N5
      - A sync slew sent while a firmware slew is pending replaces it without
        a trace.
@@ -206,8 +209,10 @@ not built says so, and the README lists it as a known issue.
      - The engine's command window is described with the sample bus index,
        which has moved on in its last two cycles.
      - low
-     - Not changed yet: the leads must be stated from ``cmd_index``.
-     - none
+     - Every lead is stated from the command's ``cmd_index``, and the engine's
+       held copy of the sample index, which equals it in the whole window, is
+       described as such (``engine.rst``).
+     - engine checker assertion ``a_command_window``; ``engine_cluster``
    * - N10
      - Enabling bump-jumping on a locked channel was described as holding
        its lock off.
@@ -223,5 +228,30 @@ not built says so, and the README lists it as a known issue.
      - Stale text on units not built, and a sync loss flag whose fate at a
        restart is not stated.
      - low
-     - The text is current; the loss flag at a restart is not yet stated.
-     - none
+     - A restart clears LOST before it queues the record it closes, and the
+       pending LOSS flag is kept until an accepted symbol record carries it
+       (``sync.rst``).
+     - ``sync_restart_loss``
+   * - N13
+     - A START that the engine refuses as late still marks its channel stale,
+       so the run that goes on gets no loop update, jump, carrier step or sync
+       slew until a later START.
+     - high
+     - The engine reports each START and STOP that it accepts with a run tag,
+       and only that report restarts the channel in ``dm_trk``; ``dm_regs``
+       discards a sync slew only while ``trk_stale`` is set (``trk.rst``,
+       ``registers.rst``).
+     - ``engine_unit`` (every ``run_valid`` pulse and dump tag against the
+       model, refused STARTs included); ``regs_sync_restart`` (a sync slew
+       held across a START of its channel is sent while the channel is not
+       stale)
+   * - N14
+     - A START dump of an earlier START that reaches ``dm_trk`` after a later
+       START or STOP clears the stale bit early, so an update of the old run
+       reaches the new one.
+     - high
+     - Every dump carries the run tag of its run. A dump whose tag is not the
+       channel's is stale, and only the START dump of the channel's current
+       run clears the stale bit (``trk.rst``).
+     - ``trk_restart`` (two restarts, then the first START dump and a full
+       dump of its run)
