@@ -181,7 +181,7 @@ static void drop_epoch(uint64_t index) {
   if (model.dropped < DROPPED_MAX) model.dropped++;
   regs_meas_event(0, 1, 1);
 
-  /* EPOCH_DROPPED waits in the writer until the next record, which a hold keeps back */
+  /* EPOCH_DROPPED goes into the next record that dm_time shows, one of a bank held back with the record port */
   if (!model.hold_dropped) model.flag_episodes++;
   model.hold_dropped = 1;
 
@@ -217,7 +217,7 @@ int time_sample(uint64_t index) {
   model.last_filled = bank;
   fill_bank(bank, index);
   model.latching = 1;
-  model.latch_loose = model.hold_dropped || hold_covers(index);
+  model.latch_loose = hold_covers(index);
   model.latch_index = index;
   model.latch_epoch = model.epoch;
   model.latch_period = model.period;
