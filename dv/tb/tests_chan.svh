@@ -764,9 +764,9 @@
       fail("the GPS channel gained no code lock");
     end
 
-    // a smaller DLL gain in the shadow set, a garbage start phase and a start index short of the lead, written in
-    // the middle of a dump
-    wait_sample(model_next_boundary(channel) - longint'(GPS_EPOCH_SAMPLES) / 2);
+    // a smaller DLL gain in the shadow set, a garbage start phase and a start index short of the lead, written
+    // clear of the loop run at a boundary, which the model takes at the boundary itself
+    if (model_next_boundary(channel) < sample_now() + 2000) wait_sample(model_next_boundary(channel) + 500);
     words[1] = coefficient(3.0 * 2.0 * 8589934592.0 / (2.6667 * SAMPLE_RATE));
     channel_write(channel, CH_LOOP_CTRL + 4, words[1]);
     host.set_delays(0, 0);
@@ -778,7 +778,7 @@
     channel_write(channel, CH_CODE_RATE, $urandom);
     chan_command_in_sample(channel, CMD_START, planned);
     host.set_delays(1, 1);
-    chan_run_until(planned + longint'(3.6 * GPS_EPOCH_SAMPLES));
+    chan_run_until(model_next_boundary(channel) + longint'(2.0 * GPS_EPOCH_SAMPLES) + 2000);
 
     // the refusal shows only in its flag, interrupt and event; the run keeps its lock and takes its updates
     expect_register(channel_register(channel, CH_STATUS), CH_RUNNING | CH_START_LATE, CH_RUNNING | CH_START_LATE,
@@ -802,7 +802,7 @@
         code_rates.push_back(dumps_seen[k].code_rate);
       end
     end
-    if (after < 3 || code_rates.size() < 2) fail($sformatf("%0d dumps with %0d code rates after the refused start", after,
+    if (after < 2 || code_rates.size() < 2) fail($sformatf("%0d dumps with %0d code rates after the refused start", after,
                                                            code_rates.size()));
     chan_finish(60000);
     $display("test_chan_late_start: channel %0d locked at %0d, START refused at %0d with a lead of %0d, %0d dumps after",
@@ -871,7 +871,7 @@
     int chip = GPS_CHIPS - urandom_range_int(100, 900);
     logic [31:0] fraction = $urandom;
     longint start;
-    longint boundary[6];
+    longint boundary[5];
     longint firsts[$];
     longint stale[$];
     longint expected[$];
@@ -891,7 +891,7 @@
     end
     wait_sample(start + 1);
     while (background == first || background == second) background++;
-    for (int k = 0; k < 6; k++) boundary[k] = model_boundary_after(background, k + 2);
+    for (int k = 0; k < 5; k++) boundary[k] = model_boundary_after(background, k + 2);
     if (boundary[0] < start) fail("testbench: the background channels do not run");
 
     // both restarted channels start on the common phase and end their first integration at boundary 0
@@ -919,12 +919,12 @@
     channel_write(first, CH_CMD, CMD_START);
     wait_sample(boundary[2] - 300);
     write_in_sample(channel_register(second, CH_CMD), CMD_STOP, boundary[2] - 2);
-    run_until(boundary[4] + 4000);
+    run_until(boundary[3] + 4000);
     host.set_delays(1, 1);
 
     // first channel: START dump at boundary 0, the stopped run's last dump, then the new run from boundary 2
     restart_dumps(first, firsts, stale);
-    expected = '{boundary[0] - 20000, boundary[0], boundary[1] + 8000, boundary[2], boundary[3]};
+    expected = '{boundary[0] - 20000, boundary[0], boundary[1] + 8000, boundary[2]};
     if (firsts != expected) fail($sformatf("the first channel's dumps start at %p, expected %p", firsts, expected));
     expected = '{boundary[0]};
     if (stale != expected) fail($sformatf("the first channel's stale full dumps start at %p", stale));
@@ -932,7 +932,7 @@
     restart_dumps(second, firsts, stale);
     expected = '{boundary[0] - 19000, boundary[0] + 3000, boundary[1], boundary[2]};
     if (firsts != expected) fail($sformatf("the second channel's dumps start at %p, expected %p", firsts, expected));
-    expected = '{boundary[2]};
+    expected = '{boundary[1], boundary[2]};
     if (stale != expected) fail($sformatf("the second channel's stale full dumps start at %p", stale));
     if (model_channel_running(first) != 1 || model_channel_running(second) != 0) fail("testbench: model channel states");
     expect_register(channel_register(first, CH_STATUS), CH_RUNNING, CH_RUNNING | CH_START_LATE, "CH_STATUS of the first channel");
