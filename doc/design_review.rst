@@ -191,7 +191,10 @@ not built says so, and the README lists it as a known issue.
        in the next record; a free-running series waits for queue space
        (``time.rst``).
      - ``pps_unit`` (back-to-back skips, fire then late re-arm, a past
-       series flooding while epochs drop)
+       series flooding while epochs drop); ``epoch_dropped`` (past commands
+       five cycles apart, and more meeting a dropped-epoch record);
+       ``pps_past`` (series far in the past, and their waiting reports
+       dropped by a new command and by a mode change)
    * - N7
      - A START dump that meets both dump entries occupied is dropped, so the
        loops never initialize for the new run.
@@ -244,7 +247,8 @@ not built says so, and the README lists it as a known issue.
      - ``engine_unit`` (every ``run_valid`` pulse and dump tag against the
        model, refused STARTs included); ``regs_sync_restart`` (a sync slew
        held across a START of its channel is sent while the channel is not
-       stale)
+       stale); ``chan_late_start`` (a locked channel keeps tracking through a
+       refused START)
    * - N14
      - A START dump of an earlier START that reaches ``dm_trk`` after a later
        START or STOP clears the stale bit early, so an update of the old run
@@ -254,4 +258,6 @@ not built says so, and the README lists it as a known issue.
        channel's is stale, and only the START dump of the channel's current
        run clears the stale bit (``trk.rst``).
      - ``trk_restart`` (two restarts, then the first START dump and a full
-       dump of its run)
+       dump of its run); ``chan_restarts`` (a STOP and a second START two
+       and three samples before the first START's boundary, with 32 channels
+       dumping there and the memory held)
