@@ -937,6 +937,7 @@
     if (model_channel_running(first) != 1 || model_channel_running(second) != 0) fail("testbench: model channel states");
     expect_register(channel_register(first, CH_STATUS), CH_RUNNING, CH_RUNNING | CH_START_LATE, "CH_STATUS of the first channel");
     expect_register(channel_register(second, CH_STATUS), 32'd0, CH_RUNNING | CH_START_LATE, "CH_STATUS of the second channel");
+    expect_register(ADDR_TRK_OVERRUN, 32'd0, 32'hffff_ffff, "TRK_OVERRUN with 32 dumps in one sample");
     chan_finish(8000);
     $display("test_chan_restarts: channels %0d and %0d restarted around the boundaries %0d, %0d and %0d; %0d dump records",
              first, second, boundary[0], boundary[1], boundary[2], ring_compared[1]);
