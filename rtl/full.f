@@ -15,6 +15,7 @@ rtl/dm_time.v
 rtl/dm_nco_slew.v
 rtl/dm_nco_stage.v
 rtl/dm_nco_events.v
+rtl/dm_nco_run.v
 rtl/dm_nco_intake.v
 rtl/dm_nco_control.v
 rtl/dm_nco_window.v
@@ -42,6 +43,7 @@ rtl/dm_sync_beat.v
 rtl/dm_sync_corr.v
 rtl/dm_sync_queue.v
 rtl/dm_sync_rec.v
+rtl/dm_sync_fsm.v
 rtl/dm_sync.v
 rtl/dm_acq_pulse_delay.v
 rtl/dm_acq_delay.v
