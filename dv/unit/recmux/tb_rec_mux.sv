@@ -1,6 +1,10 @@
+`ifndef TB_SOURCES
+`define TB_SOURCES 2
+`endif
+
 module tb_rec_mux;
 
-  localparam int SOURCES = 2;
+  localparam int SOURCES = `TB_SOURCES;
   localparam int MAX_BEATS = 16;
   localparam int WATCHDOG = 20000;
 
@@ -215,6 +219,12 @@ module tb_rec_mux;
         gap_pct   = 0;
         start_pct = 100;
       end
+      // every source always waiting behind a stalling output
+      "all": begin
+        ready_pct = 60;
+        gap_pct   = 0;
+        start_pct = 100;
+      end
       default: fail({"unknown mode ", mode});
     endcase
 
@@ -244,6 +254,19 @@ module tb_rec_mux;
     $display("output: %0d records, %0d beats in %0d cycles, %0d cycles without a beat",
              records_out, beats_out, last_out - first_out + 1, idle_out);
     if (mode == "full" && idle_out != 0) fail("bubble on the output with every source waiting");
+
+    // with every source waiting at every record start, the grants go strictly in turn
+    if (mode == "full" || mode == "all") begin
+      int fewest;
+      int most;
+      fewest = made[0];
+      most = made[0];
+      foreach (made[s]) begin
+        if (made[s] < fewest) fewest = made[s];
+        if (made[s] > most) most = made[s];
+      end
+      if (most - fewest > 1) fail($sformatf("records per source range from %0d to %0d", fewest, most));
+    end
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
