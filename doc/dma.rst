@@ -449,7 +449,7 @@ record to its last with no beat of another source taken in between, that a
 waiting beat is taken whenever the output buffer has room, that the output
 is held while not ready, that the sources hold their beats, and that nothing
 is valid or ready in reset. The unit testbench ``dv/unit/recmux`` drives two
-sources with records of 1 to 16 beats. A scoreboard in the testbench checks
+sources, or five in the ``recmux5`` tests, with records of 1 to 16 beats. A scoreboard in the testbench checks
 every accepted beat against the source, the round-robin choice at every
 record start against the sources that were waiting, and every output beat and
 ``m_last`` against the order of acceptance.
@@ -464,10 +464,16 @@ record start against the sources that were waiting, and every output beat and
      - random gaps inside and between records (20%), ``m_ready`` high 60% of
        cycles, 30,000 cycles
      - all checks
-   * - ``recmux_full``
-     - both sources always waiting, ``m_ready`` always high
+   * - ``recmux_full``, ``recmux5_full``
+     - every source always waiting, ``m_ready`` always high
      - all checks, one output beat in every cycle from the first beat to the
-       last
+       last, record counts of the sources at most one apart
+   * - ``recmux_all``, ``recmux5_all``
+     - every source always waiting, ``m_ready`` high 60% of cycles
+     - all checks, record counts of the sources at most one apart
+   * - ``recmux5_random``
+     - as ``recmux_random`` with five sources
+     - all checks
 
 Not covered by the testbench: changes of base or size between runs, size
 fields of 0 or above 16, addresses that wrap at 2^40, a consumer index that
