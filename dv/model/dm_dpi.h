@@ -67,6 +67,7 @@ int model_reg_info(int index, int *address, int *reset, int *rw_mask, int *w1c_m
 int model_reg_write(int address, int data, int strb);
 int model_reg_read(int address, int *data);
 int model_reg_write_at(int address, int data, int strb, long long index);
+int model_status_read_ok(int address, int data, long long index);
 void model_code_window_preset(int word, int value);
 int model_word_ok(int ring, int record, int word, long long value);
 long long model_next_boundary(int channel);

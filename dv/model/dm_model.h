@@ -149,6 +149,8 @@ void regs_pps_skipped(void);
 void regs_pps_armed(int armed);
 void regs_tm_mark(uint64_t index, uint32_t fraction);
 void regs_tm_missed(uint32_t missed);
+void regs_chan_status(int unit, int channel, uint64_t index, uint32_t value);
+void regs_irq_event(int bit, uint64_t index);
 
 /* bump-jump and sync units */
 #define DM_MODEL_JUMP_LATE 1
@@ -160,6 +162,7 @@ int bj_verified(int channel);
 uint32_t bj_status(int channel);
 void sync_reset(void);
 void sync_feed(const dump_t *dump, uint32_t trk_word);
+void sync_queue_drain(void);
 uint32_t sync_status(int channel);
 int sync_slews_sent(void);
 int chan_secondary_select(int channel);

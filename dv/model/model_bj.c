@@ -137,6 +137,8 @@ static void emit(int channel, int code, const dump_t *dump, int direction, int e
                    (uint64_t)(ch->run & 0x1f) << 20 | (uint64_t)(ch->window & 0x1fff) << 32 |
                    (uint64_t)(dump->length & 0x3ffff) << 46;
   model_emit_chan_record(&record);
+  if (code == EVT_BJ_JUMP) regs_irq_event(18, record.word[1]);
+  if (code == EVT_BJ_FAILED) regs_irq_event(19, record.word[1]);
 }
 
 /* one feed beat; returns the jump requested from it (0 none, 1 +0.5 chip, 2 -0.5 chip) */
@@ -334,7 +336,10 @@ void chan_dump_record(record_t *record) {
     run_jump[channel] = jump;
     record->word[14] = (record->word[14] & ~(3ull << 51)) | (uint64_t)jump << 51;
   }
+  sync_queue_drain();
   sync_feed(&dump, status_before[channel]);
+  regs_chan_status(0, channel, dump.first_index + dump.length, bj_status(channel));
+  regs_chan_status(1, channel, dump.first_index + dump.length, sync_status(channel));
 
   status_before[channel] = trk_status(channel);
   if (trk_set_verified) trk_set_verified(channel, bj_verified(channel));

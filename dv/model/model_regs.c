@@ -28,6 +28,30 @@ typedef struct {
   uint32_t value;
 } reg_t;
 
+/*
+ * dm_bj and dm_sync update their status words and pulse IRQ_STATUS bits 18 to
+ * 20 at the feed beat of a dump, which comes after the dump's end by the loop
+ * processor's queueing, at most UPDATE_LEAD samples. The model takes each
+ * beat at the dump's end, so a read within that lead may see either side.
+ */
+#define UPDATE_LEAD 16384
+#define STATUS_HISTORY 16
+#define STATUS_UNITS 2
+#define IRQ_BJ_JUMP 18
+#define IRQ_SYNC_CHANGE 20
+#define IRQ_UNIT_BITS 3
+
+typedef struct {
+  uint64_t index;
+  uint32_t value;
+} status_change_t;
+
+static status_change_t status_history[STATUS_UNITS][CHANNELS][STATUS_HISTORY];
+static int status_changes[STATUS_UNITS][CHANNELS];
+static uint64_t irq_settled[IRQ_UNIT_BITS];
+static int irq_unknown[IRQ_UNIT_BITS];
+static long long access_index = -1;
+
 static reg_t *regs;
 static int reg_count;
 static int reg_capacity;
@@ -205,7 +229,95 @@ static uint32_t command_bits(uint32_t address) {
 void model_regs_reset(int build_engines) {
   engines = build_engines;
   memset(pending_valid, 0, sizeof(pending_valid));
+  memset(status_history, 0, sizeof(status_history));
+  memset(status_changes, 0, sizeof(status_changes));
+  memset(irq_settled, 0, sizeof(irq_settled));
+  memset(irq_unknown, 0, sizeof(irq_unknown));
   build();
+}
+
+static uint32_t status_now(int unit, int channel) {
+  int count = status_changes[unit][channel];
+  if (count == 0) return 0;
+  return status_history[unit][channel][(count - 1) % STATUS_HISTORY].value;
+}
+
+/* a status word of dm_bj (unit 0) or dm_sync (unit 1) after the beat of a dump ending at index */
+void regs_chan_status(int unit, int channel, uint64_t index, uint32_t value) {
+  int count;
+  if (unit < 0 || unit >= STATUS_UNITS || channel < 0 || channel >= CHANNELS) return;
+  value &= 0xffff;
+  if (channel >= 8 * engines || value == status_now(unit, channel)) return;
+  count = status_changes[unit][channel]++;
+  status_history[unit][channel][count % STATUS_HISTORY].index = index;
+  status_history[unit][channel][count % STATUS_HISTORY].value = value;
+}
+
+/* a status word read at sample index may hold any value in force within UPDATE_LEAD before it */
+static int status_read_ok(int unit, int channel, uint64_t index, uint32_t seen) {
+  int count = status_changes[unit][channel];
+  int oldest = count > STATUS_HISTORY ? count - STATUS_HISTORY : 0;
+  uint64_t from = index > UPDATE_LEAD ? index - UPDATE_LEAD : 0;
+  int k;
+  if (channel >= 8 * engines) return seen == 0;
+  if (count == 0) return seen == 0;
+  for (k = count - 1; k >= oldest; k--) {
+    const status_change_t *change = &status_history[unit][channel][k % STATUS_HISTORY];
+    if (change->index > index) continue;
+    if (change->value == (seen & 0xffff)) return 1;
+    if (change->index <= from) return 0;
+  }
+  /* the value before the oldest change kept, 0 after reset or unknown once the history wrapped */
+  return oldest == 0 ? (seen & 0xffff) == 0 : 1;
+}
+
+/* IRQ_STATUS bit 18, 19 or 20 set by a unit at the beat of a dump ending at index */
+void regs_irq_event(int bit, uint64_t index) {
+  reg_t *r;
+  if (bit < IRQ_BJ_JUMP || bit > IRQ_SYNC_CHANGE) return;
+  r = find(0x10010);
+  if (r) r->value |= 1u << bit;
+  if (index + UPDATE_LEAD > irq_settled[bit - IRQ_BJ_JUMP]) irq_settled[bit - IRQ_BJ_JUMP] = index + UPDATE_LEAD;
+  irq_unknown[bit - IRQ_BJ_JUMP] = 0;
+}
+
+/* a clear while the hardware set may still be on its way leaves the bit unknown until a later clear */
+static void irq_unit_clear(uint32_t data) {
+  int k;
+  for (k = 0; k < IRQ_UNIT_BITS; k++) {
+    if (!(data & (1u << (IRQ_BJ_JUMP + k)))) continue;
+    if (access_index < 0) {
+      irq_unknown[k] = irq_settled[k] != 0;
+    } else {
+      irq_unknown[k] = (uint64_t)access_index < irq_settled[k];
+    }
+  }
+}
+
+/*
+ * A read of CH_BJ_STATUS, CH_SYNC_STATUS or IRQ_STATUS sampled at a sample
+ * index: 1 when the value agrees with the model, 0 when not, -1 for any other
+ * address. IRQ_STATUS is judged on bits 18 to 20 only, each compared once no
+ * set of it can still be on its way.
+ */
+int model_status_read_ok(int address, int data, long long index) {
+  uint32_t a = (uint32_t)address & 0x1fffc;
+  uint64_t at = index > 0 ? (uint64_t)index : 0;
+  if (a >= 0x11000 && a < 0x12000 && ((a & 0x7f) == 0x70 || (a & 0x7f) == 0x74)) {
+    int channel = (int)((a - 0x11000) >> 7);
+    return status_read_ok((a & 0x7f) == 0x70 ? 0 : 1, channel, at, (uint32_t)data);
+  }
+  if (a == 0x10010) {
+    uint32_t value = find(0x10010)->value;
+    int k;
+    for (k = 0; k < IRQ_UNIT_BITS; k++) {
+      int bit = IRQ_BJ_JUMP + k;
+      if (irq_unknown[k] || at < irq_settled[k]) continue;
+      if ((((uint32_t)data >> bit) & 1u) != ((value >> bit) & 1u)) return 0;
+    }
+    return 1;
+  }
+  return -1;
 }
 
 int model_reg_count(void) { return reg_count; }
@@ -233,6 +345,7 @@ int model_reg_write(int address, int data, int strb) {
   if ((r->flags & REG_COMMAND) && __builtin_popcount((unsigned)data & command_bits(a)) > 1) return RESP_SLVERR;
   r->value = (r->value & ~r->rw_mask) | ((uint32_t)data & r->rw_mask);
   r->value &= ~((uint32_t)data & r->w1c_mask);
+  if (a == 0x10010) irq_unit_clear((uint32_t)data);
   if (a >= 0x10048 && a <= 0x1005C) fe_refresh();
   return RESP_OKAY;
 }
@@ -249,6 +362,9 @@ int model_reg_read(int address, int *data) {
   r = find(a);
   if (!r) return RESP_SLVERR;
   *data = (r->flags & REG_WO) ? 0 : (int)r->value;
+  if (a >= 0x11000 && a < 0x12000 && ((a & 0x7f) == 0x70 || (a & 0x7f) == 0x74)) {
+    *data = (int)status_now((a & 0x7f) == 0x70 ? 0 : 1, (int)((a - 0x11000) >> 7));
+  }
 
   /* a ring with nothing in flight reports STOPPED exactly while it is disabled */
   if (a >= 0x10600 && a < 0x10700 && (a & 0x3f) == 0x20) {
@@ -406,7 +522,9 @@ int model_reg_write_at(int address, int data, int strb, long long index) {
       time_apply(value_at(0x1020C), (uint64_t)index);
     }
   }
+  access_index = index;
   resp = model_reg_write(address, data, strb);
+  access_index = -1;
   if (resp == RESP_OKAY && a == 0x1022C) {
     pps_arm((uint64_t)(uint32_t)data, value_at(0x10228), value_at(0x10224),
             write_cycle >= 0 ? write_cycle : model_fe_input_cycle(index) + 1);

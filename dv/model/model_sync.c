@@ -10,6 +10,8 @@
 #define SLEW_WAIT 8
 #define LOSS_DEFAULT 8
 #define REC_SYMBOL 5
+#define QUEUE_RECORDS 64
+#define SYMBOL_LOSS (1ull << 10)
 
 /* a sync slew reaches the command bus a few samples after the dump's end; any
    point before SLEW_LEAD expires gives the same boundary */
@@ -62,6 +64,7 @@ typedef struct {
   int done;
   int gps;
   int lost;
+  int loss_pending;
 } sync_channel_t;
 
 typedef struct {
@@ -73,11 +76,22 @@ typedef struct {
 
 static sync_channel_t state[MODEL_CHANNELS];
 static int slews_sent;
+static int queued;
 
 void sync_reset(void) {
   memset(state, 0, sizeof(state));
   slews_sent = 0;
+  queued = 0;
 }
+
+/*
+ * The record queue empties onto dm_rec_mux, whose output dm_dma always takes.
+ * A beat queues at most three records and beats are at least 16 cycles
+ * apart, behind a loop run of the previous dump, so at the top level the
+ * queue is empty by the next beat. A harness that stalls the port drains it
+ * at its own pace instead.
+ */
+void sync_queue_drain(void) { queued = 0; }
 
 int sync_slews_sent(void) { return slews_sent; }
 
@@ -133,7 +147,23 @@ static match_t evaluate(uint32_t history, uint32_t code, int max_errors, int ste
 
 static int mod25(int value) { return ((value % SECONDARY_CHIPS) + SECONDARY_CHIPS) % SECONDARY_CHIPS; }
 
-static void queue(const record_t *record) { model_emit_chan_record(record); }
+/* a record that finds the queue full is lost and flags the channel's next symbol record */
+static void queue(const record_t *record) {
+  int channel = (int)((record->word[0] >> 24) & 0xff);
+  sync_channel_t *ch = &state[channel];
+  record_t copy = *record;
+  if (queued == QUEUE_RECORDS) {
+    ch->lost = 1;
+    ch->loss_pending = 1;
+    return;
+  }
+  if ((copy.word[0] & 0xf) == REC_SYMBOL) {
+    if (ch->loss_pending) copy.word[0] |= SYMBOL_LOSS;
+    ch->loss_pending = 0;
+  }
+  queued++;
+  model_emit_chan_record(&copy);
+}
 
 static void event(int channel, int code, uint64_t index, uint64_t word2, uint64_t word3) {
   record_t record;
@@ -235,6 +265,7 @@ void sync_feed(const dump_t *dump, uint32_t trk_word) {
   int lost_reason = 0;
   int lost_errors = 0;
   int gained = 0;
+  int steps_before;
   match_t match;
 
   if (channel < 0 || channel >= MODEL_CHANNELS) return;
@@ -258,6 +289,7 @@ void sync_feed(const dump_t *dump, uint32_t trk_word) {
   cont = ch->last_valid && epoch == (ch->last_epoch + 1) % SECONDARY_CHIPS;
   slewed = ch->last_valid && (dump->slews & 0xff) != ch->last_slews;
 
+  steps_before = ch->steps;
   switch (ch->state) {
     case SYNC_SEARCH:
     case SYNC_CONFIRM: {
@@ -393,5 +425,6 @@ void sync_feed(const dump_t *dump, uint32_t trk_word) {
           0);
     event(channel, EVT_POLARITY, dump->first_index, (uint64_t)ch->data_polarity | (uint64_t)ch->polarity << 1, 0);
   }
+  if (lost_reason || gained || ch->steps != steps_before) regs_irq_event(20, dump->first_index + dump->length);
   trk_set_sync(channel, ch->done, ch->done ? ch->polarity : 0);
 }
