@@ -211,10 +211,185 @@
              e1_dumps, gps_dumps, ring_compared[0], epoch0);
   endtask
 
+  // indices in chan_dumps of one channel's published dumps, in order
+  function automatic void model_channel_dumps(input int channel, output int found[$]);
+    found.delete();
+    foreach (chan_dumps[k]) begin
+      if (chan_dumps[k].channel == channel) found.push_back(k);
+    end
+  endfunction
+
+  // Four channels on one E1 satellite, each with its own code-count offset, reach secondary-code sync. Each
+  // then takes BJ_ENABLE through the shadow set with a PASS count that puts its verification pass on the beat
+  // of the dump that closes one of its symbol records, so dm_bj and dm_sync both make a record from that beat.
+  // The memory takes no write for six dumps around the earliest of those beats. Every record is compared with
+  // the model, which predicts neither a drop at dm_sync's queue nor one at dm_dma's.
+  task automatic test_model_sync_stall();
+    int channels[4];
+    int order[32];
+    int reads[$];
+    int offsets[4];
+    longint target[4];
+    bit applied[4];
+    real doppler = real'(urandom_range_int(-2000, 2000));
+    int pilot_slot = urandom_range_int(0, 99);
+    int data_slot = (pilot_slot + urandom_range_int(1, 99)) % 100;
+    logic [31:0] words[10];
+    logic [31:0] status;
+    longint start;
+    longint stall_from;
+    longint stall_to;
+    longint index;
+    int sat;
+    int synced;
+    int symbols;
+    int agree;
+    int left;
+    int met = 0;
+
+    chan_bring_up(10);
+    reg_write(ADDR_SYNC_CFG, 32'h0000_0104);
+    start = sample_now() + 3000;
+    sat = add_e1_before_epoch(data_slot, pilot_slot, 48.0, doppler, start, 40.0);
+    foreach (order[k]) order[k] = k;
+    for (int k = 31; k > 0; k--) begin
+      int other = urandom_range_int(0, k);
+      int kept = order[k];
+      order[k] = order[other];
+      order[other] = kept;
+    end
+    chan_loop(0, 1, doppler, words);
+    words[0] = (words[0] & ~32'h0f00_000c) | 32'h4 | (32'd1 << 24);
+    words[7] = 32'd120 | (32'd1 << 8) | (32'd8 << 12) | (32'd154 << 16) | (32'd1 << 24) | (32'd8 << 28);
+    host.set_delays(0, 0);
+    foreach (channels[k]) begin
+      channels[k] = order[k];
+      offsets[k] = 1 + (order[4 + k] % 24);
+      chan_shadow(channels[k], chan_mode(REPLICA_CBOC_MINUS, REPLICA_CBOC_PLUS, pilot_slot, data_slot, 0), SPACING_BJ,
+                  32'd0, words);
+      chan_start(channels[k], sat, 0, real'(offsets[k] * E1_CHIPS), doppler, start);
+      reads.push_back(channels[k]);
+      applied[k] = 0;
+    end
+    host.set_delays(1, 1);
+    status_reads_compared = 0;
+    status_reads_irq = 0;
+    status_reader_on = 1;
+    fork
+      status_reader(reads, channels[0]);
+    join_none
+
+    // sync on every channel
+    do begin
+      chan_run_until(sample_now() + longint'(10.0 * EPOCH_SAMPLES));
+      synced = 0;
+      foreach (channels[k]) synced += int'(chan_event_index(channels[k], EVT_SYNC_GAINED) >= 0);
+      $display("model_sync_stall: %0d of 4 channels synced by sample %0d", synced, sample_now());
+    end while (synced < 4 && sample_now() < start + longint'(110.0 * EPOCH_SAMPLES));
+    if (synced < 4) begin
+      foreach (channels[k]) $display("channel %0d: CH_SYNC_STATUS %h in the model", channels[k],
+                                     16'(model_sync_status(channels[k])));
+      fail($sformatf("only %0d of 4 channels synced within 110 dumps", synced));
+    end
+
+    // BJ_ENABLE in mid-dump, once every finished dump is published. The dump that ends at the apply boundary is
+    // the first decision, and the MODE_APPLIED dump after it clears the run, so PASS p >= 2 passes on the p-th
+    // dump after the apply boundary. Symbols start with the dump after the one that gained sync, and a record
+    // closes with every sixteenth.
+    do begin
+      int dumps[$];
+      int gained;
+      int last;
+      wait_sample(model_next_boundary(channels[0]) + 40000);
+      drain_all();
+      chan_scan();
+      foreach (channels[k]) begin
+        if (applied[k]) continue;
+        model_channel_dumps(channels[k], dumps);
+        last = dumps.size() - 1;
+        gained = -1;
+        foreach (chan_records[r]) begin
+          if (chan_records[r].kind != 4 || chan_records[r].channel != channels[k] || chan_records[r].code != EVT_SYNC_GAINED) continue;
+          foreach (dumps[d]) if (chan_dumps[dumps[d]].first == chan_records[r].index) gained = d;
+        end
+        if (gained < 0) fail($sformatf("channel %0d: no published dump at its sync", channels[k]));
+        if (longint'(chan_dumps[dumps[last]].first + chan_dumps[dumps[last]].length) + longint'(EPOCH_SAMPLES) + 100 <
+            model_next_boundary(channels[k])) begin
+          fail($sformatf("channel %0d: a finished dump is not yet published", channels[k]));
+        end
+        for (int close = gained + 16; close <= last + 17; close += 16) begin
+          int pass = close - last - 1;
+          if (pass >= 2 && pass <= 16) begin
+            target[k] = longint'(model_boundary_after(channels[k], pass + 1));
+            channel_write(channels[k], CH_MODE, chan_mode(REPLICA_CBOC_MINUS, REPLICA_CBOC_PLUS, pilot_slot, data_slot, 1));
+            channel_write(channels[k], CH_BJ, chan_bj(31, pass, 3, 4));
+            chan_command(channels[k], CMD_APPLY, index);
+            applied[k] = 1;
+            $display("channel %0d: sync at dump %0d, BJ_ENABLE with PASS %0d after dump %0d, for the close ending at %0d",
+                     channels[k], gained, pass, last, target[k]);
+            break;
+          end
+        end
+      end
+      left = 0;
+      foreach (applied[k]) left += int'(!applied[k]);
+    end while (left != 0);
+
+    // the memory stalls from a dump before the earliest close to a dump after it, short of filling the dump queue
+    stall_from = target[0];
+    foreach (target[k]) if (target[k] < stall_from) stall_from = target[k];
+    stall_from -= longint'(1.5 * EPOCH_SAMPLES);
+    stall_to = stall_from + longint'(6.0 * EPOCH_SAMPLES);
+    wait_sample(stall_from);
+    memory.configure(0, 0, b_delay_min, b_delay_max);
+    chan_run_until(stall_to);
+    memory.configure(aw_ready_percent, w_ready_percent, b_delay_min, b_delay_max);
+    foreach (target[k]) if (target[k] > stall_to) stall_to = target[k];
+    chan_run_until(stall_to + longint'(2.0 * EPOCH_SAMPLES));
+    status_reader_on = 0;
+    repeat (3000) @(posedge clk);
+
+    // both units' records of each close beat, the symbols continuous and right, nothing lost
+    foreach (channels[k]) begin
+      longint passed = -1;
+      foreach (chan_records[r]) begin
+        if (chan_records[r].kind == 4 && chan_records[r].channel == channels[k] && chan_records[r].code == EVT_BJ_PASSED) begin
+          passed = longint'(chan_records[r].index);
+        end
+      end
+      foreach (chan_records[r]) begin
+        if (chan_records[r].kind == REC_SYMBOL && chan_records[r].channel == channels[k] &&
+            int'(chan_records[r].words[0][20:16]) == 16 && passed == target[k]) begin
+          int dumps[$];
+          model_channel_dumps(channels[k], dumps);
+          foreach (dumps[d]) begin
+            if (chan_dumps[dumps[d]].first == longint'(chan_records[r].index) && d + 15 < dumps.size() &&
+                longint'(chan_dumps[dumps[d + 15]].first + chan_dumps[dumps[d + 15]].length) == passed) begin
+              met++;
+            end
+          end
+        end
+      end
+      sync_check_symbols(channels[k], sat, symbols, agree);
+      if (symbols < 16 || agree != symbols) fail($sformatf("channel %0d: %0d of %0d symbols agree with the data bits",
+                                                            channels[k], agree, symbols));
+      host.read32(17'(channel_register(channels[k], CH_SYNC_STATUS)), status);
+      if (status[7] !== 1'b0) fail($sformatf("channel %0d: CH_SYNC_STATUS %h has LOST", channels[k], status[15:0]));
+    end
+    if (met != 4) fail($sformatf("%0d of 4 channels made a pass and a closing symbol record from one beat", met));
+    expect_register(ADDR_IRQ_STATUS, 32'h10_0000, IRQ_UNIT_BITS, "IRQ_STATUS bits 18 to 20 after sync without jumps");
+    for (int ring = 1; ring < RINGS; ring += 2) ring_expect(ring, RING_DROPS, 32'd0, "RING_DROPS after the stall");
+    if (status_reads_irq < 100) fail($sformatf("only %0d IRQ_STATUS reads compared", status_reads_irq));
+    chan_finish(60000);
+    $display("test_model_sync_stall: channels %0d %0d %0d %0d synced, memory stalled from %0d for six dumps, %0d reads",
+             channels[0], channels[1], channels[2], channels[3], stall_from, status_reads_compared);
+  endtask
+
   task automatic run_model_test(input string name);
     case (name)
       "model_status": test_model_status();
       "model_twelve": test_model_twelve();
+      "model_sync_stall": test_model_sync_stall();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
