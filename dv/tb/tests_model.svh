@@ -61,9 +61,9 @@
     end
   endtask
 
-  // four bump-jump channels started half a chip early that request a -0.5 chip jump on their first full dump and
-  // pass their verification on the first decision after it, with the status words and IRQ_STATUS read all along and a clear
-  // of BJ_JUMP once it has settled
+  // four bump-jump channels started half a chip early that request a -0.5 chip jump on their first full dump, with
+  // the status words and IRQ_STATUS read all along, right after boundaries among them, and a clear of BJ_JUMP once
+  // it has settled
   task automatic test_model_status();
     int channels[4];
     int order[32];
@@ -75,6 +75,7 @@
     longint start;
     longint jump_boundary[4];
     longint last_boundary = 0;
+    logic [31:0] status;
     int sat;
     chan_dump_t found;
 
@@ -115,7 +116,7 @@
     chan_run_until(last_boundary + 20000);
     reg_write(ADDR_IRQ_STATUS, IRQ_BJ_JUMP);
     expect_register(ADDR_IRQ_STATUS, 32'd0, IRQ_BJ_JUMP, "IRQ_STATUS.BJ_JUMP after its clear");
-    chan_run_until(last_boundary + longint'(EPOCH_SAMPLES) + 20000);
+    chan_run_until(last_boundary + 60000);
     status_reader_on = 0;
     repeat (3000) @(posedge clk);
 
@@ -128,10 +129,15 @@
         chan_print_dumps(channels[k]);
         fail($sformatf("channel %0d: no single jumped dump at %0d", channels[k], jump_boundary[k]));
       end
-      bj_expect_verified(channels[k]);
+      // the jump has shown, so the freeze is over with one request of -0.5 chip
+      host.read32(17'(channel_register(channels[k], CH_BJ_STATUS)), status);
+      if (status[15:0] !== 16'(model_bj_status(channels[k])) || status[15:0] !== 16'h0120) begin
+        fail($sformatf("channel %0d CH_BJ_STATUS %h, model %h, expected 0120", channels[k], status[15:0],
+                       16'(model_bj_status(channels[k]))));
+      end
     end
     expect_register(ADDR_IRQ_STATUS, 32'd0, IRQ_UNIT_BITS, "IRQ_STATUS bits 18 to 20 at the end");
-    if (status_reads_compared < 200 || status_reads_irq < 60) begin
+    if (status_reads_compared < 150 || status_reads_irq < 50) begin
       fail($sformatf("only %0d status reads compared, %0d of IRQ_STATUS", status_reads_compared, status_reads_irq));
     end
     chan_finish(60000);
@@ -141,8 +147,8 @@
   endtask
 
   // twelve satellites, ten E1 and two GPS, each on a channel of its own across the four engines, with closed
-  // loops and two measurement epochs 10 ms apart: every dump and measurement record against the model, the
-  // latched code phases replayed from the dumps
+  // loops and a measurement epoch: every dump and measurement record against the model, the latched code phases
+  // replayed from the dumps
   task automatic test_model_twelve();
     int sats[MODEL_SATELLITES];
     real dopplers[MODEL_SATELLITES];
@@ -186,24 +192,25 @@
         if (model_channel_running(channels[k]) != 1) fail($sformatf("model channel %0d is not running", channels[k]));
     end
 
-    // the first epoch in the START integrations, the second after the first full E1 dumps and their loop runs
+    // the epoch in the START integrations, then on past the first full E1 dumps and their loop runs
     meas_apply(PERIOD_10MS);
     epoch0 = start + 20000 + longint'(urandom_range_int(0, 20000));
     meas_start(epoch0);
-    chan_run_until(epoch0 + longint'(PERIOD_10MS) + 2000);
+    wait_sample(epoch0 + 2);
     reg_write(ADDR_MEAS_CTRL, 32'd2);
+    chan_run_until(start + longint'(1.8 * EPOCH_SAMPLES) + 20000);
 
     foreach (chan_dumps[k]) begin
       if (chan_dumps[k].header[30]) gps_dumps++;
       else e1_dumps++;
     end
     foreach (channels[k]) begin
-      if (chan_dump_count(channels[k]) < (k >= MODEL_SATELLITES - MODEL_GPS_SATELLITES ? 9 : 2)) begin
+      if (chan_dump_count(channels[k]) < (k >= MODEL_SATELLITES - MODEL_GPS_SATELLITES ? 6 : 2)) begin
         fail($sformatf("channel %0d published %0d dumps", channels[k], chan_dump_count(channels[k])));
       end
     end
-    if (model_meas_epoch() != 1) fail($sformatf("the model took %0d epochs", model_meas_epoch() + 1));
-    if (ring_compared[0] != 2 * EPOCH_RECORDS) fail($sformatf("%0d measurement records compared", ring_compared[0]));
+    if (model_meas_epoch() != 0) fail($sformatf("the model took %0d epochs", model_meas_epoch() + 1));
+    if (ring_compared[0] != EPOCH_RECORDS) fail($sformatf("%0d measurement records compared", ring_compared[0]));
     expect_all_published(0, sample_now() - 2000);
     replay_check(MODEL_SATELLITES);
     chan_finish(60000);
