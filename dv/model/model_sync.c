@@ -275,9 +275,16 @@ void sync_feed(const dump_t *dump, uint32_t trk_word) {
   /* start or GPS */
   if (dump->flags & (DUMP_START | DUMP_GPS)) {
     uint32_t number = ch->number;
+    int lost;
+    int loss_pending;
+    ch->lost = 0;
     close_symbols(channel);
+    lost = ch->lost;
+    loss_pending = ch->loss_pending;
     memset(ch, 0, sizeof(*ch));
     ch->number = number;
+    ch->lost = lost;
+    ch->loss_pending = loss_pending;
     ch->gps = (dump->flags & DUMP_GPS) != 0;
     trk_set_sync(channel, 0, 0);
     return;
