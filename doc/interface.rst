@@ -500,7 +500,8 @@ checks its edges in order, the first at the arming write and each later one
 eight cycles after a late edge or three cycles after a fired one. An edge
 whose firing edge is less than K = 16 cycles after the start of its check is
 late. Every edge either fires on its nearest clock edge or is skipped as
-late, and the event port never delays the checks. A series whose time has
+late, and the event port delays the checks only when more than 2^32 - 1
+skip reports wait (``time.rst``). A series whose time has
 passed therefore skips until it catches up and then fires every edge. Each
 skipped edge sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED and writes its
 own PPS skipped record, in edge order, whenever the PPS event queue is empty,

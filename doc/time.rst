@@ -220,11 +220,12 @@ Edge pipeline
 ~~~~~~~~~~~~~
 
 Every edge has a start cycle *a*, in which its time and the reference *R* =
-*Q(a)* are taken. The edge is late when *X* - *R*, taken modulo 2^67 as a
-signed 67-bit value, is less than 16, that is when bit 66 of *X* - (*R* + 16)
-mod 2^67 is 1. An edge more than 2^66 positions (2^63 samples) ahead of the
-bus therefore counts as past, and the rule holds across the position wrap,
-where *R* + 16 itself wraps. The check works on 32-bit pieces, one add per
+*Q(a)* are taken. The edge is late when bit 66 of *X* - (*R* + 16) mod 2^67
+is 1, that is when *X* - *R* mod 2^67 is below 16 or at least 2^66 + 16. An
+edge more than 2^66 + 15 positions (about 2^63 samples) ahead of the bus
+therefore counts as past, and the rule holds across the position wrap, where
+*R* + 16 itself wraps. In the same way a series more than about 2^63 samples
+behind the bus counts as ahead and waits for its first edge. The check works on 32-bit pieces, one add per
 stage:
 
 .. list-table::
@@ -354,8 +355,12 @@ late and would give its report a wrong time.
 
 The backlog counts up to 2^32 - 1 reports. While it is full, the next edge
 starts in the first cycle at or after its start cycle above in which the
-backlog is below that count. A series needs more than 2^36 samples of lag, or
-an event port held for more than 2^35 cycles, to reach it.
+backlog is below that count, so only then does the event port pace the
+checks. Each late edge is checked eight cycles after the one before and
+brings the series 15 samples closer at the shortest period, while a report
+takes ten cycles, so the backlog fills only when some 2^32 consecutive edges
+are late, a lag of more than 15 (2^32 - 1) samples (about 19 minutes of the
+time base).
 
 A ``pps_arm`` or a change of ``pps_mode`` in cycle *t* empties the backlog.
 The reports it held are counted as lost PPS records at the end of cycle *t* +
