@@ -558,6 +558,10 @@ static void restart_trial(int c) {
 
 /* DPI */
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int tb_init(const char *test, int seed) {
   memset(&bench, 0, sizeof(bench));
   if (!strcmp(test, "sync_phases")) bench.test = TEST_PHASES;
@@ -741,3 +745,7 @@ void tb_ready(int *rec_ready, int *slew_ready) {
 int tb_finish(void) { return !bench.failed; }
 
 const char *tb_reason(void) { return bench.reason; }
+
+#ifdef __cplusplus
+}
+#endif

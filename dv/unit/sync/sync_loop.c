@@ -306,6 +306,10 @@ static void summary(void) {
 
 /* DPI */
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int tb_init(const char *test, int seed) {
   memset(&bench, 0, sizeof(bench));
   if (!strcmp(test, "sync_loop_plus")) bench.handoff = HANDOFF_HZ;
@@ -519,3 +523,7 @@ void tb_ready(int *rec_ready, int *slew_ready) {
 int tb_finish(void) { return !bench.failed; }
 
 const char *tb_reason(void) { return bench.reason; }
+
+#ifdef __cplusplus
+}
+#endif
