@@ -1,5 +1,6 @@
 bind dm_acq dm_acq_checker #(
-    .DWELLS(DWELLS)
+    .DWELLS    (DWELLS),
+    .FFT_POINTS(FFT_POINTS)
 ) u_acq_checker (
     .clk            (clk),
     .rst_n          (rst_n),

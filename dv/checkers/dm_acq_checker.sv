@@ -1,5 +1,6 @@
 module dm_acq_checker #(
-    parameter int DWELLS = 4
+    parameter int DWELLS = 4,
+    parameter int FFT_POINTS = 16384
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -185,5 +186,52 @@ module dm_acq_checker #(
 
   capture_refusal_queued :
   assert property (@(posedge clk) disable iff (!rst_n) capture_refused |-> capture_queued);
+
+  // cover points
+  logic record_refused;
+  logic record_bpsk;
+  logic [15:0] record_delay;
+  logic signed [15:0] record_doppler;
+  logic signed [15:0] record_span;
+
+  always_ff @(posedge clk) begin
+    if (m_rec_valid && m_rec_ready) begin
+      if (beat == 0) begin
+        record_refused <= m_rec_data[9];
+        record_bpsk <= m_rec_data[12];
+      end
+      if (beat == 3) begin
+        record_delay <= m_rec_data[15:0];
+        record_doppler <= m_rec_data[31:16];
+      end
+      if (beat == 5) record_span <= {8'd0, m_rec_data[39:32]};
+    end
+  end
+
+  wire record_end = m_rec_valid && m_rec_ready && m_rec_last && !record_refused;
+  wire [16:0] record_length = record_bpsk ? 17'd4096 : 17'(FFT_POINTS);
+
+  c_peak_wrap_low :
+  cover property (@(posedge clk) disable iff (!rst_n) record_end && record_delay < 16'd4);
+
+  c_peak_wrap_high :
+  cover property (@(posedge clk) disable iff (!rst_n) record_end && {1'b0, record_delay} + 17'd4 >= record_length);
+
+  c_peak_span_low :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    record_end && record_span != 16'sd0 && record_doppler == -record_span);
+
+  c_peak_span_high :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    record_end && record_span != 16'sd0 && record_doppler == record_span);
+
+  c_search_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) search_refused);
+
+  c_capture_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_refused);
+
+  c_command_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_hold));
 
 endmodule

@@ -132,4 +132,14 @@ module dm_codemem_checker #(
     end
   endgenerate
 
+  // cover points
+  c_engines_together :
+  cover property (disable iff (!rst_n) s_eng_valid == {ENGINES{1'b1}});
+
+  c_acq_behind_engines :
+  cover property (disable iff (!rst_n) s_acq_valid && !s_acq_ready && s_eng_valid != '0);
+
+  c_firmware_behind_engines :
+  cover property (disable iff (!rst_n) cm_valid && !cm_ready && s_eng_valid != '0);
+
 endmodule

@@ -17,7 +17,12 @@ bind dm_dma dm_dma_checker u_dma_checker (
     .m_axi_wlast  (m_axi_wlast),
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready),
-    .m_axi_bid    (m_axi_bid)
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .alloc        (ring_alloc_pulse),
+    .alloc_drop   (ring_alloc_drop),
+    .queue_drop   (queue_drop),
+    .ring_halted  (ring_halted)
 );
 
 bind dm_dma_queue dm_dma_queue_checker #(

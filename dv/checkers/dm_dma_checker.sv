@@ -17,7 +17,12 @@ module dm_dma_checker (
     input        m_axi_wlast,
     input        m_axi_bvalid,
     input        m_axi_bready,
-    input [ 3:0] m_axi_bid
+    input [ 3:0] m_axi_bid,
+    input [ 1:0] m_axi_bresp,
+    input [ 3:0] alloc,
+    input [ 3:0] alloc_drop,
+    input [ 5:0] queue_drop,
+    input [ 3:0] ring_halted
 );
 
   localparam int MAX_OUTSTANDING = 8;
@@ -84,6 +89,44 @@ module dm_dma_checker (
   a_b_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && m_axi_bvalid |-> outstanding > 0 && w_bursts_ahead > 0 && m_axi_bid == 4'd0);
+
+  // cover points
+  localparam int EPOCH_CYCLES = 1024;
+
+  logic [10:0] since_meas_alloc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || alloc[0]) since_meas_alloc <= 11'd0;
+    else if (since_meas_alloc != 11'(EPOCH_CYCLES)) since_meas_alloc <= since_meas_alloc + 11'd1;
+  end
+
+  c_meas_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alloc_drop[0] && since_meas_alloc < 11'(EPOCH_CYCLES));
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_drop != 4'd0);
+
+  c_queue_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_drop != 6'd0);
+
+  c_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp == 2'b10);
+
+  c_ring_halted :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ring_halted != 4'd0));
+
+  c_outstanding_full :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == MAX_OUTSTANDING);
+
+  c_aw_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready);
+
+  c_w_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
+
+  c_reset_mid_burst :
+  cover property (@(posedge clk) rst_n && (outstanding != 0 || m_axi_wvalid) ##1 !rst_n);
 
 endmodule
 

@@ -25,6 +25,9 @@ module dm_engine_checker #(
     input [17:0] turn_length,
     input [63:0] turn_first,
     input [51:0] turn_mode,
+    input        turn_latch,
+    input [ 6:0] turn_flags,
+    input [ 4:0] turn_epoch,
 
     // window state as the taps of that turn read it
     input [47:0] window_assigned,
@@ -295,6 +298,35 @@ module dm_engine_checker #(
       fetch_cycle <= fetch_cycle + 1;
     end
   end
+
+  // cover points
+  localparam int FLAG_MODE_APPLIED = 2;
+  localparam int FLAG_JUMPED = 4;
+  localparam int FLAG_SLEWED = 5;
+
+  wire turn_epoch_start = turn_valid && turn_restart && turn_dump;
+  wire turn_at_code_wrap = !turn_long && (turn_chip == 12'd0 || turn_chip == 12'd4091);
+  wire turn_at_secondary_wrap = turn_epoch == 5'd0 && turn_chip == 12'd0 ||
+                                turn_epoch == 5'd24 && turn_chip == 12'd4091;
+
+  c_epoch_latch_apply :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    turn_epoch_start && turn_latch && turn_flags[FLAG_MODE_APPLIED]);
+
+  c_jump_at_code_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    turn_valid && turn_restart && turn_flags[FLAG_JUMPED] && turn_at_code_wrap);
+
+  c_jump_at_secondary_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    turn_valid && turn_restart && turn_flags[FLAG_JUMPED] && turn_at_code_wrap && turn_at_secondary_wrap);
+
+  c_slew_at_latch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    turn_epoch_start && turn_latch && turn_flags[FLAG_SLEWED]);
+
+  c_fetch_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_code_valid && !m_code_ready);
 
 endmodule
 

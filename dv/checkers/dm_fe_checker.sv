@@ -72,4 +72,11 @@ module dm_fe_checker (
   a_no_strobe_in_reset :
   assert property (!rst_n |=> !sample_valid);
 
+  // cover points
+  c_realign :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_realign);
+
+  c_gain_step :
+  cover property (@(posedge clk) disable iff (!rst_n) !fe_agc_manual && fe_agc_gain != $past(fe_agc_gain));
+
 endmodule

@@ -289,4 +289,29 @@ module dm_regs_checker #(
   c_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) ar_fire && write_paired);
 
+  // cover points
+  c_first_cycle_write :
+  cover property (@(posedge clk) $rose(rst_n) && s_axil_awvalid);
+
+  c_first_cycle_read :
+  cover property (@(posedge clk) $rose(rst_n) && s_axil_arvalid);
+
+  c_reset_mid_write :
+  cover property (@(posedge clk) rst_n && (aw_waiting || w_waiting || aw_count != b_count) ##1 !rst_n);
+
+  c_reset_mid_read :
+  cover property (@(posedge clk) rst_n && ar_count != r_count ##1 !rst_n);
+
+  c_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fire && s_axil_bresp == 2'b10);
+
+  c_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fire && s_axil_rresp == 2'b10);
+
+  c_code_write :
+  cover property (@(posedge clk) disable iff (!rst_n) cm_valid && cm_ready && cm_write);
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
 endmodule

@@ -160,4 +160,17 @@ module dm_sync_checker #(
     end
   endgenerate
 
+  // cover points
+  c_sync_done :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_done);
+
+  c_carrier_step :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_step_valid);
+
+  c_slew_held :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_slew_valid && !sync_slew_ready);
+
+  c_record_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_rec_valid && !m_rec_ready);
+
 endmodule

@@ -256,4 +256,35 @@ module dm_time_checker #(
     m_evt_valid && event_beat == 3'd7 |-> m_evt_data[63:16] == 48'd0 &&
                                           (m_evt_data[15:0] != 16'd0 || !event_lost));
 
+  // cover points
+  c_pps_steered :
+  cover property (disable iff (!rst_n) pps_fired && pps_mode == MODE_STEERED);
+
+  c_pps_free :
+  cover property (disable iff (!rst_n) pps_fired && pps_mode == MODE_FREE);
+
+  c_pps_late :
+  cover property (disable iff (!rst_n) pps_skipped);
+
+  c_pps_reset :
+  cover property (pps && rst_n ##1 !rst_n);
+
+  c_latch :
+  cover property (disable iff (!rst_n) $rose(latch_now));
+
+  c_latch_stall :
+  cover property (disable iff (!rst_n) m_rec_valid && !m_rec_ready);
+
+  c_epoch_dropped :
+  cover property (disable iff (!rst_n) meas_dropped);
+
+  c_time_mark :
+  cover property (disable iff (!rst_n) tm_valid);
+
+  c_mark_missed :
+  cover property (disable iff (!rst_n) tm_missed != $past(tm_missed));
+
+  c_event_lost :
+  cover property (disable iff (!rst_n) m_evt_valid && event_beat == 3'd0 && m_evt_data[9]);
+
 endmodule

@@ -98,8 +98,10 @@ module dm_trk_checker #(
       disp_valid && disp_stale |=> step_reg == S_PARTIAL);
   generate
     for (genvar e = 0; e < ENGINES; e++) begin : g_stale
+      // an index inside $past is refused by Verilator
+      wire update_stale = trk_stale[upd_channel[5*e+:5]];
       a_update_fresh: assert property (@(posedge clk) disable iff (!rst_n)
-          upd_valid[e] |-> !$past(trk_stale[upd_channel[5*e+:5]]) &&
+          upd_valid[e] |-> !$past(update_stale) &&
           !($past(restart_valid) && $past(restart_channel) == upd_channel[5*e+:5]));
     end
   endgenerate
