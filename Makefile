@@ -15,8 +15,11 @@ VERILATOR_LINT = verilator --lint-only -Wall --quiet-stats --top-module $(TOP) r
 SLANG_WAIVERS =
 SLANG_LINT = slang --quiet --top $(TOP) -Wextra -Werror $(SLANG_WAIVERS)
 
-# testbench build for coverage, which the simulator does not count
-VERILATOR_SIM = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
+# testbench builds in Verilator, for coverage, which the simulator does not count
+VERILATOR_SIM = verilator --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	--threads 1 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+VERILATOR_MAKE = make OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+VERILATOR_MAKE_TAIL = -f $(CURDIR)/dv/tb/verilator.mk
 
 export SIM_RUN SIM_RAN SIM_FAIL
 
@@ -86,7 +89,7 @@ synth:
 	$(SYNTH_RUN) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	python3 syn/check_reports.py $(BUILD)/synth
 
-# one top-level test built and run in Verilator, which coverage will need
+# one top-level test built and run in Verilator
 VSIM_TEST ?= reg_access
 VSIM_DIR = $(BUILD)/vsim
 VSIM_LINE := $(shell awk '{ sub(/\#.*/, "") } $$1 == "$(VSIM_TEST)"' dv/tests.list)
@@ -94,19 +97,16 @@ VSIM_TOP = $(word 2,$(VSIM_LINE))
 VSIM_CSOURCES = $(subst $(comma), ,$(filter-out -,$(word 4,$(VSIM_LINE))))
 VSIM_PLUSARGS = $(addprefix +,$(subst $(comma), ,$(filter-out -,$(word 5,$(VSIM_LINE)))))
 VSIM_SEED = $(firstword $(subst $(comma), ,$(word 6,$(VSIM_LINE))))
-# The test sequence becomes one coroutine of some 400,000 lines of C++, which
-# the compiler did not finish in 37 minutes at -O1, so the model is built
-# unoptimized, in one thread and in split sources.
-VSIM_OPTIONS = --threads 1 --output-split 20000 --output-split-cfuncs 2000 \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VSIM_FAIL = ^(ERROR|FATAL):|%Error|%Fatal
 comma := ,
 
 vsim:
 	@test -n "$(VSIM_TOP)" || { echo "vsim: $(VSIM_TEST) is not in dv/tests.list"; exit 1; }
 	mkdir -p $(VSIM_DIR)
-	$(VERILATOR_SIM) $(VSIM_OPTIONS) --top-module $(VSIM_TOP) -Mdir $(VSIM_DIR) -o V$(VSIM_TOP) \
+	$(VERILATOR_SIM) --top-module $(VSIM_TOP) -Mdir $(VSIM_DIR) -o V$(VSIM_TOP) \
 	  -f $(word 3,$(VSIM_LINE)) $(VSIM_CSOURCES) > $(VSIM_DIR)/build.log 2>&1 || \
+	  { tail -20 $(VSIM_DIR)/build.log; exit 1; }
+	$(VERILATOR_MAKE) -j $(JOBS) -C $(VSIM_DIR) -f V$(VSIM_TOP).mk $(VERILATOR_MAKE_TAIL) >> $(VSIM_DIR)/build.log 2>&1 || \
 	  { tail -20 $(VSIM_DIR)/build.log; exit 1; }
 	$(VSIM_DIR)/V$(VSIM_TOP) +verilator+seed+$(VSIM_SEED) +verilator+rand+reset+2 +seed=$(VSIM_SEED) \
 	  $(VSIM_PLUSARGS) > $(VSIM_DIR)/$(VSIM_TEST).log 2>&1 || { tail -20 $(VSIM_DIR)/$(VSIM_TEST).log; exit 1; }
@@ -114,9 +114,20 @@ vsim:
 	@! grep -qE '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log || { grep -E '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log | head; exit 1; }
 	@echo "vsim: $(VSIM_TEST) passed in Verilator"
 
-pnr coverage formal:
+# line and branch coverage of rtl/full.f and the checkers' cover points, from the
+# tests of dv/coverage/tests.list built in Verilator, half as many builds or runs
+# at once as JOBS, each compile two wide
+COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+coverage: export COV_VERILATE = $(VERILATOR_SIM) --coverage-line --coverage-user dv/coverage/coverage.vlt
+coverage: export COV_MAKE = $(VERILATOR_MAKE) -j 2
+coverage: export COV_MAKE_TAIL = $(VERILATOR_MAKE_TAIL)
+
+coverage:
+	python3 dv/coverage/run.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) $(COVERAGE_OPTIONS)
+
+pnr formal:
 	@echo "$@: not set up yet"
 	@exit 1
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/vsim $(BUILD)/coverage
