@@ -1,0 +1,394 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model in C,
+called over DPI-C from the SystemVerilog testbenches. The top-level testbench
+``tb_top`` drives ``dm_top`` with a front end of up to 12 satellites, a host
+that plays firmware over AXI4-Lite, an AXI4 memory with random backpressure
+and a time-mark source. Expected values come from the model, never from the
+design. The hardest units also have testbenches of their own, with models of
+their neighbours. Every testbench starts the design from a random state, and
+the checkers of ``dv/checkers`` are bound into the units with their
+assertions on.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Design under test
+     - Stimulus and expected values
+   * - ``tb_top`` (``dv/tb``)
+     - ``dm_top``, full build
+     - front end, host, memory and time-mark models; the reference model
+       checks every record, register, PPS edge and gain word
+   * - ``tb_engine``
+     - ``dm_nco`` and ``dm_corr``, one engine
+     - command bus, code memory and loop processor stand-ins; an NCO replay
+       model in C
+   * - ``tb_trk``
+     - ``dm_trk``
+     - model correlator dumps; the loop model of ``dv/model/trk_loop.c``
+   * - ``tb_bj``, ``tb_bjstat``
+     - ``dm_bj``, and ``dm_bj`` with ``dm_trk`` in closed loop
+     - model dumps and a bump-jump model in C
+   * - ``tb_sync``, ``tb_sync_loop``
+     - ``dm_sync``, and ``dm_sync`` with ``dm_trk`` in closed loop
+     - model dumps and a sync model in C
+   * - ``tb_acq``
+     - ``dm_acq``, full and layout builds
+     - signal generator and a floating-point search in C
+   * - ``tb_fe``, ``tb_codemem``, ``tb_time``, ``tb_pps``
+     - ``dm_fe``, ``dm_codemem``, ``dm_time``
+     - models in the testbench
+   * - ``tb_dm_dma``, ``tb_rec_mux``, ``tb_regs_sync``
+     - ``dm_dma``, ``dm_rec_mux``, the sync-slew and acquisition-hold paths
+       of ``dm_regs``
+     - models in the testbench
+   * - ``tb_ram_tiles``
+     - ``dm_ram_tiles``
+     - a behavioral RAM
+
+``make test`` runs every line of ``dv/tests.list`` in the simulator, and
+``make stats`` the long statistical runs of ``dv/stats.list``. A test passes
+only if it prints ``TEST PASSED`` and no error.
+
+Coverage
+--------
+
+``make coverage`` builds the testbenches of the tests listed in
+``dv/coverage/tests.list`` in Verilator with line, branch and user coverage,
+runs them, merges their data with ``verilator_coverage`` and checks three
+targets:
+
+* at least 90% of the lines of ``rtl/full.f``,
+* at least 90% of its branches,
+* every cover point of the checkers hit at least once.
+
+Only the RTL is counted (``dv/coverage/coverage.vlt`` turns coverage off in
+``dv/``, apart from the checkers' cover properties). A line is counted once
+however many instances or parameter sets contain it, and it is covered when
+any of them runs it. A branch is an arm of an ``if``, ``case`` or ``?:``,
+including an ``if`` without an ``else``. Lines of generate blocks that no
+testbench elaborates have no coverage points and are not counted, but a file
+of ``rtl/full.f`` without any coverage point fails the target unless it is
+excluded. The exclusions are listed with their reasons in
+``dv/coverage/exclusions``. They are the four files that hold only instances
+and wiring, and no line or branch is excluded. A test listed in ``dv/known_issues.list`` is left out of the run, and the target
+prints that it was.
+
+The target fails on a build or run that does not pass, a missing or unparsed
+coverage file, a stale exclusion, an unhit cover point or a figure under 90%.
+It writes the merged data, an lcov file, annotated sources and the list of
+misses into ``build/coverage``.
+
+The figures below come from one ``make coverage`` of the current selection
+with ``meas_epochs`` in it, which then timed out, and a run of ``r2_top`` from
+the same build, merged with ``--no-run``. The 43 lines and 26 branches not
+covered are listed in ``build/coverage/misses.txt``. They are arms of the
+generated twiddle and sine tables, constant functions that are evaluated at
+elaboration, default arms of state machines, and paths that no test of the
+run reaches, such as the sync unit's slew timeout and the loss of phase lock
+in the loop processor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured (make coverage)
+   * - lines of ``rtl/full.f``
+     - 90%
+     - 99.3% (6,455 of 6,498)
+   * - branches of ``rtl/full.f``
+     - 90%
+     - 99.2% (3,124 of 3,150)
+   * - cover points
+     - all hit
+     - 56 of 61 hit, so the target fails (see below)
+
+Test plan
+---------
+
+Each row names the tests that cover a feature or a rule and the cover points
+that show that its case happened. A cover point is named by its checker
+module. Tests marked (unit) run in a unit testbench only. Tests in
+``code`` run in ``make coverage`` as well as in ``make test``. Tests in
+*italics* run in ``make test`` or ``make stats`` only, because they are too
+long for the coverage run in Verilator, so their lines and cover points do not
+count there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - **Invariants**
+     -
+     -
+   * - Every measurement epoch latches all 32 channels at the same sample index (``a_all_latched``, ``a_beat_index``)
+     - *meas_epochs*, ``ring_full``, *ring_full_32*, ``r2_top``, *pps_mode_epoch* and ``time_unit`` (unit)
+     - ``dm_time_checker.c_latch``, ``dm_engine_checker.c_epoch_latch_apply``
+   * - Code and carrier phase change only by rate, slew or jump, and every slew and jump is counted
+     - *meas_epochs*, *track_e1*, ``r2_top``, *slew_replaced*, *chan_stop* and ``engine_unit``, ``engine_r2_late``, *engine_r2_early*, *engine_slew_wrap*, *engine_carry* (unit)
+     - ``dm_engine_checker.c_slew_at_latch``, ``dm_engine_checker.c_jump_at_code_wrap``
+   * - Each integrate-and-dump spans exactly the samples of its code epochs (``a_dump_first``, ``a_dump_length``, ``a_crossing_dumps``)
+     - *meas_epochs*, *track_e1* and ``engine_unit``, ``engine_cap``, ``engine_cluster``, *engine_slew_wrap* (unit)
+     - ``dm_engine_checker.c_epoch_latch_apply``
+   * - No record is lost or duplicated, and a full ring is counted and flagged
+     - ``ring_full``, *ring_full_32*, ``ring_error``, ``ring_disable``, ``reset_burst`` and ``dma_random``, ``dma_stall``, ``recmux_random``, ``recmux_full`` (unit)
+     - ``dm_dma_checker.c_ring_full``, ``dm_dma_checker.c_meas_ring_full``, ``dm_dma_checker.c_queue_drop``, ``dm_rec_mux_checker.c_back_to_back``, ``dm_bj_evt_checker.c_full``
+   * - PPS fires on the core cycle nearest its commanded time, and a late command is skipped and flagged
+     - ``pps_steered``, ``pps_free``, *pps_mode_epoch* and ``pps_unit`` (unit)
+     - ``dm_time_checker.c_pps_steered``, ``dm_time_checker.c_pps_free``, ``dm_time_checker.c_pps_late``
+   * - **Corner cases of the requirements**
+     -
+     -
+   * - A code epoch, a measurement latch and a shadow update in one sample
+     - *meas_epochs*, *sync_coh*
+     - ``dm_engine_checker.c_epoch_latch_apply``
+   * - A bump jump across the 4,092-chip wrap and the secondary-code boundary
+     - *bj_top_early*, *bj_top_late*, *bj_top_queue* and ``engine_r2_late``, *engine_r2_early* (unit)
+     - ``dm_engine_checker.c_jump_at_code_wrap``, ``dm_engine_checker.c_jump_at_secondary_wrap``
+   * - A PPS command written after its time
+     - ``pps_steered`` and ``pps_unit`` (unit)
+     - ``dm_time_checker.c_pps_late``
+   * - An acquisition peak at the code wrap and at the edge of the Doppler span
+     - ``acq_map`` (unit)
+     - ``dm_acq_checker.c_peak_wrap_low``, ``dm_acq_checker.c_peak_wrap_high``, ``dm_acq_checker.c_peak_span_low``, ``dm_acq_checker.c_peak_span_high``
+   * - A full ring during a 32-channel epoch
+     - ``ring_full``, *ring_full_32*
+     - ``dm_dma_checker.c_meas_ring_full``
+   * - Reset of the block, which has one clock domain, from a random state
+     - ``reg_reset`` and ``dma_reset``, *engine_reset*, ``sync_reset``, ``bj_reset`` (unit)
+     - ``dm_regs_checker.c_first_cycle_read``
+   * - Reset in mid-traffic: register accesses, bursts and a PPS pulse
+     - ``reg_reset_traffic``, ``reset_burst``, ``pps_reset`` and ``dma_reset``, *engine_reset*, ``sync_reset``, ``bj_reset``, ``acq_refuse`` (unit)
+     - ``dm_regs_checker.c_reset_mid_write``, ``dm_regs_checker.c_reset_mid_read``, ``dm_dma_checker.c_reset_mid_burst``, ``dm_time_checker.c_pps_reset``
+   * - An access in the first cycle after the reset ends
+     - ``reg_reset_traffic``, ``reset_burst``, ``pps_reset``, ``acq_irq`` and ``acq_refuse``, ``dma_reset`` (unit)
+     - ``dm_regs_checker.c_first_cycle_write``, ``dm_regs_checker.c_first_cycle_read``
+   * - **Targets**
+     -
+     -
+   * - PPS edges and measurement records bit-exact against the model
+     - ``pps_steered``, ``pps_free``, *meas_epochs*, ``r2_top`` and ``pps_unit`` (unit)
+     - none
+   * - Bump-jump pull-out of at least 98% and at most one false jump in 400 trials
+     - *bjstat_pullout*, *bjstat_falsejump* (unit)
+     - none
+   * - DLL code jitter within 1.5 dB of theory
+     - *trk_jitter*, *trk_coh*, *trk_coh_gps* (unit)
+     - none
+   * - A +/-6 kHz four-dwell search within 7.2 million cycles, and the acquisition accuracy
+     - *acq_cycles*, *acq_accuracy* (unit)
+     - none
+   * - **Features**
+     -
+     -
+   * - Front end: alignment to the data transitions, DC removal, AGC and the sample count
+     - *agc_dc*, ``reg_reset`` and ``fe_unit``, *fe_carry* (unit)
+     - ``dm_fe_checker.c_realign``, ``dm_fe_checker.c_gain_step``
+   * - Code memory: firmware loads, four engines and the acquisition engine on one port, fetches within 70 cycles
+     - ``reg_access``, ``acq_irq`` and ``codemem_unit``, ``codemem_layout`` (unit)
+     - ``dm_codemem_checker.c_engines_together``, ``dm_codemem_checker.c_acq_behind_engines``, ``dm_codemem_checker.c_firmware_behind_engines``, ``dm_regs_checker.c_code_write``, ``dm_engine_checker.c_fetch_stall``
+   * - Replicas, tap spacing and mode changes at the next code epoch
+     - *meas_epochs*, *chan_replicas*, *chan_mode_regs*, *chan_gps_track* and ``engine_unit``, ``engine_cluster`` (unit)
+     - ``dm_engine_checker.c_epoch_latch_apply``
+   * - Loop processor: DLL, FLL-assisted PLL, C/N0 and lock, coherent integration and restarts
+     - *track_e1* and ``trk_exact``, ``trk_restart``, *trk_worst*, *trk_pullin*, *trk_cn0*, *trk_s4* (unit)
+     - ``dm_trk_checker.c_rec_stall``, ``dm_trk_checker.c_lock_event``, ``dm_trk_checker.c_feed_gap``, ``dm_trk_checker.c_stale_dump``
+   * - Bump-jumping and the handoff verification
+     - *bj_top_early*, *bj_top_late*, *bj_top_fail*, *bj_top_meet* and ``bj_random``, ``bj_r3``, ``bj_meet``, ``bj_bpsk``, ``bj_restart``, ``bj_verify``, ``bj_timeout``, ``bj_reset``, ``bj_stall``, *bj_layout* (unit)
+     - ``dm_bj_checker.c_request``, ``dm_bj_checker.c_fail``, ``dm_bj_checker.c_evt_stall``, ``dm_bj_evt_checker.c_full``
+   * - Secondary-code sync, the 125 Hz carrier step, polarity and E1-B symbols
+     - *sync_coh* and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus* (unit)
+     - ``dm_sync_checker.c_sync_done``, ``dm_sync_checker.c_carrier_step``, ``dm_sync_checker.c_slew_held``, ``dm_sync_checker.c_record_stall``, ``dm_regs_checker.c_sync_slew``, ``dm_regs_checker.c_sync_slew_void``
+   * - Acquisition: resampler, snapshot, FFT search and refused commands
+     - ``acq_irq``, *acq_e1*, *chan_acq_gps* and ``acq_refuse``, ``acq_map``, *acq_layout*, *acq_cycles*, *acq_spectrum* (unit)
+     - ``dm_acq_checker.c_search_refused``, ``dm_acq_checker.c_capture_refused``, ``dm_acq_checker.c_command_hold``, ``dm_regs_checker.c_acq_cmd_held``
+   * - Time marks: capture to one-eighth of a sample and the missed count
+     - ``pps_time_mark`` and ``time_unit``, ``pps_unit`` (unit)
+     - ``dm_time_checker.c_time_mark``, ``dm_time_checker.c_mark_missed``
+   * - Event queues of ``dm_time``: the loss count, the LOST flag and dropped epochs
+     - ``time_unit``, ``pps_unit`` (unit)
+     - ``dm_time_checker.c_event_lost``, ``dm_time_checker.c_epoch_dropped``
+   * - DMA: eight bursts outstanding, backpressure, error responses and halted rings
+     - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall`` (unit)
+     - ``dm_dma_checker.c_outstanding_full``, ``dm_dma_checker.c_aw_stall``, ``dm_dma_checker.c_w_stall``, ``dm_dma_checker.c_slverr``, ``dm_dma_checker.c_ring_halted``
+   * - Registers: reset values, access types, SLVERR on unmapped addresses and interrupts
+     - ``reg_reset``, ``reg_access``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
+     - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
+   * - RAM wrapper tiles of the macro build
+     - ``ram_tiles`` (unit)
+     - none
+
+Design review cases
+-------------------
+
+The rows of ``doc/design_review.rst`` and the tests and cover points that
+cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 36 26
+
+   * - Id
+     - Case
+     - Tests
+     - Cover points
+   * - R1
+     - a move at a boundary
+     - *meas_epochs* and *engine_slew_wrap* (unit)
+     - ``dm_engine_checker.c_slew_at_latch``
+   * - R2
+     - a +0.5 chip jump at a chip boundary
+     - ``r2_top`` and ``engine_r2_late``, *engine_r2_early*, *engine_r2_slow* (unit)
+     - ``dm_engine_checker.c_jump_at_code_wrap``
+   * - R3
+     - no second jump before the first shows
+     - *bj_top_early*, *bj_top_late* and ``bj_r3``, *bjstat_pullout* (unit)
+     - ``dm_bj_checker.c_request``
+   * - R4
+     - staggered dwells
+     - ``acq_map``, *acq_accuracy* (unit)
+     - none
+   * - R5
+     - records in flight and error responses
+     - ``ring_error`` and ``dma_random``, ``dma_stall`` (unit)
+     - ``dm_dma_checker.c_slverr``, ``dm_dma_checker.c_ring_halted``
+   * - R6
+     - reset in mid-burst
+     - ``reset_burst``, ``ring_disable`` and ``dma_reset`` (unit)
+     - ``dm_dma_checker.c_reset_mid_burst``
+   * - R7
+     - a PPS command inside the compare latency
+     - ``pps_steered`` and ``pps_unit`` (unit)
+     - ``dm_time_checker.c_pps_late``
+   * - R8
+     - twiddle RAMs filled after reset
+     - ``acq_irq`` and ``acq_refuse`` (unit)
+     - ``dm_acq_checker.c_search_refused``
+   * - S1
+     - alignment after every reset
+     - ``reg_reset`` and ``fe_unit`` (unit)
+     - ``dm_fe_checker.c_realign``
+   * - S2
+     - a partial dump behind a full one
+     - *bj_top_queue* and *engine_r2_early* (unit)
+     - none
+   * - S3
+     - half-rate false lock
+     - ``sync_half``, *sync_loop_plus*, *sync_loop_minus* (unit)
+     - ``dm_sync_checker.c_carrier_step``
+   * - S4
+     - code-rate rounding bias
+     - *trk_s4* (unit)
+     - none
+   * - S5
+     - commands for a sample already past
+     - ``start_lead`` and ``acq_refuse`` (unit)
+     - ``dm_acq_checker.c_capture_refused``
+   * - S6
+     - a capture during a search
+     - ``acq_refuse`` (unit)
+     - ``dm_acq_checker.c_capture_refused``, ``dm_acq_checker.c_search_refused``
+   * - N1
+     - a held sync slew after a restart
+     - ``regs_sync_restart`` (unit)
+     - ``dm_regs_checker.c_sync_slew_void``
+   * - N2
+     - an old-run update after a START
+     - ``trk_restart`` (unit)
+     - ``dm_trk_checker.c_stale_dump``
+   * - N3
+     - a held carrier step or jump after a restart
+     - ``trk_restart`` (unit)
+     - ``dm_trk_checker.c_stale_dump``
+   * - N4
+     - a jump at the sync slew's boundary (fix not built)
+     - none
+     - none
+   * - N5
+     - a sync slew behind a firmware slew
+     - ``regs_sync_restart`` (unit)
+     - ``dm_sync_checker.c_slew_held``
+   * - N6
+     - two PPS or mark events at once
+     - ``pps_unit`` (unit)
+     - ``dm_time_checker.c_event_lost``
+   * - N7
+     - a START dump with both dump entries taken
+     - ``trk_restart`` (unit)
+     - none
+   * - N8
+     - an armed PPS across a realign (a firmware rule)
+     - none
+     - none
+   * - N9
+     - the command window stated from the bus index (text)
+     - none
+     - none
+   * - N10
+     - the bump-jump gate on a locked channel
+     - ``trk_exact`` (unit)
+     - none
+   * - N11
+     - word 1 of the bump-jump and sync events
+     - ``bj_random``, ``sync_symbols`` (unit)
+     - none
+   * - N12
+     - stale text and the sync loss flag at a restart (text)
+     - none
+     - none
+
+Not covered
+-----------
+
+These rows are covered in unit testbenches only:
+
+* the loss counts, LOST flags and dropped-epoch events of ``dm_time``,
+  because the top-level model writes neither, and no top-level test drops
+  an epoch;
+* the acquisition peak at the code wrap and at the edges of the Doppler span
+  (``acq_map``);
+* secondary-code sync, its carrier step and its record queue, and the
+  bump-jump unit's event queue filling up, which the top-level model does not
+  model;
+* the loop processor's restart rules (N2, N3, N7) and the sync-slew paths of
+  ``dm_regs`` (N1, N5);
+* carries of the low 32 bits of the sample count (``pps_unit``,
+  ``engine_carry``, ``fe_carry``), because the time base restarts at
+  alignment in the top-level testbench.
+
+The checker of ``dm_trk`` is bound in its unit testbenches (``tb_trk``,
+``tb_bjstat``, ``tb_sync_loop``) but not in ``tb_top``, so its assertions and
+cover points are not evaluated at the top level.
+
+Five cover points are not hit in the coverage run, so ``make coverage``
+fails:
+
+* ``dm_engine_checker.c_epoch_latch_apply``: only ``meas_epochs`` and
+  ``sync_coh`` put a code epoch, a measurement latch and a mode apply in one
+  sample. ``meas_epochs`` runs about 5.4 million cycles, which took more than
+  15 minutes in Verilator, so it runs in ``make test`` only.
+* ``dm_engine_checker.c_jump_at_secondary_wrap``: only ``bj_top_early``,
+  ``bj_top_late`` and ``bj_top_queue`` jump at the 25-period boundary, and
+  they run for 12 to 17 million cycles. The coverage run shows the jump at
+  the 4,092-chip wrap only (``c_jump_at_code_wrap``, from ``engine_unit``).
+* ``dm_regs_checker.c_reset_mid_read``: no test resets the block while a
+  register read is outstanding. The mid-traffic resets of
+  ``reg_reset_traffic``, ``reset_burst`` and ``pps_reset`` meet writes and
+  bursts only.
+* ``dm_regs_checker.c_same_cycle``: no test of the coverage run has a read
+  accepted in the cycle in which a write's address and data pair up.
+* ``dm_dma_checker.c_queue_drop``: no test fills a source queue of
+  ``dm_dma`` until a record is discarded, so a queue drop is never simulated.
+
+These rows are not covered at all: N4, whose fix is not built, N8, which is
+a firmware rule, and N9 and N12, which concern the text. A time mark inside a
+flop's setup window cannot be simulated.
