@@ -116,7 +116,8 @@ vsim:
 
 # line and branch coverage of rtl/full.f and the checkers' cover points, from the
 # tests of dv/coverage/tests.list built in Verilator, half as many builds or runs
-# at once as JOBS, each compile two wide
+# at once as JOBS, each compile two wide; COVERAGE_OPTIONS takes the script's
+# own options, such as --timeout
 COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 coverage: export COV_VERILATE = $(VERILATOR_SIM) --coverage-line --coverage-user dv/coverage/coverage.vlt
 coverage: export COV_MAKE = $(VERILATOR_MAKE) -j 2
