@@ -10,10 +10,17 @@ FFT, over a grid of Doppler bins, accumulates the correlation power over the
 dwells, keeps for every delay the largest power over Doppler, and reports the
 peak, the second peak and the mean cell power in an acquisition record.
 
-One radix-2\ :sup:`2` single-path delay-feedback FFT of one sample per cycle
-does every transform of a search, forward and inverse, with frames back to
-back. The search runs in two passes, one for each half-bin prerotation, so the
-Doppler grid has half-bin steps although the bin rotation moves whole bins.
+Two radix-2\ :sup:`2` single-path delay-feedback FFT lanes, each of one
+sample per cycle, run in lockstep and do every transform of a search, forward
+and inverse, with frames back to back. Each dwell is transformed once with two
+prerotations half a bin apart, one in each lane, so the Doppler grid has
+half-bin steps although the bin rotation moves whole bins.
+
+A data or secondary-code sign change at the code epoch inside a dwell cancels
+the circular correlation at the true frequency and splits its power to both
+sides. A search with the FLIP option therefore also correlates every dwell
+under the hypothesis of a sign change at the epoch, in the second lane, and
+keeps for every delay the larger of the two powers before the noncoherent sum.
 
 Build parameters
 ----------------
@@ -96,10 +103,14 @@ Search
 ------
 
 A search uses code slot A, and slot B as well when the two-code flag is set,
-with the replica (BOC(1,1) or BPSK) and the Doppler centre of the command and
-the half span S and dwell count of the global settings. ``D`` below is the
-number of dwells used, ``min(max(acq_dwells, 1), dwells in the snapshot)``,
-and ``C`` the number of codes (1 or 2).
+with the replica (BOC(1,1) or BPSK), the Doppler centre and the FLIP flag of
+the command and the half span S and dwell count of the global settings. ``D``
+below is the number of dwells used,
+``min(max(acq_dwells, 1), dwells in the snapshot)``, and ``C`` the number of
+codes (1 or 2).
+
+The two transform lanes are called lane 0 and lane 1. They take their frames
+in the same slots and their outputs leave in the same cycles.
 
 Code spectrum
 ~~~~~~~~~~~~~
@@ -127,28 +138,43 @@ boundary as ``ceil((9375 - remainder) / 341)`` by a constant multiply, and
 forms ``r(n)`` from the two half-chip values. At most one half-chip boundary
 falls inside an output.
 
-The code frame feeds ``256 r(n)`` to the forward transform, with a zero
-imaginary part. The transform output is conjugated and stored in the code
-spectrum RAM of its code (A or B).
+The code frame feeds ``256 r(n)`` to lane 0, with a zero imaginary part.
+Lane 1 gets the replica turned by half a bin over the dwell,
+``r(n) exp(-j pi n / N)``. Its cosine c and sine s are those of the
+prerotation rule below at the rate F, whose ten phase bits are
+``u = n >> (log2 N - 9)`` (0 to 511), and its input is
+``round half away (r c / 8)`` and ``round half away (-r s / 8)``. Both
+outputs are conjugated and stored in the code spectrum RAM of the code (A or
+B), lane 0's as ``G(f)`` in bits [31:0] and lane 1's as ``H(f)`` in bits
+[63:32].
 
-Passes and bins
-~~~~~~~~~~~~~~~
+Bins
+~~~~
 
 The Doppler grid is ``centre + m F`` for m = -S .. S, where F is half the bin
-spacing (125 Hz at 16,384 points). Pass 0 covers the even m with a
-prerotation of ``centre``, and pass 1 covers the odd m with a prerotation of
-``centre + F``. Pass 1 is skipped when S is 0. In pass *p* the bin of m is
-rotated by ``k = (m - p) / 2`` whole bins. The centre is a signed rate in
-2^-32 cycle per resampled sample, and F is 2^(31 - log2 N) in the same unit
-(2^17 at 16,384 points). With S = 48 the grid is +/-6 kHz in 97 steps.
+spacing (125 Hz at 16,384 points). The centre is a signed rate in 2^-32 cycle
+per resampled sample, and F is 2^(31 - log2 N) in the same unit (2^17 at
+16,384 points). With S = 48 the grid is +/-6 kHz in 97 steps.
+
+Every dwell is transformed with two prerotations, ``centre`` (spectrum set 0)
+and ``centre + F`` (set 1). A bin of parity p (0 for even m, 1 for odd m)
+takes its normal correlation from set p rotated by ``k = (m - p) / 2`` whole
+bins, and its sign-change hypothesis from set 1 - p rotated by
+``k' = (m + p) / 2`` whole bins. Both then stand for the rate
+``centre + m F``, the hypothesis with the extra half bin that it needs.
+
+The bins are processed in two groups, called passes: pass 0 holds the even m
+in ascending order and pass 1 the odd m in ascending order. Pass 1 is empty
+when S is 0.
 
 Forward transforms
 ~~~~~~~~~~~~~~~~~~
 
-Each pass starts with the forward transform of every dwell used. The snapshot
-sample (I, Q) of dwell *d* at position *n* is rotated by the prerotation
-oscillator, whose 32-bit phase is ``n R mod 2^32`` with
-``R = centre + p F mod 2^32`` and restarts at every dwell. The top ten phase
+After the code frames, every dwell used gets one forward frame. The snapshot
+sample (I, Q) of dwell *d* at position *n* is rotated by two prerotation
+oscillators, for lane 0 and lane 1, whose 32-bit phases are ``n R_0 mod 2^32``
+and ``n R_1 mod 2^32`` with ``R_0 = centre`` and
+``R_1 = centre + F mod 2^32``. Both restart at every dwell. The top ten phase
 bits *u* select the angle ``theta = 2 pi (u + 0.5) / 1024`` from a quarter-wave
 table ``T[i] = round(2047 sin((i + 0.5) pi / 512))``, *i* = 0 .. 255.
 With quadrant ``q = u[9:8]`` and ``i = u[7:0]`` the cosine and sine are:
@@ -174,37 +200,55 @@ With quadrant ``q = u[9:8]`` and ``i = u[7:0]`` the cosine and sine are:
 
 The transform input is ``round half away ((I c + Q s) / 4)`` and
 ``round half away ((Q c - I s) / 4)``, which fit 16 bits without clipping. The
-transform output of dwell *d* is stored in natural frequency order in the
-spectrum RAM of that dwell.
+outputs of lane 0 and lane 1 are stored in natural frequency order in the
+spectrum RAMs of dwell *d* in set 0 and set 1.
 
 Inverse transforms
 ~~~~~~~~~~~~~~~~~~
 
-For each bin of the pass, in ascending m, and within a bin for code A then
-code B, and within a code for dwell 0 to D - 1, one inverse frame is made. The
-spectrum of the dwell is read from bin ``(f + k) mod N`` for f = 0 .. N - 1,
-which removes a frequency of k bins, and multiplied by the stored conjugate
-code spectrum ``G(f)``:
+For each bin, in pass order, and within a bin for code A then code B, and
+within a code for dwell 0 to D - 1, one inverse frame is made in each lane.
+Lane 0 reads the set p spectrum X of the dwell from bin ``(f + k) mod N`` for
+f = 0 .. N - 1 and multiplies it by ``G(f)``. Lane 1 reads the set 1 - p
+spectrum from bin ``(f + k') mod N`` and multiplies it by ``H(f)``. Each
+product of a dwell spectrum value X with a code spectrum value Y is formed
+as:
 
-* ``re = X_re G_re - X_im G_im`` and ``im = X_re G_im + X_im G_re`` (33 bits),
+* ``re = X_re Y_re - X_im Y_im`` and ``im = X_re Y_im + X_im Y_re`` (33 bits),
 * each rounded half up by 2^15 and clipped.
 
 The product is conjugated and transformed forward, which is the inverse
 transform apart from a final conjugation and a gain. The final conjugation is
-left out because only the power is used. Apart from rounding, the output is
-``y(tau) = conj(sum_n x(n + tau) r(n)) / (128 sqrt(N))``, the circular
+left out because only the power is used. Apart from rounding, lane 0's output
+is ``y(tau) = conj(sum_n x(n + tau) r(n)) / (128 sqrt(N))``, the circular
 correlation of the prerotated snapshot x (in its 16-bit units) with the
 replica r, where ``tau`` is the delay of the code's first chip in the dwell.
+Lane 1's output is, apart from rounding and the steps of the rotation table,
+
+    ``z(tau) = exp(j pi tau / N) conj(sum_{n < N - tau} x(n + tau) r(n) - sum_{n >= N - tau} x(n + tau - N) r(n)) / (128 sqrt(N))``,
+
+which is the same correlation with the snapshot samples before the epoch at
+``tau`` taken with the opposite sign. Turning both the snapshot and the
+replica by ``exp(-j pi n / N)`` reverses the sign of exactly the terms in
+which the circular correlation wraps around the dwell, and these are the
+samples before the epoch. This is the exact correlation for a sign change at
+that epoch when the dwell holds one code period (a 4,092-chip code at 16,384
+points, a 1,023-chip code at 4,096 points). When a 1,023-chip code repeats
+four times in a dwell, it covers a sign change at the epoch at ``tau`` only.
+
+In the inverse frames of a search without FLIP, lane 1 is fed zeros and its
+output is not used.
 
 Noncoherent map and delay profile
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The power of an output is ``(y_re^2 + y_im^2) >> 3`` (unsigned, at most
-2^28). The noncoherent map holds one 32-bit cell per delay. The first frame of
-a bin writes the power and the following frames of the bin add to it. At
-16,384 points the power of an odd dwell at delay ``tau`` goes to cell
-``(tau + N/2) mod N``. The sum of at most eight frames cannot overflow 32
-bits.
+The power of a lane's output is ``(y_re^2 + y_im^2) >> 3`` (unsigned, at most
+2^28). The power of a frame at each position is lane 0's, or, with FLIP, the
+larger of lane 0's and lane 1's. The noncoherent map holds one 32-bit cell per
+delay. The first frame of a bin writes the power and the following frames of
+the bin add to it. At 16,384 points the power of an odd dwell at delay ``tau``
+goes to cell ``(tau + N/2) mod N``. The sum of at most eight frames cannot
+overflow 32 bits.
 
 The last frame of a bin updates the delay profile instead of writing the map.
 The profile holds for each delay a 32-bit value and the signed m of the bin
@@ -221,23 +265,25 @@ fold, and the profile has N cells in every other case.
 Peak search
 -----------
 
-After the last bin, two passes read the whole profile (L cells, L = N or 4,096
-when folded):
+After the last bin, two sweeps read the whole profile (L cells, L = N or
+4,096 when folded):
 
 #. The peak is the cell with the largest value, the lowest delay on a tie. The
-   same pass sums all cells, and the mean cell power is
+   same sweep sums all cells, and the mean cell power is
    ``floor(sum / L)``.
 #. The second peak is the largest cell whose circular distance to the peak
    delay, ``min((d - d_peak) mod L, (d_peak - d) mod L)``, is more than 4
    samples (one chip), again the lowest delay on a tie.
 
 Peak values are in the profile's units: the sum over the search's D C frames
-of ``floor(|y|^2 / 8)``, with y as given above. The mean is in the same units.
+of ``floor(|y|^2 / 8)``, or with FLIP of the larger of ``floor(|y|^2 / 8)`` and
+``floor(|z|^2 / 8)``, with y and z as given above. The mean is in the same
+units.
 
 Transform
 ---------
 
-The FFT is a radix-2\ :sup:`2` single-path delay-feedback pipeline of
+Each lane is a radix-2\ :sup:`2` single-path delay-feedback pipeline of
 ``log4 N`` stage pairs (7 at 16,384 points, 6 at 4,096). Stage pair *s* (from
 0) works on spans of ``N_s = N / 4^s`` samples. It has a butterfly with a
 delay line of N_s / 2, a multiplication by -j of the last quarter of the span,
@@ -260,9 +306,10 @@ rounded half up by 2^15 and clipped.
 Twiddles are stored for the first octant only (N_s / 8 entries of cosine and
 sine) and the other octants are found by symmetry, with the angle pi/4 as the
 constant 23,170. The first two stage pairs read RAMs of N / 8 and N / 32
-entries (2,048 and 512 at 16,384 points). A CORDIC of 18 iterations fills them
-after every reset, one entry each 20 cycles, which takes ``20 N / 8`` cycles
-(40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
+entries (2,048 and 512 at 16,384 points). Each lane has its own pair of RAMs.
+A CORDIC of 18 iterations fills them after every reset, one entry each 20
+cycles and both lanes' tables with the same writes, which takes ``20 N / 8``
+cycles (40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
 stages use constant tables of 128, 32, 8 and 2 entries, which
 ``syn/gen_twiddle.py`` writes into ``rtl/dm_acq_twiddle_rom.v``. The same
 script writes the prerotation table ``rtl/dm_acq_sine_rom.v``.
@@ -326,8 +373,8 @@ A delay line of 256 samples or more is a single-port RAM two samples wide that
 writes a pair in one cycle and reads a pair in the next, with ``N_s / 2 - 1``
 words. Shorter lines are flops. The latency of the transform from the input
 of a frame's first sample to the output of its first sample is
-``LAT = N + 12 log4(N) - 8`` cycles (16,460 at 16,384 points). The transform
-runs only while a search is busy. In between, its delay lines and twiddle
+``LAT = N + 12 log4(N) - 8`` cycles (16,460 at 16,384 points). The lanes
+run only while a search is busy. In between, their delay lines and twiddle
 RAMs are not accessed and hold their contents, which no later frame uses.
 
 Fixed-point summary
@@ -351,9 +398,12 @@ Fixed-point summary
    * - forward input, snapshot
      - 16
      - round half away of the 18-bit rotation / 4
-   * - forward input, code
+   * - forward input, code, lane 0
      - 16
      - 256 r(n), r in [-14, 14]
+   * - forward input, code, lane 1
+     - 16
+     - round half away (r c / 8), round half away (-r s / 8)
    * - transform data
      - 16
      - first butterfly clipped, second halved and rounded half to even
@@ -368,7 +418,10 @@ Fixed-point summary
      - 33-bit product rounded half up by 2^15, clipped
    * - power
      - 28
-     - ``(y_re^2 + y_im^2) >> 3``
+     - ``(y_re^2 + y_im^2) >> 3`` of each lane
+   * - frame power
+     - 28
+     - lane 0's power, or with FLIP the larger of the two lanes' powers
    * - map cell, profile value
      - 32
      - unsigned sum of powers
@@ -383,42 +436,51 @@ Sequencing and cycle count
 --------------------------
 
 The search runs in frame slots of N cycles. A frame starts only at a slot
-boundary, and the transform takes one frame per slot, so frames run back to
-back. The sources (replica, snapshot read, spectrum multiply) deliver their
-first sample 8 cycles after the slot starts. The slots of a search are, in
-order:
+boundary, and each lane takes one frame per slot, so frames run back to back.
+The sources (replica, snapshot read, spectrum multiply) deliver their first
+sample to both lanes 8 cycles after the slot starts. The slots of a search
+are, in order:
 
 #. C code frames.
-#. Pass 0: D forward frames, then ``G = max(0, 3 - D)`` empty slots, so that a
-   dwell's spectrum is written before an inverse frame reads it, then
-   ``B0 C D`` inverse frames, where ``B0 = 2 floor(S / 2) + 1`` is the number
-   of even m.
-#. Pass 1, when S > 0: D forward frames, G empty slots and ``B1 C D`` inverse
-   frames, where ``B1 = 2 ceil(S / 2)`` is the number of odd m.
+#. D forward frames, then ``G = max(0, 3 - D)`` empty slots, so that a dwell's
+   spectra are written before an inverse frame reads them.
+#. Pass 0: ``B0 C D`` inverse frames, where ``B0 = 2 floor(S / 2) + 1`` is the
+   number of even m.
+#. Pass 1: ``B1 C D`` inverse frames, where ``B1 = 2 ceil(S / 2)`` is the
+   number of odd m.
 
-The number of slots is ``F = C + D + G + B0 C D`` plus ``D + G + B1 C D`` when
-S > 0. Before the first slot the codes are fetched (``W_c`` words: 128 or 32
-per code, times C), and after the last slot the transform drains, the peak
-passes read ``W`` profile words twice (W = N / 2, or 4,096 when folded) and
-the record is formed. The search cycle count, from the cycle of the
+The number of slots is ``F = C + D + G + (2 S + 1) C D``, with or without
+FLIP. Before the first slot the codes are fetched (``W_c`` words: 128 or 32
+per code, times C), and after the last slot the lanes drain, the peak sweeps
+read ``W`` profile words twice (W = N / 2, or 4,096 when folded) and the
+record is formed. The search cycle count, from the cycle of the
 ``search_start`` pulse to the first cycle in which beat 0 of the record is
 valid, is::
 
-    T = F N + LAT + 2 W + W_c + lambda + 54
+    T = F N + LAT + 2 W + W_c + lambda + 55
 
 where ``lambda`` is the code memory's latency from an accepted request to its
 response (3 cycles in ``dm_codemem``) and every request is accepted in the
-cycle it is made. Cycles in which ``m_code_ready`` is low add to T, and so do
-the cycles of a refusal record written ahead of the search's record.
+cycle it is made. The choice between the lanes' powers takes one register
+stage in every search, with or without FLIP. Cycles in which ``m_code_ready``
+is low add to T, and so do the cycles of a refusal record written ahead of
+the search's record.
 
 For the full-build target search (one 4,092-chip code, S = 48, D = 4) this
-gives F = 1 + 4 + 196 + 4 + 192 = 397 and
-``T = 6,504,448 + 16,460 + 16,384 + 128 + 3 + 54 = 6,537,477`` cycles when
-no engine fetch delays the code reads, below the 7,200,000 of the
-specification by about 0.66 million. The engines can delay the 128 code reads
-by a few hundred cycles at most. This figure is computed from the formula,
-not measured. A two-code search over +/-500 Hz (S = 4) with four dwells has
-F = 2 + 4 + 40 + 4 + 32 = 82 and takes about 1.38 million cycles.
+gives F = 1 + 4 + 196 + 192 = 393 and
+``T = 6,438,912 + 16,460 + 16,384 + 128 + 3 + 55 = 6,471,942`` cycles, with
+or without FLIP, when no engine fetch delays the code reads. This is below the
+7,200,000 of the specification by about 0.73 million. The engines can delay
+the 128 code reads by a few hundred cycles at most. A two-code search over
++/-500 Hz (S = 4) with four dwells has F = 2 + 4 + 72 = 78 and
+``T = 1,277,952 + 16,460 + 16,384 + 256 + 3 + 55 = 1,311,110`` cycles. These
+figures are computed from the formula, not measured.
+
+In the layout build (N = 4,096, one dwell, so G = 2) a one-code search over
++/-1.5 kHz (S = 3) has F = 1 + 1 + 2 + 7 = 11 and
+``T = 45,056 + 4,160 + 4,096 + 32 + 3 + 55 = 53,402`` cycles with a 1,023-chip
+code. FLIP works there as in the full build, with the hypothesis split at the
+epoch of the 1,023-chip code's single period in the dwell.
 
 Commands
 --------
@@ -454,8 +516,8 @@ A search is refused when:
 * slot A is above 131, or, for a two-code search, slot B is above 131 or the
   two slots have codes of different lengths.
 
-A search needs the snapshot until the first inverse frame of its last pass
-starts, when all of its snapshot reads have ended. A capture accepted after
+A search needs the snapshot until its first inverse frame starts, when all of
+its snapshot reads have ended. A capture accepted after
 that point overwrites the snapshot while the search finishes, and the search
 record still carries the start index of the snapshot that it used.
 
@@ -497,8 +559,18 @@ falls. A search command is refused until then.
 
 A reset stops a running capture or search at once and empties the refusal
 queue and the record writer. The snapshot becomes invalid, the twiddle fill
-runs again, and no record of the interrupted search is written. RAM contents
-are not reset, and nothing reads them before it has written them.
+runs again, and no record of the interrupted search is written. The FLIP
+flag, the pass and bin counters and the lanes' frame flags are reset with the
+rest of the search state. RAM contents are not reset: both spectrum sets, both
+halves of the code spectra, and each lane's delay lines and twiddle RAMs keep
+what they held, and nothing reads them before it has written them (a search
+writes the code spectra and both sets of its dwells before its first inverse
+frame, and the fill rewrites both lanes' twiddles before ``twiddle_ready``
+rises).
+
+A refused search changes no state but the refusal queue, so the spectra and
+the map of an earlier search stay as they were, and no later search reads
+them.
 
 Acquisition record
 ------------------
@@ -534,7 +606,10 @@ until ``m_rec_ready``, and ``m_rec_last`` marks beat 7.
      - [13]
      - CAPTURE: the refused command was a capture
    * - 0
-     - [15:14]
+     - [14]
+     - FLIP: the sign-change hypothesis was searched
+   * - 0
+     - [15]
      - zero
    * - 0
      - [23:16], [31:24]
@@ -579,7 +654,8 @@ until ``m_rec_ready``, and ``m_rec_last`` marks beat 7.
      - [63:0]
      - zero
 
-A refused search record carries the command's flags, slots, centre and span,
+A refused search record carries the command's flags (FLIP among them),
+slots, centre and span,
 the dwells that it would have used (0 without a snapshot) and the start index
 of the last accepted capture (0 if there was none since reset), with words 2
 to 4 zero. A refused capture record has CAPTURE set, LATE when late, the
@@ -601,11 +677,11 @@ the same stream alternates read and write cycles.
    * - snapshot
      - 65,536 x 12
      - capture writes, forward frames read
-   * - dwell spectra, one per dwell
-     - 4 x (16,384 x 32)
+   * - dwell spectra, sets 0 and 1, one per dwell in each
+     - 8 x (16,384 x 32)
      - forward frames write, inverse frames read
-   * - code spectra A and B
-     - 2 x (16,384 x 32)
+   * - code spectra A and B, G in [31:0] and H in [63:32]
+     - 2 x (16,384 x 64)
      - code frames write, inverse frames read
    * - noncoherent map
      - 8,192 x 64 (delays d and d + N/2)
@@ -613,11 +689,11 @@ the same stream alternates read and write cycles.
    * - delay profile
      - 8,192 x 80 (two cells of value and m)
      - read on even positions and written on odd ones, or once each per
-       four outputs when folded, and read by the peak passes
-   * - FFT delay lines
+       four outputs when folded, and read by the peak sweeps
+   * - FFT delay lines, in each lane
      - 4,096, 2,048, 1,024, 512, 256 and 128 x 64, one word unused in each
      - alternate pair writes and reads
-   * - twiddles
+   * - twiddles, in each lane
      - 2,048 x 32 and 512 x 32
      - filled after reset, read every cycle
    * - code buffers
@@ -686,6 +762,10 @@ Ports
      - in
      - 1
      - BPSK replica, else BOC(1,1)
+   * - ``search_flip``
+     - in
+     - 1
+     - also search the sign-change hypothesis
    * - ``search_centre``
      - in
      - 32
@@ -788,6 +868,24 @@ the engine in the cycle of a code frame's end pulse and then expects a whole
 search. ``acq_accuracy`` (``make stats``) and ``acq_cycles`` measure the
 accuracy target and the +/-6 kHz cycle count.
 
+The second lane, the single set of forward frames and FLIP are specified here
+but not yet built, and the figures below were measured on the engine with one
+lane and forward frames in each pass. With them, the tests change as follows:
+
+* ``acq_spectrum.c`` adds lane 1's code input, and every code frame is
+  compared in both halves of the code spectrum.
+* ``dv/scripts/acq_map.py`` already takes ``--flip`` and forms lane 1's
+  correlation from the half-bin rotations given above, and the testbench will
+  pass it the search's FLIP flag.
+* ``acq_map`` adds the mid-dwell epoch case with FLIP, where the profile must
+  peak at the true bin, and a FLIP search with a one-code span of both
+  parities.
+* ``acq_accuracy`` searches with FLIP, with the same seeds, C/N0, span,
+  snapshot count and pass rule.
+* ``acq_refuse`` also resets the engine in an inverse frame of a FLIP search
+  and then expects a whole search without FLIP, and gives a capture in the
+  first cycle after the first inverse frame of a search starts.
+
 .. list-table::
    :header-rows: 1
 
@@ -801,11 +899,11 @@ accuracy target and the +/-6 kHz cycle count.
      - 94 of 100 (seed 1), target missed
      - ``acq_accuracy`` (``make stats``)
 
-Of the six misses of ``acq_accuracy``, four have the right delay and a
-Doppler one and a half or two steps off, and two have the wrong delay. A data
-or secondary-code sign change at the code epoch inside a dwell cancels that
-dwell's power at the true frequency and moves it to either side, so the
-largest sum over the dwells can fall a step or more away. The fixed-point
-datapath loses almost nothing against the floating-point map of
-``dv/scripts/acq_map.py``: in ``acq_map`` every peak, second peak and mean is
-within 0.3% of the map.
+Of the six misses of ``acq_accuracy`` without FLIP, four have the right delay
+and a Doppler one and a half or two steps off, and two have the wrong delay.
+A data or secondary-code sign change at the code epoch inside a dwell cancels
+that dwell's power at the true frequency and moves it to either side, so the
+largest sum over the dwells can fall a step or more away. FLIP is the remedy
+for these misses. The fixed-point datapath loses almost nothing against the
+floating-point map of ``dv/scripts/acq_map.py``: in ``acq_map`` every peak,
+second peak and mean is within 0.3% of the map.

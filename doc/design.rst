@@ -335,7 +335,11 @@ build maps as follows (``make synth``):
      - 7
 
 In all, 114 macros of 2048 x 39, 32 of 128 x 64, 8 of 256 x 32 and 92 of
-64 x 28, with 403,022 um2 of macro area. The eight-entry latch banks of
+64 x 28, with 403,022 um2 of macro area. The acquisition engine's second
+transform lane, second set of dwell spectra and wider code spectra
+(``acq.rst``) are specified but not yet built. By the Liberty areas they add
+55 macros of 2048 x 39, 12 of 128 x 64 and 8 of 256 x 32, 191,342 um2, for
+594,364 um2 of macro area in all. The eight-entry latch banks of
 ``dm_time`` and the other arrays up to 4,096 bits are built from flops.
 
 Settled cases

@@ -554,7 +554,8 @@ Acquisition
 
 A capture command stores up to ``DWELLS`` dwells of resampled input starting
 at a commanded sample index, dwell *j* starting 6 *j* ms later. A search
-command names one code slot or two, a replica, a Doppler centre, and uses the
+command names one code slot or two, a replica, a Doppler centre and whether
+each dwell is also searched for a sign change at the code epoch, and uses the
 global span and dwell settings. A search is refused while the twiddle tables
 are being filled after reset, while a capture runs, and while another search
 runs. A capture is refused while a search still reads the snapshot.

@@ -719,7 +719,7 @@ Acquisition registers
      - ACQ_SEARCH
      - RW
      - 0
-     - [7:0] SLOT_A, [15:8] SLOT_B, [16] TWO_CODES, [17] BPSK
+     - [7:0] SLOT_A, [15:8] SLOT_B, [16] TWO_CODES, [17] BPSK, [18] FLIP
    * - 0x10418
      - ACQ_CENTRE
      - RW
@@ -777,7 +777,9 @@ Acquisition registers
 ACQ_CMD.CAPTURE pulses ``capture_start`` with ACQ_CAPTURE on
 ``capture_index``, ACQ_CAPTURE_DWELLS on ``capture_dwells`` and the sample
 index of the write on ``acq_cmd_index``. ACQ_CMD.SEARCH pulses
-``search_start`` with the fields of ACQ_SEARCH and ACQ_CENTRE. While
+``search_start`` with the fields of ACQ_SEARCH and ACQ_CENTRE. FLIP adds the
+hypothesis of a sign change at the code epoch to every dwell, at no cost in
+search time. While
 ``acq_cmd_hold`` is high, an ACQ_CMD write waits as described under
 Transfers and timing. A search uses
 the active ACQ_SPAN and ACQ_DWELLS, which follow the global shadow rules.
@@ -1366,7 +1368,8 @@ engine *e* at field *e*.
        built
    * - ``capture_start``, ``capture_index[63:0]``, ``capture_dwells[2:0]``,
        ``search_start``, ``search_slot_a[7:0]``, ``search_slot_b[7:0]``,
-       ``search_two_codes``, ``search_bpsk``, ``search_centre[31:0]``,
+       ``search_two_codes``, ``search_bpsk``, ``search_flip``,
+       ``search_centre[31:0]``,
        ``acq_cmd_index[63:0]``
      - out
      - ``dm_acq``

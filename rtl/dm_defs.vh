@@ -106,6 +106,7 @@
 `define DM_ACQ_FLAG_TWO_CODES 11
 `define DM_ACQ_FLAG_BPSK 12
 `define DM_ACQ_FLAG_CAPTURE 13
+`define DM_ACQ_FLAG_FLIP 14
 
 // event codes
 `define DM_EVT_CODE_LOCK 8'h10

@@ -107,6 +107,7 @@ def main():
     parser.add_argument('--bpsk', type=int, default=0)
     parser.add_argument('--centre', type=int, required=True, help='signed, 2^-32 cycle per sample')
     parser.add_argument('--span', type=int, required=True)
+    parser.add_argument('--flip', type=int, default=0, help='also the sign change at the code epoch')
     parser.add_argument('--probe', action='append', default=[])
     args = parser.parse_args()
 
@@ -123,32 +124,40 @@ def main():
     folded = len(codes[0]) == 1023 and points == 16384
     length = 4096 if folded else points
 
-    codes = [np.conj(transform(256.0 * replica(chips, points, inputs, args.bpsk))) for chips in codes]
-    dwell_samples = [snapshot(raw[dwell], points) * (2047.0 / 4.0) for dwell in range(args.dwells)]
     n = np.arange(points)
+    # lane 1 turns the replica and the snapshot by half a bin more, which
+    # reverses the sign of the samples before the epoch
+    half_bin = np.exp(-1j * np.pi * n / points)
+    replicas = [256.0 * replica(chips, points, inputs, args.bpsk) for chips in codes]
+    codes = [(np.conj(transform(samples)), np.conj(transform(samples * half_bin))) for samples in replicas]
+    dwell_samples = [snapshot(raw[dwell], points) * (2047.0 / 4.0) for dwell in range(args.dwells)]
+
+    sets = []
+    for rotation in (0, 1):
+        phase = ((args.centre + rotation * step) * n / 2.0 ** 32) % 1.0
+        sets.append([transform(samples * np.exp(-2j * np.pi * phase)) for samples in dwell_samples])
+
+    def power(spectrum, code, shift):
+        product = clip(np.roll(spectrum, -shift) * code / 2.0 ** 15)
+        return np.abs(transform(np.conj(product))) ** 2 / 8.0
 
     grid = range(-args.span, args.span + 1)
     order = [m for m in grid if m % 2 == 0] + [m for m in grid if m % 2 != 0]
     maps = {}
-    for rotation in (0, 1):
-        bins = [m for m in order if (m - rotation) % 2 == 0]
-        if not bins:
-            continue
-        phase = ((args.centre + rotation * step) * n / 2.0 ** 32) % 1.0
-        spectra = [transform(samples * np.exp(-2j * np.pi * phase)) for samples in dwell_samples]
-        for m in bins:
-            shift = (m - rotation) // 2
-            cells = np.zeros(points)
-            for code in codes:
-                for dwell, spectrum in enumerate(spectra):
-                    product = clip(np.roll(spectrum, -shift) * code / 2.0 ** 15)
-                    power = np.abs(transform(np.conj(product))) ** 2 / 8.0
-                    if points == 16384 and dwell % 2 == 1:
-                        power = np.roll(power, points // 2)
-                    cells += power
-            if folded:
-                cells = cells.reshape(4, 4096).max(axis=0)
-            maps[m] = cells
+    for m in order:
+        parity = m % 2
+        cells = np.zeros(points)
+        for normal, turned in codes:
+            for dwell in range(args.dwells):
+                frame = power(sets[parity][dwell], normal, (m - parity) // 2)
+                if args.flip:
+                    frame = np.maximum(frame, power(sets[1 - parity][dwell], turned, (m + parity) // 2))
+                if points == 16384 and dwell % 2 == 1:
+                    frame = np.roll(frame, points // 2)
+                cells += frame
+        if folded:
+            cells = cells.reshape(4, 4096).max(axis=0)
+        maps[m] = cells
 
     profile = np.full(length, -1.0)
     doppler = np.zeros(length, dtype=int)
