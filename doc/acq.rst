@@ -882,6 +882,8 @@ lane and forward frames in each pass. With them, the tests change as follows:
   parities.
 * ``acq_accuracy`` searches with FLIP, with the same seeds, C/N0, span,
   snapshot count and pass rule.
+* Every test that checks T (``acq_cycles``, the unit tests' records and the
+  top-level ``acq_e1``) takes the new slot count and constant.
 * ``acq_refuse`` also resets the engine in an inverse frame of a FLIP search
   and then expects a whole search without FLIP, and gives a capture in the
   first cycle after the first inverse frame of a search starts.
