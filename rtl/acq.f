@@ -8,6 +8,7 @@ rtl/dm_acq_fft_twiddle.v
 rtl/dm_acq_fft.v
 rtl/dm_acq_twiddle.v
 rtl/dm_acq_resamp.v
+rtl/dm_acq_rotate.v
 rtl/dm_acq_snap.v
 rtl/dm_acq_code.v
 rtl/dm_acq_mul.v

@@ -17,6 +17,7 @@ module dm_acq #(
     input  [ 7:0] search_slot_b,
     input         search_two_codes,
     input         search_bpsk,
+    input         search_flip,
     input  [31:0] search_centre,
     input  [ 5:0] acq_half_span,
     input  [ 2:0] acq_dwells,
@@ -43,7 +44,7 @@ module dm_acq #(
   localparam FILL_WIDTH = LOG2_POINTS - 3;
   localparam SOURCE_LATENCY = 8;
   localparam SNAP_LATENCY = 7;
-  localparam CODE_LATENCY = 6;
+  localparam CODE_LATENCY = 8;
   localparam MUL_LATENCY = 6;
   localparam [1:0] KIND_INVERSE = 2'd3;
 
@@ -75,6 +76,8 @@ module dm_acq #(
   wire                   snap_start;
   wire [            2:0] snap_dwell;
   wire [           31:0] snap_rate;
+  wire                   snap_final;
+  wire                   snap_read_end;
   wire                   code_load;
   wire                   code_loaded;
   wire                   code_start;
@@ -83,10 +86,14 @@ module dm_acq #(
   wire [            2:0] mul_dwell;
   wire                   mul_code;
   wire [            6:0] mul_bin;
+  wire                   mul_pass;
   wire                   fft_sync;
   wire                   fft_out_sync;
+  wire [            1:0] fft_lane_sync;
   wire [           15:0] fft_out_re;
   wire [           15:0] fft_out_im;
+  wire [           15:0] fft_turned_re;
+  wire [           15:0] fft_turned_im;
   wire [            1:0] frame_kind;
   wire [            2:0] frame_dwell;
   wire                   frame_code;
@@ -118,6 +125,7 @@ module dm_acq #(
   wire                   refused_search;
   wire                   refused_two_codes;
   wire                   refused_bpsk;
+  wire                   refused_flip;
   wire [            7:0] refused_slot_a;
   wire [            7:0] refused_slot_b;
   wire [           63:0] refused_index;
@@ -128,6 +136,7 @@ module dm_acq #(
   wire [           31:0] result_cycles;
   wire                   run_two_codes;
   wire                   run_bpsk;
+  wire                   run_flip;
   wire [            7:0] run_slot_a;
   wire [            7:0] run_slot_b;
   wire [           63:0] run_index;
@@ -153,6 +162,7 @@ module dm_acq #(
       .search_slot_b         (search_slot_b),
       .search_two_codes      (search_two_codes),
       .search_bpsk           (search_bpsk),
+      .search_flip           (search_flip),
       .search_centre         (search_centre),
       .acq_half_span         (acq_half_span),
       .acq_dwells            (acq_dwells),
@@ -166,6 +176,8 @@ module dm_acq #(
       .snap_start            (snap_start),
       .snap_dwell            (snap_dwell),
       .snap_rate             (snap_rate),
+      .snap_final            (snap_final),
+      .snap_read_end         (snap_read_end),
       .code_load             (code_load),
       .code_loaded           (code_loaded),
       .code_start            (code_start),
@@ -174,6 +186,7 @@ module dm_acq #(
       .mul_dwell             (mul_dwell),
       .mul_code              (mul_code),
       .mul_bin               (mul_bin),
+      .mul_pass              (mul_pass),
       .fft_sync              (fft_sync),
       .fft_out_sync          (fft_out_sync),
       .frame_kind            (frame_kind),
@@ -198,6 +211,7 @@ module dm_acq #(
       .refused_search        (refused_search),
       .refused_two_codes     (refused_two_codes),
       .refused_bpsk          (refused_bpsk),
+      .refused_flip          (refused_flip),
       .refused_slot_a        (refused_slot_a),
       .refused_slot_b        (refused_slot_b),
       .refused_index         (refused_index),
@@ -208,6 +222,7 @@ module dm_acq #(
       .result_cycles         (result_cycles),
       .run_two_codes         (run_two_codes),
       .run_bpsk              (run_bpsk),
+      .run_flip              (run_flip),
       .run_slot_a            (run_slot_a),
       .run_slot_b            (run_slot_b),
       .run_index             (run_index),
@@ -226,11 +241,17 @@ module dm_acq #(
   wire        snap_out_valid;
   wire [15:0] snap_out_re;
   wire [15:0] snap_out_im;
+  wire [15:0] snap_turned_re;
+  wire [15:0] snap_turned_im;
   wire        code_out_valid;
   wire [15:0] code_out_re;
+  wire [15:0] code_turned_re;
+  wire [15:0] code_turned_im;
   wire        mul_out_valid;
   wire [15:0] mul_out_re;
   wire [15:0] mul_out_im;
+  wire [15:0] mul_turned_re;
+  wire [15:0] mul_turned_im;
 
   dm_acq_snap #(
       .POINTS(FFT_POINTS),
@@ -253,9 +274,13 @@ module dm_acq #(
       .read_start     (snap_start),
       .read_dwell     (snap_dwell),
       .read_rate      (snap_rate),
+      .read_final     (snap_final),
       .read_valid     (snap_out_valid),
       .read_re        (snap_out_re),
-      .read_im        (snap_out_im)
+      .read_im        (snap_out_im),
+      .read_turned_re (snap_turned_re),
+      .read_turned_im (snap_turned_im),
+      .read_end       (snap_read_end)
   );
 
   dm_acq_code #(
@@ -278,7 +303,9 @@ module dm_acq #(
       .gen_code     (code_sel),
       .bpsk         (run_bpsk),
       .out_valid    (code_out_valid),
-      .out_re       (code_out_re)
+      .out_re       (code_out_re),
+      .out_turned_re(code_turned_re),
+      .out_turned_im(code_turned_im)
   );
 
   dm_acq_mul #(
@@ -292,29 +319,42 @@ module dm_acq #(
       .sink_kind (frame_kind),
       .sink_dwell(frame_dwell),
       .sink_code (frame_code),
-      .sink_re   (fft_out_re),
-      .sink_im   (fft_out_im),
-      .src_start (mul_start),
-      .src_dwell (mul_dwell),
-      .src_code  (mul_code),
-      .src_bin   (mul_bin),
-      .out_valid (mul_out_valid),
-      .out_re    (mul_out_re),
-      .out_im    (mul_out_im),
-      .sink_done (sink_done)
+      .sink_re       (fft_out_re),
+      .sink_im       (fft_out_im),
+      .sink_turned_re(fft_turned_re),
+      .sink_turned_im(fft_turned_im),
+      .src_start     (mul_start),
+      .src_dwell     (mul_dwell),
+      .src_code      (mul_code),
+      .src_bin       (mul_bin),
+      .src_pass      (mul_pass),
+      .flip          (run_flip),
+      .out_valid     (mul_out_valid),
+      .out_re        (mul_out_re),
+      .out_im        (mul_out_im),
+      .out_turned_re (mul_turned_re),
+      .out_turned_im (mul_turned_im),
+      .sink_done     (sink_done)
   );
 
-  // transform, held still between searches; inverse frames come only from the
-  // spectrum multiplier
+  // two transform lanes, held still between searches; inverse frames come
+  // only from the spectrum multiplier
   wire [15:0] fft_in_re;
   wire [15:0] fft_in_im;
+  wire [15:0] fft_turned_in_re;
+  wire [15:0] fft_turned_in_im;
 
   assign fft_in_re = ({16{snap_out_valid}} & snap_out_re) | ({16{code_out_valid}} & code_out_re) |
       ({16{mul_out_valid}} & mul_out_re);
   assign fft_in_im = ({16{snap_out_valid}} & snap_out_im) | ({16{mul_out_valid}} & mul_out_im);
+  assign fft_turned_in_re = ({16{snap_out_valid}} & snap_turned_re) |
+      ({16{code_out_valid}} & code_turned_re) | ({16{mul_out_valid}} & mul_turned_re);
+  assign fft_turned_in_im = ({16{snap_out_valid}} & snap_turned_im) |
+      ({16{code_out_valid}} & code_turned_im) | ({16{mul_out_valid}} & mul_turned_im);
 
   dm_acq_fft #(
-      .POINTS(FFT_POINTS)
+      .POINTS(FFT_POINTS),
+      .LANES (2)
   ) u_fft (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -325,12 +365,16 @@ module dm_acq #(
       .fill_data     (fill_data),
       .s_sync        (fft_sync),
       .s_inverse     (mul_out_valid),
-      .s_re          (fft_in_re),
-      .s_im          (fft_in_im),
+      .s_re          ({fft_turned_in_re, fft_in_re}),
+      .s_im          ({fft_turned_in_im, fft_in_im}),
       .m_sync        (fft_out_sync),
-      .m_re          (fft_out_re),
-      .m_im          (fft_out_im)
+      .m_lane_sync   (fft_lane_sync),
+      .m_re          ({fft_turned_re, fft_out_re}),
+      .m_im          ({fft_turned_im, fft_out_im})
   );
+
+  // lane syncs are compared by the checker only
+  wire unused_lane_sync = ^fft_lane_sync;
 
   // noncoherent map, delay profile and peaks
   dm_acq_ncoh #(
@@ -341,6 +385,9 @@ module dm_acq #(
       .fft_sync           (fft_out_sync),
       .fft_re             (fft_out_re),
       .fft_im             (fft_out_im),
+      .fft_turned_re      (fft_turned_re),
+      .fft_turned_im      (fft_turned_im),
+      .flip               (run_flip),
       .frame_inverse      (frame_kind == KIND_INVERSE),
       .frame_first        (frame_first),
       .frame_last         (frame_last),
@@ -385,6 +432,7 @@ module dm_acq #(
       .search_refused     (refused_search),
       .search_two_codes   (refused_two_codes),
       .search_bpsk        (refused_bpsk),
+      .search_flip        (refused_flip),
       .search_slot_a      (refused_slot_a),
       .search_slot_b      (refused_slot_b),
       .search_index       (refused_index),
@@ -394,6 +442,7 @@ module dm_acq #(
       .result_valid       (result_valid),
       .run_two_codes      (run_two_codes),
       .run_bpsk           (run_bpsk),
+      .run_flip           (run_flip),
       .run_slot_a         (run_slot_a),
       .run_slot_b         (run_slot_b),
       .run_index          (run_index),

@@ -18,7 +18,9 @@ module dm_acq_code #(
     input         gen_code,
     input         bpsk,
     output        out_valid,
-    output [15:0] out_re
+    output [15:0] out_re,
+    output [15:0] out_turned_re,
+    output [15:0] out_turned_im
 );
 
   `include "dm_defs.vh"
@@ -207,7 +209,7 @@ module dm_acq_code #(
   end
 
   // value of the interval: n_a inputs on this half chip, the rest on the next
-  reg            pipe_valid_reg[1:4];
+  reg            pipe_valid_reg[1:6];
   reg            pipe_long_reg [1:3];
   reg            pipe_cross_reg[1:3];
   reg            sign_a_reg    [1:3];
@@ -217,6 +219,8 @@ module dm_acq_code #(
   reg     [25:0] product_reg;
   reg     [ 5:0] value_reg;
   reg     [15:0] out_re_reg;
+  reg     [15:0] late_re_reg     [1:2];
+  reg     [ 9:0] angle_reg;
   reg            out_valid_reg;
   wire    [ 4:0] samples;
   wire    [ 4:0] first_part;
@@ -227,12 +231,12 @@ module dm_acq_code #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (i = 1; i <= 4; i = i + 1) pipe_valid_reg[i] <= 1'b0;
+      for (i = 1; i <= 6; i = i + 1) pipe_valid_reg[i] <= 1'b0;
       out_valid_reg <= 1'b0;
     end else begin
       pipe_valid_reg[1] <= active_reg;
-      for (i = 2; i <= 4; i = i + 1) pipe_valid_reg[i] <= pipe_valid_reg[i-1];
-      out_valid_reg <= pipe_valid_reg[4];
+      for (i = 2; i <= 6; i = i + 1) pipe_valid_reg[i] <= pipe_valid_reg[i-1];
+      out_valid_reg <= pipe_valid_reg[6];
     end
   end
 
@@ -252,7 +256,25 @@ module dm_acq_code #(
     product_reg  <= distance_reg * CEIL_FACTOR;
     value_reg    <= term_a + term_b;
     out_re_reg   <= {{2{value_reg[5]}}, value_reg, 8'd0};
+    late_re_reg[1] <= out_re_reg;
+    late_re_reg[2] <= late_re_reg[1];
+    angle_reg      <= {1'b0, count_reg[LOG2_POINTS-1:LOG2_POINTS-9]};
   end
+
+  // lane 1 replica, turned by half a bin over the dwell: the angle of
+  // sample n is taken one cycle after its count and meets r(n) three cycles
+  // later
+  dm_acq_rotate #(
+      .DATA_DELAY(0),
+      .SHIFT     (3)
+  ) u_rotate (
+      .clk   (clk),
+      .angle (angle_reg),
+      .x     (value_reg),
+      .y     (6'd0),
+      .out_re(out_turned_re),
+      .out_im(out_turned_im)
+  );
 
   wire unused_product = ^{product_reg[25], product_reg[19:0]};
 
@@ -398,6 +420,6 @@ module dm_acq_code #(
   assign m_code_valid = valid_reg;
   assign m_code_addr  = addr_reg;
   assign out_valid    = out_valid_reg;
-  assign out_re       = out_re_reg;
+  assign out_re       = late_re_reg[2];
 
 endmodule

@@ -14,6 +14,7 @@ module dm_acq_ctrl #(
     input  [ 7:0] search_slot_b,
     input         search_two_codes,
     input         search_bpsk,
+    input         search_flip,
     input  [31:0] search_centre,
     input  [ 5:0] acq_half_span,
     input  [ 2:0] acq_dwells,
@@ -27,6 +28,8 @@ module dm_acq_ctrl #(
     output        snap_start,
     output [ 2:0] snap_dwell,
     output [31:0] snap_rate,
+    output        snap_final,
+    input         snap_read_end,
     output        code_load,
     input         code_loaded,
     output        code_start,
@@ -35,6 +38,7 @@ module dm_acq_ctrl #(
     output [ 2:0] mul_dwell,
     output        mul_code,
     output [ 6:0] mul_bin,
+    output        mul_pass,
     output        fft_sync,
     input         fft_out_sync,
     output [ 1:0] frame_kind,
@@ -59,6 +63,7 @@ module dm_acq_ctrl #(
     output        refused_search,
     output        refused_two_codes,
     output        refused_bpsk,
+    output        refused_flip,
     output [ 7:0] refused_slot_a,
     output [ 7:0] refused_slot_b,
     output [63:0] refused_index,
@@ -69,6 +74,7 @@ module dm_acq_ctrl #(
     output [31:0] result_cycles,
     output        run_two_codes,
     output        run_bpsk,
+    output        run_flip,
     output [ 7:0] run_slot_a,
     output [ 7:0] run_slot_b,
     output [63:0] run_index,
@@ -87,7 +93,6 @@ module dm_acq_ctrl #(
 
   localparam LOG2_POINTS = $clog2(POINTS);
   localparam [LOG2_POINTS-1:0] SLOT_START = {LOG2_POINTS{1'b0}};
-  localparam [31:0] HALF_BIN_RATE = 32'd1 << (31 - LOG2_POINTS);
   localparam FOUR_MS_DWELL = (POINTS == 16384);
   localparam [2:0] MAX_DWELLS = DWELLS;
   localparam [7:0] SLOT_LIMIT = `DM_E1_SLOTS + `DM_GPS_SLOTS;
@@ -127,6 +132,7 @@ module dm_acq_ctrl #(
   reg  [ 7:0] cmd_slot_b_reg     [0:1];
   reg         cmd_two_reg        [0:1];
   reg         cmd_bpsk_reg       [0:1];
+  reg         cmd_flip_reg       [0:1];
   reg  [31:0] cmd_centre_reg     [0:1];
   reg  [ 5:0] cmd_span_reg       [0:1];
   reg  [ 2:0] cmd_dwells_reg     [0:1];
@@ -173,6 +179,7 @@ module dm_acq_ctrl #(
       cmd_slot_b_reg[0] <= search_slot_b;
       cmd_two_reg[0]    <= search_two_codes;
       cmd_bpsk_reg[0]   <= search_bpsk;
+      cmd_flip_reg[0]   <= search_flip;
       cmd_centre_reg[0] <= search_centre;
       cmd_span_reg[0]   <= acq_half_span;
       cmd_dwells_reg[0] <= acq_dwells;
@@ -181,6 +188,7 @@ module dm_acq_ctrl #(
     cmd_slot_b_reg[1] <= cmd_slot_b_reg[0];
     cmd_two_reg[1] <= cmd_two_reg[0];
     cmd_bpsk_reg[1] <= cmd_bpsk_reg[0];
+    cmd_flip_reg[1] <= cmd_flip_reg[0];
     cmd_centre_reg[1] <= cmd_centre_reg[0];
     cmd_span_reg[1] <= cmd_span_reg[0];
     cmd_dwells_reg[1] <= cmd_dwells_reg[0];
@@ -261,6 +269,7 @@ module dm_acq_ctrl #(
   // search settings
   reg        run_two_reg;
   reg        run_bpsk_reg;
+  reg        run_flip_reg;
   reg        run_short_reg;
   reg [ 7:0] run_slot_a_reg;
   reg [ 7:0] run_slot_b_reg;
@@ -301,10 +310,12 @@ module dm_acq_ctrl #(
   reg snap_start_reg;
   reg [2:0] snap_dwell_reg;
   reg [31:0] snap_rate_reg;
+  reg snap_final_reg;
   reg mul_start_reg;
   reg [2:0] mul_dwell_reg;
   reg mul_code_reg;
   reg [6:0] mul_bin_reg;
+  reg mul_pass_reg;
   reg peak_start_reg;
   reg result_valid_reg;
   reg search_done_reg;
@@ -331,6 +342,7 @@ module dm_acq_ctrl #(
       seq_reg          <= SEQ_IDLE;
       search_busy_reg  <= 1'b0;
       lock_reg         <= 1'b0;
+      run_flip_reg     <= 1'b0;
       slot_count_reg   <= {LOG2_POINTS{1'b0}};
       step_reg         <= STEP_CODE;
       pass_reg         <= 1'b0;
@@ -361,6 +373,10 @@ module dm_acq_ctrl #(
       if (seq_reg == SEQ_STREAM) begin
         slot_count_reg <= slot_count_reg + 1'b1;
       end
+      // the snapshot is free from the cycle after its last read
+      if (snap_read_end) begin
+        lock_reg <= 1'b0;
+      end
 
       case (seq_reg)
         SEQ_IDLE: begin
@@ -368,6 +384,7 @@ module dm_acq_ctrl #(
             seq_reg         <= SEQ_LOAD;
             search_busy_reg <= 1'b1;
             lock_reg        <= 1'b1;
+            run_flip_reg    <= cmd_flip_reg[1];
             code_load_reg   <= 1'b1;
             cycles_reg      <= 32'd3;
           end
@@ -404,13 +421,14 @@ module dm_acq_ctrl #(
               STEP_FORWARD: begin
                 snap_start_reg <= 1'b1;
                 snap_dwell_reg <= dwell_reg;
-                snap_rate_reg  <= run_centre_reg + (pass_reg ? HALF_BIN_RATE : 32'd0);
+                snap_rate_reg  <= run_centre_reg;
+                snap_final_reg <= last_dwell;
                 push_reg       <= 1'b1;
                 push_entry_reg <= {KIND_FORWARD, dwell_reg, 1'b0, 5'd0, 8'd0};
                 if (last_dwell) begin
                   dwell_reg   <= 3'd0;
-                  bin_reg     <= pass_reg ? first_bin_pass1 : first_bin_pass0;
-                  bin_end_reg <= pass_reg ? -first_bin_pass1 : -first_bin_pass0;
+                  bin_reg     <= first_bin_pass0;
+                  bin_end_reg <= -first_bin_pass0;
                   if (gap_slots == 3'd0) begin
                     step_reg <= STEP_INVERSE;
                   end else begin
@@ -432,6 +450,7 @@ module dm_acq_ctrl #(
                 mul_dwell_reg <= dwell_reg;
                 mul_code_reg <= code_index_reg;
                 mul_bin_reg <= rotation[6:0];
+                mul_pass_reg <= pass_reg;
                 push_reg <= 1'b1;
                 push_entry_reg <= {
                   KIND_INVERSE,
@@ -444,9 +463,6 @@ module dm_acq_ctrl #(
                   !pass_reg && (bin_reg == first_bin_pass0),
                   bin_reg
                 };
-                if (final_pass) begin
-                  lock_reg <= 1'b0;
-                end
                 if (!last_dwell) begin
                   dwell_reg <= dwell_reg + 1'b1;
                 end else begin
@@ -458,8 +474,9 @@ module dm_acq_ctrl #(
                     if (!last_bin) begin
                       bin_reg <= bin_reg + 8'sd2;
                     end else if (!final_pass) begin
-                      pass_reg <= 1'b1;
-                      step_reg <= STEP_FORWARD;
+                      pass_reg    <= 1'b1;
+                      bin_reg     <= first_bin_pass1;
+                      bin_end_reg <= -first_bin_pass1;
                     end else begin
                       seq_reg <= SEQ_DRAIN;
                     end
@@ -485,6 +502,7 @@ module dm_acq_ctrl #(
           if (result_sent) begin
             seq_reg         <= SEQ_IDLE;
             search_busy_reg <= 1'b0;
+            run_flip_reg    <= 1'b0;
             search_done_reg <= 1'b1;
           end
         end
@@ -542,6 +560,7 @@ module dm_acq_ctrl #(
   assign snap_start             = snap_start_reg;
   assign snap_dwell             = snap_dwell_reg;
   assign snap_rate              = snap_rate_reg;
+  assign snap_final             = snap_final_reg;
   assign code_load              = code_load_reg;
   assign code_start             = code_start_reg;
   assign code_sel               = code_sel_reg;
@@ -549,6 +568,7 @@ module dm_acq_ctrl #(
   assign mul_dwell              = mul_dwell_reg;
   assign mul_code               = mul_code_reg;
   assign mul_bin                = mul_bin_reg;
+  assign mul_pass               = mul_pass_reg;
   assign frame_kind             = head[18:17];
   assign frame_dwell            = head[16:14];
   assign frame_code             = head[13];
@@ -567,6 +587,7 @@ module dm_acq_ctrl #(
   assign refused_search         = search_refuse;
   assign refused_two_codes      = cmd_two_reg[1];
   assign refused_bpsk           = cmd_bpsk_reg[1];
+  assign refused_flip           = cmd_flip_reg[1];
   assign refused_slot_a         = cmd_slot_a_reg[1];
   assign refused_slot_b         = cmd_slot_b_reg[1];
   assign refused_index          = snapshot_index_reg;
@@ -577,6 +598,7 @@ module dm_acq_ctrl #(
   assign result_cycles          = cycles_reg + 32'd2;
   assign run_two_codes          = run_two_reg;
   assign run_bpsk               = run_bpsk_reg;
+  assign run_flip               = run_flip_reg;
   assign run_slot_a             = run_slot_a_reg;
   assign run_slot_b             = run_slot_b_reg;
   assign run_index              = run_index_reg;

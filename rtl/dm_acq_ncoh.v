@@ -6,6 +6,9 @@ module dm_acq_ncoh #(
     input                       fft_sync,
     input  [              15:0] fft_re,
     input  [              15:0] fft_im,
+    input  [              15:0] fft_turned_re,
+    input  [              15:0] fft_turned_im,
+    input                       flip,
     input                       frame_inverse,
     input                       frame_first,
     input                       frame_last,
@@ -40,14 +43,14 @@ module dm_acq_ncoh #(
   reg       taken_inverse_reg;
   reg [5:0] taken_flags_reg;
   reg [7:0] taken_bin_reg;
-  reg [2:0] sync_reg;
+  reg [3:0] sync_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sync_reg          <= 3'd0;
+      sync_reg          <= 4'd0;
       taken_inverse_reg <= 1'b0;
     end else begin
-      sync_reg <= {sync_reg[1:0], fft_sync};
+      sync_reg <= {sync_reg[2:0], fft_sync};
       if (fft_sync) begin
         taken_inverse_reg <= frame_inverse;
       end
@@ -65,33 +68,57 @@ module dm_acq_ncoh #(
 
   wire              unused_flag = taken_flags_reg[0];
 
-  // |y|^2 / 8
+  // |y|^2 / 8 in each lane
   // Each square is taken as y times its upper byte and y times its lower
   // byte, and the four products are added in the next stage, so no stage
   // holds a whole 16 by 16 multiply.
-  reg        [15:0] y_re_reg;
-  reg        [15:0] y_im_reg;
-  reg signed [23:0] re_upper_reg;
-  reg signed [24:0] re_lower_reg;
-  reg signed [23:0] im_upper_reg;
-  reg signed [24:0] im_lower_reg;
-  reg        [31:0] power_reg;
-  wire       [33:0] power_sum;
+  wire [31:0] lane_power[0:1];
+  reg         flip_reg;
+  reg  [31:0] power_reg;
 
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      reg        [15:0] y_re_reg;
+      reg        [15:0] y_im_reg;
+      reg signed [23:0] re_upper_reg;
+      reg signed [24:0] re_lower_reg;
+      reg signed [23:0] im_upper_reg;
+      reg signed [24:0] im_lower_reg;
+      reg        [31:0] square_reg;
+      wire       [33:0] power_sum;
+
+      always @(posedge clk) begin
+        y_re_reg     <= (lane == 0) ? fft_re : fft_turned_re;
+        y_im_reg     <= (lane == 0) ? fft_im : fft_turned_im;
+        re_upper_reg <= $signed(y_re_reg) * $signed(y_re_reg[15:8]);
+        re_lower_reg <= $signed(y_re_reg) * $signed({1'b0, y_re_reg[7:0]});
+        im_upper_reg <= $signed(y_im_reg) * $signed(y_im_reg[15:8]);
+        im_lower_reg <= $signed(y_im_reg) * $signed({1'b0, y_im_reg[7:0]});
+        square_reg   <= {3'd0, power_sum[31:3]};
+      end
+
+      assign power_sum = {{2{re_upper_reg[23]}}, re_upper_reg, 8'd0} +
+          {{9{re_lower_reg[24]}}, re_lower_reg} + {{2{im_upper_reg[23]}}, im_upper_reg, 8'd0} +
+          {{9{im_lower_reg[24]}}, im_lower_reg};
+      wire unused_power = ^{power_sum[33:32], power_sum[2:0]};
+
+      assign lane_power[lane] = square_reg;
+    end
+  endgenerate
+
+  // the frame keeps lane 0's power, or with FLIP the larger of the two
   always @(posedge clk) begin
-    y_re_reg     <= fft_re;
-    y_im_reg     <= fft_im;
-    re_upper_reg <= $signed(y_re_reg) * $signed(y_re_reg[15:8]);
-    re_lower_reg <= $signed(y_re_reg) * $signed({1'b0, y_re_reg[7:0]});
-    im_upper_reg <= $signed(y_im_reg) * $signed(y_im_reg[15:8]);
-    im_lower_reg <= $signed(y_im_reg) * $signed({1'b0, y_im_reg[7:0]});
-    power_reg    <= {3'd0, power_sum[31:3]};
+    if (!rst_n) begin
+      flip_reg <= 1'b0;
+    end else begin
+      flip_reg <= flip;
+    end
   end
 
-  assign power_sum = {{2{re_upper_reg[23]}}, re_upper_reg, 8'd0} +
-      {{9{re_lower_reg[24]}}, re_lower_reg} + {{2{im_upper_reg[23]}}, im_upper_reg, 8'd0} +
-      {{9{im_lower_reg[24]}}, im_lower_reg};
-  wire                   unused_power = ^{power_sum[33:32], power_sum[2:0]};
+  always @(posedge clk) begin
+    power_reg <= (flip_reg && (lane_power[1] > lane_power[0])) ? lane_power[1] : lane_power[0];
+  end
 
   // position of the power sample in the frame
   reg                    active_reg;
@@ -105,8 +132,8 @@ module dm_acq_ncoh #(
   wire [LOG2_POINTS-1:0] pos;
   wire                   sample_valid;
 
-  assign pos          = sync_reg[2] ? {LOG2_POINTS{1'b0}} : pos_reg + 1'b1;
-  assign sample_valid = sync_reg[2] || (active_reg && pos != {LOG2_POINTS{1'b0}});
+  assign pos          = sync_reg[3] ? {LOG2_POINTS{1'b0}} : pos_reg + 1'b1;
+  assign sample_valid = sync_reg[3] || (active_reg && pos != {LOG2_POINTS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -114,7 +141,7 @@ module dm_acq_ncoh #(
       pos_reg    <= {LOG2_POINTS{1'b0}};
     end else begin
       pos_reg <= pos;
-      if (sync_reg[2]) begin
+      if (sync_reg[3]) begin
         active_reg <= taken_inverse_reg;
       end else if (pos == LAST_SAMPLE) begin
         active_reg <= 1'b0;
@@ -123,7 +150,7 @@ module dm_acq_ncoh #(
   end
 
   always @(posedge clk) begin
-    if (sync_reg[2]) begin
+    if (sync_reg[3]) begin
       {first_reg, last_reg, odd_reg, fold_reg, profile_first_reg} <= taken_flags_reg[5:1];
       bin_reg <= taken_bin_reg;
     end
@@ -132,7 +159,7 @@ module dm_acq_ncoh #(
   // even positions read the map word, odd positions complete the pair. The
   // frame's flags reach their registers one sample late, so position 0
   // takes them straight from the sync.
-  wire sample_live = sample_valid && (sync_reg[2] ? taken_inverse_reg : active_reg);
+  wire sample_live = sample_valid && (sync_reg[3] ? taken_inverse_reg : active_reg);
   wire even = !pos[0];
   wire [WORD_WIDTH-1:0] word = bit_reverse(pos[LOG2_POINTS-1:1]);
   reg [31:0] hold_reg;
@@ -199,7 +226,7 @@ module dm_acq_ncoh #(
     s_bin_reg           <= p_bin_reg;
   end
 
-  assign map_read  = sample_live && even && !(sync_reg[2] ? taken_flags_reg[5] : first_reg);
+  assign map_read  = sample_live && even && !(sync_reg[3] ? taken_flags_reg[5] : first_reg);
   assign map_write = s_valid_reg && !s_last_reg;
   assign map_addr  = map_write ? s_word_reg : word;
 

@@ -8,6 +8,7 @@ module dm_acq_rec (
     input         search_refused,
     input         search_two_codes,
     input         search_bpsk,
+    input         search_flip,
     input  [ 7:0] search_slot_a,
     input  [ 7:0] search_slot_b,
     input  [63:0] search_index,
@@ -17,6 +18,7 @@ module dm_acq_rec (
     input         result_valid,
     input         run_two_codes,
     input         run_bpsk,
+    input         run_flip,
     input  [ 7:0] run_slot_a,
     input  [ 7:0] run_slot_b,
     input  [63:0] run_index,
@@ -52,6 +54,7 @@ module dm_acq_rec (
   reg         late_q_reg    [0:DEPTH-1];
   reg         two_q_reg     [0:DEPTH-1];
   reg         bpsk_q_reg    [0:DEPTH-1];
+  reg         flip_q_reg    [0:DEPTH-1];
   reg  [ 7:0] slot_a_q_reg  [0:DEPTH-1];
   reg  [ 7:0] slot_b_q_reg  [0:DEPTH-1];
   reg  [63:0] index_q_reg   [0:DEPTH-1];
@@ -90,6 +93,7 @@ module dm_acq_rec (
       late_q_reg[write_ptr_reg]    <= 1'b0;
       two_q_reg[write_ptr_reg]     <= search_two_codes;
       bpsk_q_reg[write_ptr_reg]    <= search_bpsk;
+      flip_q_reg[write_ptr_reg]    <= search_flip;
       slot_a_q_reg[write_ptr_reg]  <= search_slot_a;
       slot_b_q_reg[write_ptr_reg]  <= search_slot_b;
       index_q_reg[write_ptr_reg]   <= search_index;
@@ -102,6 +106,7 @@ module dm_acq_rec (
       late_q_reg[capture_slot]    <= capture_late;
       two_q_reg[capture_slot]     <= 1'b0;
       bpsk_q_reg[capture_slot]    <= 1'b0;
+      flip_q_reg[capture_slot]    <= 1'b0;
       slot_a_q_reg[capture_slot]  <= 8'd0;
       slot_b_q_reg[capture_slot]  <= 8'd0;
       index_q_reg[capture_slot]   <= capture_index;
@@ -134,6 +139,7 @@ module dm_acq_rec (
   reg        result_pending_reg;
   reg        result_two_reg;
   reg        result_bpsk_reg;
+  reg        result_flip_reg;
   reg [ 7:0] result_slot_a_reg;
   reg [ 7:0] result_slot_b_reg;
   reg [63:0] result_index_reg;
@@ -153,6 +159,7 @@ module dm_acq_rec (
     if (result_valid) begin
       result_two_reg          <= run_two_codes;
       result_bpsk_reg         <= run_bpsk;
+      result_flip_reg         <= run_flip;
       result_slot_a_reg       <= run_slot_a;
       result_slot_b_reg       <= run_slot_b;
       result_index_reg        <= run_index;
@@ -197,9 +204,11 @@ module dm_acq_rec (
       flags[`DM_ACQ_FLAG_TWO_CODES] = two_q_reg[read_ptr_reg];
       flags[`DM_ACQ_FLAG_BPSK]      = bpsk_q_reg[read_ptr_reg];
       flags[`DM_ACQ_FLAG_CAPTURE]   = capture_q_reg[read_ptr_reg];
+      flags[`DM_ACQ_FLAG_FLIP]      = flip_q_reg[read_ptr_reg];
     end else begin
       flags[`DM_ACQ_FLAG_TWO_CODES] = result_two_reg;
       flags[`DM_ACQ_FLAG_BPSK]      = result_bpsk_reg;
+      flags[`DM_ACQ_FLAG_FLIP]      = result_flip_reg;
     end
   end
 

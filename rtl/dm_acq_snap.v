@@ -19,9 +19,13 @@ module dm_acq_snap #(
     input         read_start,
     input  [ 2:0] read_dwell,
     input  [31:0] read_rate,
+    input         read_final,
     output        read_valid,
     output [15:0] read_re,
-    output [15:0] read_im
+    output [15:0] read_im,
+    output [15:0] read_turned_re,
+    output [15:0] read_turned_im,
+    output        read_end
 );
 
   localparam LOG2_POINTS = $clog2(POINTS);
@@ -29,6 +33,7 @@ module dm_acq_snap #(
   localparam ADDR_WIDTH = $clog2(DEPTH);
   localparam [31:0] STAGGER = 32'd337500;
   localparam [LOG2_POINTS-1:0] LAST_SAMPLE = {LOG2_POINTS{1'b1}};
+  localparam [31:0] HALF_BIN_RATE = 32'd1 << (31 - LOG2_POINTS);
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_WAIT = 2'd1;
@@ -189,36 +194,18 @@ module dm_acq_snap #(
       .out_q    (resamp_q)
   );
 
-  // snapshot read with prerotation
-  reg                           read_active_reg;
-  reg         [LOG2_POINTS-1:0] read_count_reg;
-  reg         [            2:0] read_dwell_reg;
-  reg         [           31:0] rate_reg;
-  reg         [           31:0] phase_reg;
-  reg                           read_pipe_reg   [1:5];
-  reg         [            9:0] angle_reg;
-  reg         [           10:0] sine_a_reg;
-  reg         [           10:0] sine_b_reg;
-  reg         [            1:0] quadrant_reg;
-  wire        [           10:0] sine_a;
-  wire        [           10:0] sine_b;
-  reg signed  [           11:0] cos_reg;
-  reg signed  [           11:0] sin_reg;
-  reg signed  [            5:0] x_reg           [2:3];
-  reg signed  [            5:0] y_reg           [2:3];
-  reg signed  [           17:0] xc_reg;
-  reg signed  [           17:0] ys_reg;
-  reg signed  [           17:0] yc_reg;
-  reg signed  [           17:0] xs_reg;
-  reg signed  [           18:0] rot_re_reg;
-  reg signed  [           18:0] rot_im_reg;
-  wire signed [           18:0] scaled_re;
-  wire signed [           18:0] scaled_im;
-  reg         [           15:0] out_re_reg;
-  reg         [           15:0] out_im_reg;
-  reg                           out_valid_reg;
-
-  wire                          read_go;
+  // snapshot read with the two prerotations, half a bin apart
+  reg                    read_active_reg;
+  reg  [LOG2_POINTS-1:0] read_count_reg;
+  reg  [            2:0] read_dwell_reg;
+  reg                    read_final_reg;
+  reg  [           31:0] rate_reg;
+  reg  [           31:0] turned_rate_reg;
+  reg  [           31:0] phase_reg;
+  reg  [           31:0] turned_phase_reg;
+  reg                    read_pipe_reg    [1:5];
+  reg                    out_valid_reg;
+  wire                   read_go;
 
   dm_acq_pulse_delay #(
       .LENGTH(DELAY)
@@ -260,66 +247,41 @@ module dm_acq_snap #(
 
   always @(posedge clk) begin
     if (read_go) begin
-      read_dwell_reg <= read_dwell;
-      rate_reg       <= read_rate;
-      phase_reg      <= 32'd0;
+      read_dwell_reg   <= read_dwell;
+      read_final_reg   <= read_final;
+      rate_reg         <= read_rate;
+      turned_rate_reg  <= read_rate + HALF_BIN_RATE;
+      phase_reg        <= 32'd0;
+      turned_phase_reg <= 32'd0;
     end else if (read_active_reg) begin
-      phase_reg <= phase_reg + rate_reg;
+      phase_reg        <= phase_reg + rate_reg;
+      turned_phase_reg <= turned_phase_reg + turned_rate_reg;
     end
   end
 
-  // RAM data and angle, sine table, quadrant, products, sums
-  always @(posedge clk) begin
-    angle_reg    <= phase_reg[31:22];
-    sine_a_reg   <= sine_a;
-    sine_b_reg   <= sine_b;
-    quadrant_reg <= angle_reg[9:8];
-    x_reg[2]     <= ram_rdata[11:6];
-    y_reg[2]     <= ram_rdata[5:0];
-    x_reg[3]     <= x_reg[2];
-    y_reg[3]     <= y_reg[2];
-    case (quadrant_reg)
-      2'd0: begin
-        cos_reg <= {1'b0, sine_b_reg};
-        sin_reg <= {1'b0, sine_a_reg};
-      end
-      2'd1: begin
-        cos_reg <= -{1'b0, sine_a_reg};
-        sin_reg <= {1'b0, sine_b_reg};
-      end
-      2'd2: begin
-        cos_reg <= -{1'b0, sine_b_reg};
-        sin_reg <= -{1'b0, sine_a_reg};
-      end
-      default: begin
-        cos_reg <= {1'b0, sine_a_reg};
-        sin_reg <= -{1'b0, sine_b_reg};
-      end
-    endcase
-    xc_reg     <= x_reg[3] * cos_reg;
-    ys_reg     <= y_reg[3] * sin_reg;
-    yc_reg     <= y_reg[3] * cos_reg;
-    xs_reg     <= x_reg[3] * sin_reg;
-    rot_re_reg <= xc_reg + ys_reg;
-    rot_im_reg <= yc_reg - xs_reg;
-    out_re_reg <= scaled_re[15:0];
-    out_im_reg <= scaled_im[15:0];
-  end
-
-  dm_acq_sine_rom u_sine_a (
-      .index(angle_reg[7:0]),
-      .sine (sine_a)
+  dm_acq_rotate #(
+      .DATA_DELAY(2),
+      .SHIFT     (2)
+  ) u_rotate (
+      .clk   (clk),
+      .angle (phase_reg[31:22]),
+      .x     (ram_rdata[11:6]),
+      .y     (ram_rdata[5:0]),
+      .out_re(read_re),
+      .out_im(read_im)
   );
 
-  dm_acq_sine_rom u_sine_b (
-      .index(~angle_reg[7:0]),
-      .sine (sine_b)
+  dm_acq_rotate #(
+      .DATA_DELAY(2),
+      .SHIFT     (2)
+  ) u_rotate_turned (
+      .clk   (clk),
+      .angle (turned_phase_reg[31:22]),
+      .x     (ram_rdata[11:6]),
+      .y     (ram_rdata[5:0]),
+      .out_re(read_turned_re),
+      .out_im(read_turned_im)
   );
-
-  // divide by four, round half away from zero
-  assign scaled_re = (rot_re_reg + (rot_re_reg[18] ? 19'sd1 : 19'sd2)) >>> 2;
-  assign scaled_im = (rot_im_reg + (rot_im_reg[18] ? 19'sd1 : 19'sd2)) >>> 2;
-  wire unused_scaled = ^{scaled_re[18:16], scaled_im[18:16]};
 
   // single port: capture writes and search reads never overlap
   assign write_addr_wide = ({{ADDR_WIDTH{1'b0}}, dwell_reg} << LOG2_POINTS) +
@@ -352,7 +314,6 @@ module dm_acq_snap #(
   assign snapshot_valid  = valid_reg;
   assign snapshot_dwells = valid_dwells_reg;
   assign read_valid      = out_valid_reg;
-  assign read_re         = out_re_reg;
-  assign read_im         = out_im_reg;
+  assign read_end        = read_active_reg && read_final_reg && (read_count_reg == LAST_SAMPLE);
 
 endmodule

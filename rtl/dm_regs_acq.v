@@ -25,6 +25,7 @@ module dm_regs_acq (
     output [ 7:0] search_slot_b,
     output        search_two_codes,
     output        search_bpsk,
+    output        search_flip,
     output [31:0] search_centre,
     output [63:0] acq_cmd_index,
     output [ 5:0] acq_half_span,
@@ -116,7 +117,7 @@ module dm_regs_acq (
   reg [63:0] acq_cmd_index_reg;
   reg [63:0] capture_index_reg;
   reg [DWELL_W-1:0] capture_dwells_reg;
-  reg [17:0] search_reg;
+  reg [18:0] search_reg;
   reg [31:0] centre_reg;
   reg acq_capture_done_reg;
   reg acq_search_done_reg;
@@ -175,7 +176,7 @@ module dm_regs_acq (
       search_start_reg <= 1'b0;
       capture_index_reg <= 64'd0;
       capture_dwells_reg <= DWELLS_RESET;
-      search_reg <= 18'd0;
+      search_reg <= 19'd0;
       centre_reg <= 32'd0;
       acq_capture_done_reg <= 1'b0;
       acq_search_done_reg <= 1'b0;
@@ -194,7 +195,7 @@ module dm_regs_acq (
         capture_dwells_reg <= reg_wr_data[DWELL_W-1:0];
       end
       if (write_to(wr_acq, wr_offset, OFF_ACQ_SEARCH)) begin
-        search_reg <= reg_wr_data[17:0];
+        search_reg <= reg_wr_data[18:0];
       end
       if (write_to(wr_acq, wr_offset, OFF_ACQ_CENTRE)) begin
         centre_reg <= reg_wr_data;
@@ -238,7 +239,7 @@ module dm_regs_acq (
       OFF_ACQ_CAPTURE_LO: acq_data = capture_index_reg[31:0];
       OFF_ACQ_CAPTURE_HI: acq_data = capture_index_reg[63:32];
       OFF_ACQ_CAPTURE_DWELLS: acq_data[DWELL_W-1:0] = capture_dwells_reg;
-      OFF_ACQ_SEARCH: acq_data[17:0] = search_reg;
+      OFF_ACQ_SEARCH: acq_data[18:0] = search_reg;
       OFF_ACQ_CENTRE: acq_data = centre_reg;
       OFF_ACQ_SPAN: acq_data[SPAN_W-1:0] = span_shadow_reg;
       OFF_ACQ_DWELLS: acq_data[DWELL_W-1:0] = dwells_shadow_reg;
@@ -262,6 +263,7 @@ module dm_regs_acq (
   assign search_slot_b = search_reg[15:8];
   assign search_two_codes = search_reg[16];
   assign search_bpsk = search_reg[17];
+  assign search_flip = search_reg[18];
   assign search_centre = centre_reg;
   assign acq_cmd_index = acq_cmd_index_reg;
   assign acq_half_span = span_act_reg;

@@ -203,6 +203,7 @@ module dm_top #(
   wire [            7:0] search_slot_b;
   wire                   search_two_codes;
   wire                   search_bpsk;
+  wire                   search_flip;
   wire [           31:0] search_centre;
   wire [           63:0] acq_cmd_index;
   wire [            5:0] acq_half_span;
@@ -710,6 +711,7 @@ module dm_top #(
       .search_slot_b   (search_slot_b),
       .search_two_codes(search_two_codes),
       .search_bpsk     (search_bpsk),
+      .search_flip     (search_flip),
       .search_centre   (search_centre),
       .acq_cmd_index   (acq_cmd_index),
       .acq_half_span   (acq_half_span),
@@ -930,6 +932,7 @@ module dm_top #(
       .search_slot_b       (search_slot_b),
       .search_two_codes    (search_two_codes),
       .search_bpsk         (search_bpsk),
+      .search_flip         (search_flip),
       .search_centre       (search_centre),
       .acq_cmd_index       (acq_cmd_index),
       .acq_half_span       (acq_half_span),
