@@ -23,13 +23,20 @@ module dm_acq_checker #(
     input logic              source_code,
     input logic              source_snapshot,
     input logic              source_multiply,
+    input logic              flip,
+    input logic [      31:0] turned_input,
+    input logic [       1:0] lane_sync,
+    input logic              snapshot_end,
+    input logic              code_load,
+    input logic [       1:0] buffer_read,
+    input logic [       1:0] buffer_write,
     input logic              descriptor_push,
     input logic              descriptor_pop,
     input logic [       2:0] outstanding,
     input logic              sink_done,
     input logic              frame_done,
-    input logic [DWELLS-1:0] spectrum_write,
-    input logic [DWELLS-1:0] spectrum_read,
+    input logic [2*DWELLS-1:0] spectrum_write,
+    input logic [2*DWELLS-1:0] spectrum_read,
     input logic [       1:0] code_write,
     input logic [       1:0] code_read,
     input logic              map_read,
@@ -112,6 +119,60 @@ module dm_acq_checker #(
 
   lock_within_search :
   assert property (@(posedge clk) disable iff (!rst_n) snapshot_lock |-> search_busy);
+
+  // the snapshot is released in the cycle after the last read of the last
+  // forward frame, and not before
+  snapshot_read_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_read |-> snapshot_lock);
+
+  snapshot_release_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_busy && $fell(snapshot_lock) |-> $past(snapshot_end) && !snapshot_read);
+
+  snapshot_end_releases :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_end |=> !snapshot_lock);
+
+  // the two lanes: frames in the same cycles, both spectrum sets written and
+  // read together, and lane 1 fed zeros in the inverse frames without FLIP
+  lanes_in_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_sync[0] == lane_sync[1]);
+
+  spectrum_sets_written_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spectrum_write[DWELLS-1:0] == spectrum_write[2*DWELLS-1:DWELLS]);
+
+  spectrum_sets_read_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spectrum_read[DWELLS-1:0] == spectrum_read[2*DWELLS-1:DWELLS]);
+
+  turned_lane_idle_without_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      source_multiply && !flip |-> turned_input == '0);
+
+  flip_within_search :
+  assert property (@(posedge clk) disable iff (!rst_n) flip |-> search_busy);
+
+  // a reset stops a search at once: no code buffer, spectrum, map or profile
+  // access from reset until the next search loads its codes
+  logic loaded_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_since_reset <= 1'b0;
+    end else if (code_load) begin
+      loaded_since_reset <= 1'b1;
+    end
+  end
+
+  idle_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !loaded_since_reset |-> buffer_read == '0 && spectrum_read == '0 && spectrum_write == '0 &&
+      code_read == '0 && code_write == '0 && !map_read && !map_write && !profile_read &&
+      !profile_write && !peak_read);
+
+  buffer_written_by_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write != '0 |-> loaded_since_reset);
 
   // frames: exactly one source starts with each sync, sources never overlap
   sync_has_source :

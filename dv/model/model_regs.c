@@ -114,7 +114,7 @@ static void build(void) {
   add(0x10408, 0, 0xffffffffu, 0, 0);
   add(0x1040C, 0, 0xffffffffu, 0, 0);
   add(0x10410, 1, 0x7, 0, 0);
-  add(0x10414, 0, 0x3ffff, 0, 0);
+  add(0x10414, 0, 0x7ffff, 0, 0);
   add(0x10418, 0, 0xffffffffu, 0, 0);
   add(0x1041C, 0, 0x3f, 0, 0);
   add(0x10420, 1, 0x7, 0, 0);

@@ -1228,10 +1228,10 @@
     expect_register(ADDR_ACQ_STATUS, ACQ_TWIDDLE_READY | ACQ_CAPTURE_DONE, ACQ_STATUS_BITS,
                     "ACQ_STATUS after the capture");
 
-    // one code, one dwell, two empty slots per pass, then LAT, the two peak passes, the code words, the code
-    // memory latency and the record
-    slots = 1 + (1 + 2 + 2 * (span / 2) + 1) + (1 + 2 + 2 * ((span + 1) / 2));
-    expected_cycles = longint'(slots) * points + (points + 6 * longint'($clog2(FFT_POINTS)) - 8) + points + 128 + 3 + 54;
+    // one code, one dwell and two empty slots, then the inverse frames of both passes, LAT, the two peak
+    // sweeps, the code words, the code memory latency and the record
+    slots = 1 + 1 + 2 + (2 * span + 1);
+    expected_cycles = longint'(slots) * points + (points + 6 * longint'($clog2(FFT_POINTS)) - 8) + points + 128 + 3 + 55;
     reg_write(ADDR_ACQ_SEARCH, 32'(pilot_slot));
     reg_write(ADDR_ACQ_CENTRE, centre);
     reg_write(ADDR_ACQ_CMD, ACQ_SEARCH);

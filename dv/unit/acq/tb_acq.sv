@@ -87,6 +87,7 @@ module tb_acq #(
   logic [7:0] search_slot_b;
   logic search_two_codes;
   logic search_bpsk;
+  logic search_flip;
   logic [31:0] search_centre;
   logic [5:0] acq_half_span;
   logic [2:0] acq_dwells;
@@ -128,6 +129,7 @@ module tb_acq #(
       .search_slot_b   (search_slot_b),
       .search_two_codes(search_two_codes),
       .search_bpsk     (search_bpsk),
+      .search_flip     (search_flip),
       .search_centre   (search_centre),
       .acq_half_span   (acq_half_span),
       .acq_dwells      (acq_dwells),
@@ -383,6 +385,7 @@ module tb_acq #(
     search_slot_b    <= 8'($urandom);
     search_two_codes <= 1'($urandom);
     search_bpsk      <= 1'($urandom);
+    search_flip      <= 1'($urandom);
     search_centre    <= $urandom;
   endtask
 
@@ -423,6 +426,7 @@ module tb_acq #(
     int slot_b;
     int two_codes;
     int bpsk;
+    int flip;
     int centre;
     int span;
     int dwells_setting;
@@ -526,6 +530,7 @@ module tb_acq #(
     search_slot_b    <= 8'(request.slot_b);
     search_two_codes <= 1'(request.two_codes);
     search_bpsk      <= 1'(request.bpsk);
+    search_flip      <= 1'(request.flip);
     search_centre    <= request.centre;
     acq_half_span    <= 6'(request.span);
     acq_dwells       <= 3'(request.dwells_setting);
@@ -639,16 +644,13 @@ module tb_acq #(
     longint used = longint'(dwells_used(command.dwells_setting));
     longint gap = used < 3 ? 3 - used : 0;
     longint span = longint'(command.span);
-    longint even = 2 * (span / 2) + 1;
-    longint odd = 2 * ((span + 1) / 2);
-    longint slots = codes + used + gap + even * codes * used;
+    longint slots = codes + used + gap + (2 * span + 1) * codes * used;
     longint points = longint'(FFT_POINTS);
     longint pairs = longint'(LOG2_POINTS) / 2;
     longint latency = points + 12 * pairs - 8;
     longint words = profile_length(command.slot_a) == 4096 && FFT_POINTS == 16384 ? 4096 : points / 2;
     longint code_words = codes * (code_length(command.slot_a) == 4092 ? 128 : 32);
-    if (command.span > 0) slots += used + gap + odd * codes * used;
-    return slots * points + latency + 2 * words + code_words + longint'(CODE_LATENCY) + 54;
+    return slots * points + latency + 2 * words + code_words + longint'(CODE_LATENCY) + 55;
   endfunction
 
   function automatic logic [63:0] word5(input int centre, input int span, input int used);
@@ -664,7 +666,7 @@ module tb_acq #(
 
   task automatic check_refused_search(input string what, input record_t record, input search_t command,
                                       input int used);
-    logic [63:0] header = {32'd0, 8'(command.slot_b), 8'(command.slot_a), 2'd0, 1'b0,
+    logic [63:0] header = {32'd0, 8'(command.slot_b), 8'(command.slot_a), 1'b0, 1'(command.flip), 1'b0,
                            1'(command.bpsk), 1'(command.two_codes), 1'b0, 1'b1, 5'd0, 4'd3};
     expect_word(what, 0, record.word[0], header);
     expect_word(what, 1, record.word[1], 64'(accepted_start));
@@ -686,7 +688,7 @@ module tb_acq #(
   // fields of an accepted search record, apart from the map values
   task automatic check_search_record(input string what, input record_t record, input search_t command,
                                      input longint start, input logic exact_cycles);
-    logic [63:0] header = {32'd0, 8'(command.slot_b), 8'(command.slot_a), 2'd0, 1'b0,
+    logic [63:0] header = {32'd0, 8'(command.slot_b), 8'(command.slot_a), 1'b0, 1'(command.flip), 1'b0,
                            1'(command.bpsk), 1'(command.two_codes), 1'b0, 1'b0, 5'd0, 4'd3};
     logic [63:0] header_b0 = header & ~64'hff00_0000;
     longint measured = record.valid_cycle - command.pulse;
@@ -870,6 +872,7 @@ module tb_acq #(
     result.slot_b = slot_b;
     result.two_codes = two_codes;
     result.bpsk = bpsk;
+    result.flip = 0;
     result.centre = hz_to_centre(centre_hz);
     result.span = span;
     result.dwells_setting = dwells_setting;
@@ -967,7 +970,7 @@ module tb_acq #(
              1'b1);
   endtask
 
-  task automatic test_accuracy();
+  task automatic test_accuracy(input int flip);
     capture_t command;
     search_t issued;
     record_t record;
@@ -983,6 +986,7 @@ module tb_acq #(
       int prn = pick(0, 49);
       real delay = uniform() * FFT_POINTS;
       real doppler = (uniform() * 2.0 - 1.0) * 500.0;
+      search_t wanted;
       start = bus_index() + 100 + longint'(pick(0, 3000));
       acq_signal_setup(seed + draw, 1, 0, 2 * prn, 2 * prn + 1, cn0, doppler,
                        phase_for_delay(delay, doppler, 4092), uniform(), start, int'($urandom),
@@ -991,7 +995,9 @@ module tb_acq #(
       capture_early_slot(start, 4, command);
       capture_accepted(command);
       wait_capture(command);
-      search(request(2 * prn, 2 * prn + 1, 1, 0, 0.0, 4, 4), issued);
+      wanted = request(2 * prn, 2 * prn + 1, 1, 0, 0.0, 4, 4);
+      wanted.flip = flip;
+      search(wanted, issued);
       wait_record(record);
       check_search_record("acq_accuracy", record, issued, start, 1'b1);
       if (near_truth(record, issued, delay, doppler)) hits++;
@@ -1159,7 +1165,7 @@ module tb_acq #(
     // commands while the search needs the snapshot, then a capture after it
     search(pilot_search, searching);
     expect_busy_rise(searching.pulse, 1'b0);
-    wait_cycle(searching.pulse + longint'(FFT_POINTS) * 19 / 2);
+    wait_cycle(searching.pulse + longint'(FFT_POINTS) * 3 / 2);
     capture(bus_index() + 1000, 1, other);
     expect_refused(other.pulse, 1'b0);
     wait_record(record);
@@ -1175,8 +1181,8 @@ module tb_acq #(
     settle(4);
     check_pulses("commands while a search needs the snapshot");
 
-    // after the first inverse frame of the last pass the snapshot is free
-    wait_cycle(searching.pulse + longint'(FFT_POINTS) * 21 / 2);
+    // after the reads of the last forward frame the snapshot is free
+    wait_cycle(searching.pulse + longint'(FFT_POINTS) * 5 / 2);
     capture_in_slot(6, 1000, 1, command);
     capture_accepted(command);
     wait_record(record);
@@ -1298,6 +1304,30 @@ module tb_acq #(
                         1'b1);
     settle(4);
     check_pulses("reset at the end of a code frame");
+
+    // a reset in the cycle of the prime pulse at the end of a code load, after
+    // which nothing of the stopped search may touch the engine's RAMs, then a
+    // whole search
+    search(pilot_search, issued);
+    expect_busy_rise(issued.pulse, 1'b0);
+    do @(negedge clk); while (!dut.u_code.prime_all_reg);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    accepted_start = 0;
+    wait_twiddle(release_cycle);
+    if (records.size() != 0) fail("a record after the reset at the end of a code load");
+    capture_early_slot(bus_index() + 200, 1, command);
+    capture_accepted(command);
+    wait_capture(command);
+    search(pilot_search, issued);
+    expect_busy_rise(issued.pulse, 1'b0);
+    wait_record(record);
+    check_search_record("search after a reset at the end of a code load", record, issued, command.start,
+                        1'b1);
+    settle(4);
+    check_pulses("reset at the end of a code load");
   endtask
 
   initial begin
@@ -1371,7 +1401,8 @@ module tb_acq #(
       "acq_cycles": test_cycles();
       "acq_map": test_map();
       "acq_refuse": test_refuse();
-      "acq_accuracy": test_accuracy();
+      "acq_accuracy": test_accuracy(0);
+      "acq_accuracy_flip": test_accuracy(1);
       "acq_layout": test_layout();
       "acq_spectrum": test_spectrum();
       default: fail($sformatf("unknown test '%s'", test));
