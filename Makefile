@@ -58,7 +58,7 @@ test:
 
 # statistical runs that take far longer than the per-landing budget
 stats:
-	python3 dv/run_tests.py --list dv/stats.list --build $(BUILD)/stats --jobs $(JOBS) --timeout 7200
+	python3 dv/run_tests.py --list dv/stats.list --build $(BUILD)/stats --jobs $(JOBS) --timeout 7200 $(if $(ONLY),--only $(ONLY))
 
 mutants:
 	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)

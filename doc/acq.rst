@@ -94,8 +94,12 @@ then valid with that many dwells. The start compare is a 64-bit subtraction
 split over two cycles, and it is made once per sample.
 
 The stagger puts the code epoch at fraction *x* of the even dwells and at
-*x* + 0.5 of the odd ones, so a sign change of the secondary code or the data
-at the epoch spoils at most half of the dwells. At 16,384 points the code
+*x* + 0.5 (mod 1) of the odd ones. A sign change of the secondary code or the
+data at the epoch leaves a dwell the correlation amplitude ``|1 - 2x|`` of
+its fraction, so the stagger only keeps the two parities from being at their
+worst together. It does not bound the number of spoiled dwells: with
+*x* = 0.25 every dwell that holds a sign change loses half its amplitude,
+whatever its parity. FLIP recovers these dwells. At 16,384 points the code
 delay in an odd dwell is N/2 samples less than in the even dwells, and the
 noncoherent accumulation takes it out by address.
 
@@ -239,6 +243,14 @@ four times in a dwell, it covers a sign change at the epoch at ``tau`` only.
 In the inverse frames of a search without FLIP, lane 1 is fed zeros and its
 output is not used.
 
+With FLIP the power of a noise cell in one frame is ``max(|y|^2, |z|^2)``
+instead of ``|y|^2``. For two complex Gaussian outputs of equal variance
+whose correlation coefficient has magnitude rho, its mean is
+``1 + 0.5 sqrt(1 - rho^2)`` times the mean without FLIP, so between 1 and 1.5
+times depending on the delay and the bin. The mean cell power and the ratio
+of a peak to the mean are therefore on a different scale with FLIP, and a
+detection threshold set on one does not carry over to the other.
+
 Noncoherent map and delay profile
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -259,7 +271,8 @@ keeps the earlier bin in that order.
 
 For a 1,023-chip code at 16,384 points the profile is folded to 4,096 delays.
 Cell c takes the largest of the bin's values at delays c, c + 4,096, c + 8,192
-and c + 12,288 before the compare. At 4,096 points a 1,023-chip code needs no
+and c + 12,288 before the compare. A folded profile holds one cell per word,
+in bits [39:0], and leaves bits [79:40] zero. At 4,096 points a 1,023-chip code needs no
 fold, and the profile has N cells in every other case.
 
 Peak search
@@ -306,10 +319,12 @@ rounded half up by 2^15 and clipped.
 Twiddles are stored for the first octant only (N_s / 8 entries of cosine and
 sine) and the other octants are found by symmetry, with the angle pi/4 as the
 constant 23,170. The first two stage pairs read RAMs of N / 8 and N / 32
-entries (2,048 and 512 at 16,384 points). Each lane has its own pair of RAMs.
-A CORDIC of 18 iterations fills them after every reset, one entry each 20
-cycles and both lanes' tables with the same writes, which takes ``20 N / 8``
-cycles (40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
+entries (2,048 and 512 at 16,384 points). The two lanes read the same
+address in every cycle, so they share one pair of RAMs and the octant logic,
+and each lane has its own twiddle register after the octant step to split the
+fan-out into its multiplier. A CORDIC of 18 iterations fills the RAMs after
+every reset, one entry each 20 cycles, which takes ``20 N / 8`` cycles
+(40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
 stages use constant tables of 128, 32, 8 and 2 entries, which
 ``syn/gen_twiddle.py`` writes into ``rtl/dm_acq_twiddle_rom.v``. The same
 script writes the prerotation table ``rtl/dm_acq_sine_rom.v``.
@@ -371,7 +386,8 @@ its angle, so the two kinds of stage may differ by one LSB at the same angle.
 
 A delay line of 256 samples or more is a single-port RAM two samples wide that
 writes a pair in one cycle and reads a pair in the next, with ``N_s / 2 - 1``
-words. Shorter lines are flops. The latency of the transform from the input
+words. A word is 64 bits in a first butterfly and 68 bits in a second one,
+whose delay line keeps 17-bit sums. Shorter lines are flops. The latency of the transform from the input
 of a frame's first sample to the output of its first sample is
 ``LAT = N + 12 log4(N) - 8`` cycles (16,460 at 16,384 points). The lanes
 run only while a search is busy. In between, their delay lines and twiddle
@@ -438,8 +454,10 @@ Sequencing and cycle count
 The search runs in frame slots of N cycles. A frame starts only at a slot
 boundary, and each lane takes one frame per slot, so frames run back to back.
 The sources (replica, snapshot read, spectrum multiply) deliver their first
-sample to both lanes 8 cycles after the slot starts. The slots of a search
-are, in order:
+sample to both lanes 8 cycles after the slot starts. The snapshot read of a
+sample leads its delivery by six cycles, so a forward frame reads the
+snapshot in cycles 2 to N + 1 of its slot, counting the slot's first cycle
+as 0. The slots of a search are, in order:
 
 #. C code frames.
 #. D forward frames, then ``G = max(0, 3 - D)`` empty slots, so that a dwell's
@@ -516,10 +534,11 @@ A search is refused when:
 * slot A is above 131, or, for a two-code search, slot B is above 131 or the
   two slots have codes of different lengths.
 
-A search needs the snapshot until its first inverse frame starts, when all of
-its snapshot reads have ended. A capture accepted after
-that point overwrites the snapshot while the search finishes, and the search
-record still carries the start index of the snapshot that it used.
+A search needs the snapshot until its last snapshot read, in cycle N + 1 of
+the last forward frame's slot (see Sequencing and cycle count), and releases
+it in the next cycle. A capture decided in or after the cycle of the release
+is accepted, overwrites the snapshot while the search finishes, and the
+search record still carries the start index of the snapshot that it used.
 
 Every refused command writes a refused record, and ``cmd_refused`` pulses one
 cycle after the decision (once for two refusals in the same cycle).
@@ -562,11 +581,12 @@ queue and the record writer. The snapshot becomes invalid, the twiddle fill
 runs again, and no record of the interrupted search is written. The FLIP
 flag, the pass and bin counters and the lanes' frame flags are reset with the
 rest of the search state. RAM contents are not reset: both spectrum sets, both
-halves of the code spectra, and each lane's delay lines and twiddle RAMs keep
-what they held, and nothing reads them before it has written them (a search
-writes the code spectra and both sets of its dwells before its first inverse
-frame, and the fill rewrites both lanes' twiddles before ``twiddle_ready``
-rises).
+halves of the code spectra, each lane's delay lines and the shared twiddle
+RAMs keep what they held, and nothing reads them before it has written them
+(a search writes the code spectra and both sets of its dwells before its
+first inverse frame, and the fill rewrites the twiddles before
+``twiddle_ready`` rises). From a reset until the next search loads its codes
+no code buffer, spectrum, map or profile RAM is accessed.
 
 A refused search changes no state but the refusal queue, so the spectra and
 the map of an earlier search stay as they were, and no later search reads
@@ -607,7 +627,7 @@ until ``m_rec_ready``, and ``m_rec_last`` marks beat 7.
      - CAPTURE: the refused command was a capture
    * - 0
      - [14]
-     - FLIP: the sign-change hypothesis was searched
+     - FLIP: the command requested the sign-change hypothesis
    * - 0
      - [15]
      - zero
@@ -660,7 +680,8 @@ the dwells that it would have used (0 without a snapshot) and the start index
 of the last accepted capture (0 if there was none since reset), with words 2
 to 4 zero. A refused capture record has CAPTURE set, LATE when late, the
 commanded start index in word 1 and the commanded dwell count in word 5
-[42:40], with the slots, words 2 to 4 and the centre and span zero.
+[42:40], with bits 11, 12 and 14 of word 0, the slots, words 2 to 4 and the
+centre and span zero.
 
 RAMs
 ----
@@ -691,9 +712,10 @@ the same stream alternates read and write cycles.
      - read on even positions and written on odd ones, or once each per
        four outputs when folded, and read by the peak sweeps
    * - FFT delay lines, in each lane
-     - 4,096, 2,048, 1,024, 512, 256 and 128 x 64, one word unused in each
+     - 4,096, 1,024 and 256 x 64 (first butterflies), 2,048, 512 and 128 x
+       68 (second butterflies), one word unused in each
      - alternate pair writes and reads
-   * - twiddles, in each lane
+   * - twiddles, shared by the lanes
      - 2,048 x 32 and 512 x 32
      - filled after reset, read every cycle
    * - code buffers
@@ -851,7 +873,14 @@ testbench with Verilator and compare with NumPy, and they are not part of
 checks the code and record handshakes, the record length and type, the command
 rules, the frame sources and descriptor queue, that no single-port RAM sees
 two accesses in a cycle, that no command pulse follows a cycle with
-``cmd_hold`` high, and that every refusal finds a queue entry.
+``cmd_hold`` high, and that every refusal finds a queue entry. For the two
+lanes it checks that their butterflies put out their frame syncs in the same
+cycles, that both spectrum sets are written and read in the same cycles, and
+that lane 1 is fed zeros in every inverse frame of a search without FLIP. It
+also checks that the snapshot is read only while the search holds it and is
+released exactly in the cycle after the last read, and that no code buffer,
+spectrum, map or profile RAM is accessed from a reset until the next search
+loads its codes.
 
 The unit testbench, ``dv/unit/acq/tb_acq.sv``, compares the transform output
 of every code frame, output by output, with ``dv/unit/acq/acq_spectrum.c``, a
@@ -865,28 +894,19 @@ rule above, expects exactly four commands to be taken while the port is held
 (one record in the writer and three in the queue), and expects all eight
 records in order once the port is released. It also resets
 the engine in the cycle of a code frame's end pulse and then expects a whole
-search. ``acq_accuracy`` (``make stats``) and ``acq_cycles`` measure the
-accuracy target and the +/-6 kHz cycle count.
+search, and resets it in the cycle of the prime pulse at the end of a code
+load and then expects an idle engine and a whole search. Its refused search
+during the twiddle fill requests FLIP, and its captures during a search come
+while the snapshot is read and after its release. ``acq_cycles`` measures the
++/-6 kHz cycle count, and ``acq_accuracy`` and ``acq_accuracy_flip``
+(``make stats``) measure the accuracy target without and with FLIP, on the
+same 100 snapshots.
 
-The second lane, the single set of forward frames and FLIP are specified here
-but not yet built, and the figures below were measured on the engine with one
-lane and forward frames in each pass. With them, the tests change as follows:
-
-* ``acq_spectrum.c`` adds lane 1's code input, and every code frame is
-  compared in both halves of the code spectrum.
-* ``dv/scripts/acq_map.py`` already takes ``--flip`` and forms lane 1's
-  correlation from the half-bin rotations given above, and the testbench will
-  pass it the search's FLIP flag.
-* ``acq_map`` adds the mid-dwell epoch case with FLIP, where the profile must
-  peak at the true bin, and a FLIP search with a one-code span of both
-  parities.
-* ``acq_accuracy`` searches with FLIP, with the same seeds, C/N0, span,
-  snapshot count and pass rule.
-* Every test that checks T (``acq_cycles``, the unit tests' records and the
-  top-level ``acq_e1``) takes the new slot count and constant.
-* ``acq_refuse`` also resets the engine in an inverse frame of a FLIP search
-  and then expects a whole search without FLIP, and gives a capture in the
-  first cycle after the first inverse frame of a search starts.
+The code spectrum model checks lane 0's half of the code spectrum only, and
+no unit test yet searches with FLIP apart from the refused search above and
+``acq_accuracy_flip``. Lane 1's model, FLIP searches against the map of
+``dv/scripts/acq_map.py --flip`` and the sign-change cases listed under the
+specification of FLIP are still to be added.
 
 .. list-table::
    :header-rows: 1
@@ -895,11 +915,15 @@ lane and forward frames in each pass. With them, the tests change as follows:
      - Measured
      - Test (make target)
    * - one-code +/-6 kHz four-dwell search in at most 7,200,000 cycles
-     - 6,537,477 cycles
+     - 6,471,942 cycles
      - ``acq_cycles`` (``make test``)
-   * - peak within one sample and 125 Hz in 95 of 100 snapshots at 38 dB-Hz
-     - 94 of 100 (seed 1), target missed
+   * - peak within one sample and 125 Hz in 95 of 100 snapshots at 38 dB-Hz,
+       without FLIP
+     - not yet measured on the two-lane engine
      - ``acq_accuracy`` (``make stats``)
+   * - the same with FLIP
+     - not yet measured
+     - ``acq_accuracy_flip`` (``make stats``)
 
 Of the six misses of ``acq_accuracy`` without FLIP, four have the right delay
 and a Doppler one and a half or two steps off, and two have the wrong delay.

@@ -301,26 +301,30 @@ build maps as follows (``make synth``):
      - 192 x 64, 256 x 64
      - 128 x 64
      - 2, 2
-   * - FFT delay lines
+   * - FFT delay lines, two lanes
      - 64 x 1,024, 64 x 256, 68 x 128
      - 128 x 64
-     - 8, 2, 2
-   * - FFT delay lines
+     - 2 x (8, 2, 2)
+   * - FFT delay lines, two lanes
      - 68 x 512
      - 256 x 32
-     - 6
-   * - FFT delay lines
+     - 2 x 6
+   * - FFT delay lines, two lanes
      - 64 x 4,096, 68 x 2,048
      - 2048 x 39
-     - 4, 2
-   * - FFT twiddle tables
+     - 2 x (4, 2)
+   * - FFT twiddle tables, shared by the lanes
      - 32 x 2,048, 32 x 512
      - 2048 x 39, 256 x 32
      - 1, 2
-   * - ``dm_acq_mul`` code and spectrum buffers
+   * - ``dm_acq_mul`` dwell spectra, two sets
      - 32 x 16,384
      - 2048 x 39
-     - 6 x 8
+     - 8 x 8
+   * - ``dm_acq_mul`` code spectra
+     - 64 x 16,384
+     - 2048 x 39
+     - 2 x 16
    * - ``dm_acq_ncoh`` map and profile
      - 64 x 8,192, 80 x 8,192
      - 2048 x 39
@@ -334,12 +338,10 @@ build maps as follows (``make synth``):
      - 2048 x 39
      - 7
 
-In all, 114 macros of 2048 x 39, 32 of 128 x 64, 8 of 256 x 32 and 92 of
-64 x 28, with 403,022 um2 of macro area. The acquisition engine's second
-transform lane, second set of dwell spectra and wider code spectra
-(``acq.rst``) are specified but not yet built. By the Liberty areas they add
-55 macros of 2048 x 39, 12 of 128 x 64 and 8 of 256 x 32, 191,342 um2, for
-594,364 um2 of macro area in all. The eight-entry latch banks of
+In all, 168 macros of 2048 x 39, 44 of 128 x 64, 14 of 256 x 32 and 92 of
+64 x 28. The acquisition engine's second transform lane, second set of dwell
+spectra and wider code spectra account for 54, 12 and 6 of these, and its two
+lanes share one pair of twiddle tables. The eight-entry latch banks of
 ``dm_time`` and the other arrays up to 4,096 bits are built from flops.
 
 Settled cases

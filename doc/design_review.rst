@@ -225,3 +225,91 @@ not built says so, and the README lists it as a known issue.
      - low
      - The text is current; the loss flag at a restart is not yet stated.
      - none
+
+Sign-change hypotheses
+----------------------
+
+The second transform lane and the FLIP search option (``acq.rst``) were
+reviewed against the requirements before they were built. No case was found
+that loses or corrupts a result. Rows H9 and H10 are ambiguities of the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Measuring the accuracy target with FLIP in place of the existing run
+       would replace a failing test with a passing one.
+     - medium
+     - ``acq_accuracy`` stays without FLIP and ``acq_accuracy_flip`` is
+       added with the same seeds, C/N0, span, pass rule and snapshot count;
+       the README names the option of each figure.
+     - ``acq_accuracy``, ``acq_accuracy_flip`` (make stats)
+   * - H2
+     - With FLIP a noise cell's frame power is ``max(|y|^2, |z|^2)``, whose
+       mean is about ``1 + 0.5 sqrt(1 - (1 - 2 tau / N)^2)`` of the power
+       without FLIP (1.16 near tau = 0 to 1.51 at tau = N/2 with one dwell,
+       1.33 to 1.43 with four staggered dwells, by the review's estimate), so
+       the mean cell power and the peak to mean ratio change scale.
+     - low
+     - Stated in ``acq.rst`` and in the ACQ_SEARCH description.
+     - none (a documented property)
+   * - H3
+     - A refused search record did not say whether FLIP was asked for.
+     - low
+     - Record bit 14 means that the command requested FLIP, in refused
+       search records too.
+     - ``acq_refuse`` (a refused search with FLIP)
+   * - H4
+     - The flags of a refused capture record were not all stated.
+     - low
+     - Bits 11, 12 and 14 are zero in a refused capture record.
+     - ``acq_refuse``
+   * - H5
+     - The acquisition record summary in ``interface.rst`` listed the word 0
+       flags in bits 9 to 13 only.
+     - low
+     - FLIP in bit 14 is listed there.
+     - none (text)
+   * - H6
+     - Each lane had its own twiddle RAMs, filled with the same writes and
+       read at the same address in every cycle.
+     - low
+     - The lanes share one pair of twiddle RAMs and the octant logic, with
+       one twiddle register per lane for the fan-out.
+     - ``acq_spectrum``, ``acq_map`` (every code frame against the model,
+       both lanes in every search)
+   * - H7
+     - The snapshot was said to be released when the first inverse frame
+       starts, but the last forward frame still reads it for two more
+       cycles.
+     - low
+     - The snapshot is released in the cycle after its last read, cycle
+       N + 1 of the last forward frame's slot, and the checker asserts that
+       point.
+     - ``acq_refuse`` (a capture while the snapshot is read and one after
+       its release), checker ``snapshot_release_point``
+   * - H8
+     - The RAM table gave the second butterflies' delay lines as 64 bits
+       wide, although they keep 17-bit sums.
+     - low
+     - First butterflies 64 bits, second butterflies 68 bits.
+     - none (text)
+   * - H9
+     - The stagger was said to spoil at most half of the dwells; with the
+       epoch at 0.25 of the even dwells it is at 0.75 of the odd ones, and
+       every dwell with a sign change loses half its amplitude.
+     - low
+     - The claim is replaced by the amplitude ``|1 - 2x|`` and the remark
+       that FLIP recovers these dwells.
+     - none (text)
+   * - H10
+     - The folded profile's word layout was not stated.
+     - low
+     - One cell per word in bits [39:0], the upper half zero.
+     - ``acq_map`` (1,023-chip code, folded)

@@ -354,8 +354,9 @@ record stream alone.
 
 Acquisition record (ring 2, one unit): the fields are given in ``acq.rst``.
 Word 0 carries REFUSED in bit 9, LATE in bit 10, TWO_CODES in bit 11, BPSK in
-bit 12, CAPTURE (the refused command was a capture) in bit 13 and the code
-slots in [23:16] and [31:24]. Word 1 is the capture start
+bit 12, CAPTURE (the refused command was a capture) in bit 13, FLIP (the
+command requested the sign-change hypothesis) in bit 14 and the code slots in
+[23:16] and [31:24]. Word 1 is the capture start
 index. Words 2 to 5 carry the peak and the second peak (value, delay and
 Doppler), the mean cell power, the search cycle count and the search
 settings.

@@ -779,7 +779,9 @@ ACQ_CMD.CAPTURE pulses ``capture_start`` with ACQ_CAPTURE on
 index of the write on ``acq_cmd_index``. ACQ_CMD.SEARCH pulses
 ``search_start`` with the fields of ACQ_SEARCH and ACQ_CENTRE. FLIP adds the
 hypothesis of a sign change at the code epoch to every dwell, at no cost in
-search time. While
+search time. With FLIP the mean cell power of the record rises by up to half
+(``acq.rst``), so the peak to mean ratio of a FLIP search is not comparable
+with one without it. While
 ``acq_cmd_hold`` is high, an ACQ_CMD write waits as described under
 Transfers and timing. A search uses
 the active ACQ_SPAN and ACQ_DWELLS, which follow the global shadow rules.

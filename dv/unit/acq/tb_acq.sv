@@ -1109,9 +1109,12 @@ module tb_acq #(
     acq_signal_setup(seed, 1, 0, 2 * prn, 2 * prn + 1, 45.0, 250.0, phase_for_delay(delay, 250.0, 4092),
                      0.25, 0, int'($urandom), DATA_RANDOM);
 
-    // a search in the first cycle after reset, during the twiddle fill
+    // a search with FLIP in the first cycle after reset, during the twiddle
+    // fill
     reset_dut(8, release_cycle);
-    drive_search(request(7, 9, 1, 1, -500.0, 5, 2), refused);
+    issued = request(7, 9, 1, 1, -500.0, 5, 2);
+    issued.flip = 1;
+    drive_search(issued, refused);
     end_commands();
     if (refused.pulse != release_cycle) fail("search not in the first cycle after reset");
     expect_refused(refused.pulse, 1'b0);

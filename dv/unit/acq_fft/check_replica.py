@@ -46,7 +46,8 @@ def main():
     (build / 'memory.hex').write_text('\n'.join(f'{int(w):08x}' for w in memory) + '\n')
 
     sources = [str(root / 'rtl' / name) for name in
-               ('dm_acq_code.v', 'dm_acq_pulse_delay.v', 'dm_ram_sp.v', 'dm_ram_model.v')]
+               ('dm_acq_code.v', 'dm_acq_rotate.v', 'dm_acq_sine_rom.v', 'dm_acq_pulse_delay.v',
+                'dm_ram_sp.v', 'dm_ram_model.v')]
     subprocess.run(['verilator', '--binary', '--timing', '-Wno-fatal', '-Wno-lint', '-Wno-style',
                     '--top-module', 'tb_acq_code', f'-GPOINTS={args.points}', '--Mdir',
                     str(build / 'obj'), '-o', 'tb', '-I' + str(root / 'rtl'),
