@@ -6,6 +6,7 @@ LAYOUT_PARAMS := ENGINES=1 FFT_POINTS=4096 DWELLS=1
 BUILD ?= build
 JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
 TEST_TIMEOUT ?= 300
+STATS_TIMEOUT ?= 7200
 MUTANT_TIMEOUT ?= 300
 
 include tools/tools.mk
@@ -58,7 +59,7 @@ test:
 
 # statistical runs that take far longer than the per-landing budget
 stats:
-	python3 dv/run_tests.py --list dv/stats.list --build $(BUILD)/stats --jobs $(JOBS) --timeout 7200 $(if $(ONLY),--only $(ONLY))
+	python3 dv/run_tests.py --list dv/stats.list --build $(BUILD)/stats --jobs $(JOBS) --timeout $(STATS_TIMEOUT) $(if $(ONLY),--only $(ONLY))
 
 mutants:
 	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
