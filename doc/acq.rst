@@ -321,8 +321,7 @@ sine) and the other octants are found by symmetry, with the angle pi/4 as the
 constant 23,170. The first two stage pairs read RAMs of N / 8 and N / 32
 entries (2,048 and 512 at 16,384 points). The two lanes read the same
 address in every cycle, so they share one pair of RAMs and the octant logic,
-and each lane has its own twiddle register after the octant step to split the
-fan-out into its multiplier. A CORDIC of 18 iterations fills the RAMs after
+and each lane has its own copy of the twiddle register after the octant step. A CORDIC of 18 iterations fills the RAMs after
 every reset, one entry each 20 cycles, which takes ``20 N / 8`` cycles
 (40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
 stages use constant tables of 128, 32, 8 and 2 entries, which
