@@ -252,10 +252,11 @@ that loses or corrupts a result. Rows H9 and H10 are ambiguities of the text.
      - ``acq_accuracy``, ``acq_accuracy_flip`` (make stats)
    * - H2
      - With FLIP a noise cell's frame power is ``max(|y|^2, |z|^2)``, whose
-       mean is about ``1 + 0.5 sqrt(1 - (1 - 2 tau / N)^2)`` of the power
-       without FLIP (1.16 near tau = 0 to 1.51 at tau = N/2 with one dwell,
-       1.33 to 1.43 with four staggered dwells, by the review's estimate), so
-       the mean cell power and the peak to mean ratio change scale.
+       mean is ``1 + 0.5 sqrt(1 - rho^2)`` times the power without FLIP, rho
+       being the correlation of the two lanes' noise at the cell (the review
+       put it at 1.16 near tau = 0 to 1.51 at tau = N/2 with one dwell, and
+       1.33 to 1.43 with four staggered dwells), so the mean cell power and
+       the peak to mean ratio change scale.
      - low
      - Stated in ``acq.rst`` and in the ACQ_SEARCH description.
      - none (a documented property)
