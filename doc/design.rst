@@ -339,7 +339,7 @@ build maps as follows (``make synth``):
      - 7
 
 In all, 168 macros of 2048 x 39, 44 of 128 x 64, 14 of 256 x 32 and 92 of
-64 x 28. The acquisition engine's second transform lane, second set of dwell
+64 x 28, with 590,322 um2 of macro area. The acquisition engine's second transform lane, second set of dwell
 spectra and wider code spectra account for 54, 12 and 6 of these, and its two
 lanes share one pair of twiddle tables. The eight-entry latch banks of
 ``dm_time`` and the other arrays up to 4,096 bits are built from flops.
