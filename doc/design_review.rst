@@ -283,8 +283,8 @@ that loses or corrupts a result. Rows H9 and H10 are ambiguities of the text.
      - low
      - The lanes share one pair of twiddle RAMs and the octant logic, with
        one twiddle register per lane for the fan-out.
-     - ``acq_spectrum``, ``acq_map`` (every code frame against the model,
-       both lanes in every search)
+     - ``acq_spectrum`` (lane 0's code frames against the model),
+       ``acq_map`` (odd bins read set 1, which lane 1's forward frames make)
    * - H7
      - The snapshot was said to be released when the first inverse frame
        starts, but the last forward frame still reads it for two more
