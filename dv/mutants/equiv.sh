@@ -2,7 +2,8 @@
 # proof settings: both copies start with every flop and RAM word at zero, the
 # reset input is free so that a reset can come in any cycle, and every
 # partition is proved by abc pdr, which is unbounded and so has no induction
-# depth; a failed, undecided or timed-out proof exits 1
+# depth, or a row's own miter by k-induction, also unbounded; a failed,
+# undecided or timed-out proof exits 1
 set -euo pipefail
 
 build=build/mutants
@@ -40,6 +41,28 @@ lines[number - 1] = indent + new
 open(path, 'w').write('\n'.join(lines))
 EOF
   echo "line gone: $file:$line"
+  exit 1
+fi
+
+# A row with a miter of its own under dv/mutants/equiv/ carries invariants
+# that a partitioned proof cannot find, such as an arithmetic relation
+# between two registers. The miter compares the unchanged module with the
+# mutated one, renamed, and is proved by k-induction from the all-zero state
+# with the reset free.
+if [ -f "dv/mutants/equiv/$id.sby" ]; then
+  command -v sby > /dev/null || { echo "sby not found"; exit 1; }
+  proof=$work/proof
+  mkdir -p "$proof"
+  cp rtl/*.v rtl/*.vh "dv/mutants/equiv/$id.sby" "dv/mutants/equiv/${id}_miter.sv" "$proof/"
+  sed "s/^module $module\b/module ${module}_gate/" "$work/$file" > "$proof/gate.v"
+  status=0
+  (cd "$proof" && timeout "$timeout" sby -f "$id.sby" > sby.log 2>&1) || status=$?
+  grep -E 'summary|DONE' "$proof/sby.log" || true
+  if [ "$status" -eq 0 ] && grep -q 'DONE (PASS' "$proof/sby.log"; then
+    echo "proved equivalent: $id ($module, its own miter, k-induction from the all-zero state with the reset free)"
+    exit 0
+  fi
+  echo "not proved: $id (sby status $status)"
   exit 1
 fi
 
