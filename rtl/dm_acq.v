@@ -313,12 +313,12 @@ module dm_acq #(
       .DWELLS(DWELLS),
       .DELAY (SOURCE_LATENCY - MUL_LATENCY)
   ) u_mul (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .sink_sync (fft_out_sync),
-      .sink_kind (frame_kind),
-      .sink_dwell(frame_dwell),
-      .sink_code (frame_code),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sink_sync     (fft_out_sync),
+      .sink_kind     (frame_kind),
+      .sink_dwell    (frame_dwell),
+      .sink_code     (frame_code),
       .sink_re       (fft_out_re),
       .sink_im       (fft_out_im),
       .sink_turned_re(fft_turned_re),

@@ -219,7 +219,7 @@ module dm_acq_code #(
   reg     [25:0] product_reg;
   reg     [ 5:0] value_reg;
   reg     [15:0] out_re_reg;
-  reg     [15:0] late_re_reg     [1:2];
+  reg     [15:0] late_re_reg   [1:2];
   reg     [ 9:0] angle_reg;
   reg            out_valid_reg;
   wire    [ 4:0] samples;
@@ -252,10 +252,10 @@ module dm_acq_code #(
       sign_a_reg[i]     <= sign_a_reg[i-1];
       sign_b_reg[i]     <= sign_b_reg[i-1];
     end
-    distance_reg <= CEIL_OFFSET - pipe_rest_reg;
-    product_reg  <= distance_reg * CEIL_FACTOR;
-    value_reg    <= term_a + term_b;
-    out_re_reg   <= {{2{value_reg[5]}}, value_reg, 8'd0};
+    distance_reg   <= CEIL_OFFSET - pipe_rest_reg;
+    product_reg    <= distance_reg * CEIL_FACTOR;
+    value_reg      <= term_a + term_b;
+    out_re_reg     <= {{2{value_reg[5]}}, value_reg, 8'd0};
     late_re_reg[1] <= out_re_reg;
     late_re_reg[2] <= late_re_reg[1];
     angle_reg      <= {1'b0, count_reg[LOG2_POINTS-1:LOG2_POINTS-9]};

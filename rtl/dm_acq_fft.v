@@ -29,9 +29,9 @@ module dm_acq_fft #(
   localparam NODES = 3 * PAIRS;
   localparam BUS = LANES * WIDTH;
 
-  reg                      in_sync_reg;
-  reg  [          BUS-1:0] in_re_reg;
-  reg  [          BUS-1:0] in_im_reg;
+  reg                        in_sync_reg;
+  reg  [            BUS-1:0] in_re_reg;
+  reg  [            BUS-1:0] in_im_reg;
 
   wire [            NODES:0] node_sync;
   wire [  BUS*(NODES+1)-1:0] node_re;

@@ -5,13 +5,13 @@ module dm_acq_fft_twiddle #(
     parameter ADDR_WIDTH = $clog2(POINTS / 8),
     parameter LANES      = 1
 ) (
-    input                   clk,
-    input                   rst_n,
-    input                   run,
-    input                   fill_we,
-    input  [ADDR_WIDTH-1:0] fill_addr,
-    input  [          31:0] fill_data,
-    input                   in_sync,
+    input                    clk,
+    input                    rst_n,
+    input                    run,
+    input                    fill_we,
+    input  [ ADDR_WIDTH-1:0] fill_addr,
+    input  [           31:0] fill_data,
+    input                    in_sync,
     input  [LANES*WIDTH-1:0] in_re,
     input  [LANES*WIDTH-1:0] in_im,
     output                   out_sync,
@@ -134,25 +134,25 @@ module dm_acq_fft_twiddle #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      reg signed  [     15:0] cos_reg;
-      reg signed  [     15:0] sin_reg;
-      reg         [WIDTH-1:0] data_re_reg  [1:DATA_DELAY];
-      reg         [WIDTH-1:0] data_im_reg  [1:DATA_DELAY];
-      reg signed  [WIDTH+7:0] upper_ac_reg;
-      reg signed  [WIDTH+8:0] lower_ac_reg;
-      reg signed  [WIDTH+7:0] upper_bs_reg;
-      reg signed  [WIDTH+8:0] lower_bs_reg;
-      reg signed  [WIDTH+7:0] upper_bc_reg;
-      reg signed  [WIDTH+8:0] lower_bc_reg;
-      reg signed  [WIDTH+7:0] upper_as_reg;
-      reg signed  [WIDTH+8:0] lower_as_reg;
+      reg signed  [      15:0] cos_reg;
+      reg signed  [      15:0] sin_reg;
+      reg         [ WIDTH-1:0] data_re_reg  [1:DATA_DELAY];
+      reg         [ WIDTH-1:0] data_im_reg  [1:DATA_DELAY];
+      reg signed  [ WIDTH+7:0] upper_ac_reg;
+      reg signed  [ WIDTH+8:0] lower_ac_reg;
+      reg signed  [ WIDTH+7:0] upper_bs_reg;
+      reg signed  [ WIDTH+8:0] lower_bs_reg;
+      reg signed  [ WIDTH+7:0] upper_bc_reg;
+      reg signed  [ WIDTH+8:0] lower_bc_reg;
+      reg signed  [ WIDTH+7:0] upper_as_reg;
+      reg signed  [ WIDTH+8:0] lower_as_reg;
       reg signed  [WIDTH+16:0] sum_re_reg;
       reg signed  [WIDTH+16:0] sum_im_reg;
       wire signed [WIDTH+16:0] round_re;
       wire signed [WIDTH+16:0] round_im;
-      reg         [WIDTH-1:0] out_re_reg;
-      reg         [WIDTH-1:0] out_im_reg;
-      integer                 i;
+      reg         [ WIDTH-1:0] out_re_reg;
+      reg         [ WIDTH-1:0] out_im_reg;
+      integer                  i;
 
       always @(posedge clk) begin
         cos_reg <= negate_cos ? -base_cos : base_cos;

@@ -66,13 +66,13 @@ module dm_acq_ncoh #(
     end
   end
 
-  wire              unused_flag = taken_flags_reg[0];
+  wire        unused_flag = taken_flags_reg[0];
 
   // |y|^2 / 8 in each lane
   // Each square is taken as y times its upper byte and y times its lower
   // byte, and the four products are added in the next stage, so no stage
   // holds a whole 16 by 16 multiply.
-  wire [31:0] lane_power[0:1];
+  wire [31:0] lane_power                       [0:1];
   reg         flip_reg;
   reg  [31:0] power_reg;
 

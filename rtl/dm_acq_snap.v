@@ -147,11 +147,12 @@ module dm_acq_snap #(
       case (state_reg)
         STATE_IDLE: begin
           if (capture_go) begin
-            state_reg  <= STATE_WAIT;
+            state_reg <= STATE_WAIT;
             target_reg <= capture_index;
-            dwell_reg  <= 3'd0;
+            dwell_reg <= 3'd0;
             dwells_reg <= capture_dwells;
-            valid_reg  <= 1'b0;
+            valid_reg <= 1'b0;
+            valid_dwells_reg <= 3'd0;
           end
         end
         STATE_WAIT: begin
