@@ -70,9 +70,6 @@ module m027_miter (
       .out_turned_im(gate_turned_im)
   );
 
-
-  integer i;
-
   // The gold and the mutant copy keep every register and RAM word equal but
   // the replica phase, which the mutant keeps one step ahead. The phase after
   // s steps from a start is s PHASE_LONG mod RATE, which never equals
@@ -94,8 +91,10 @@ module m027_miter (
   logic [44:0] stepped;
   assign stepped = ({30'd0, steps} * STEP) % RATE;
 
+  integer i;
+
   always_comb begin
-    begin
+    begin : compare
       assert (gold_loaded == gate_loaded);
       assert (gold_valid == gate_valid);
       assert (gold_addr == gate_addr);
