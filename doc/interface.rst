@@ -354,8 +354,9 @@ record stream alone.
 
 Acquisition record (ring 2, one unit): the fields are given in ``acq.rst``.
 Word 0 carries REFUSED in bit 9, LATE in bit 10, TWO_CODES in bit 11, BPSK in
-bit 12, CAPTURE (the refused command was a capture) in bit 13 and the code
-slots in [23:16] and [31:24]. Word 1 is the capture start
+bit 12, CAPTURE (the refused command was a capture) in bit 13, FLIP (the
+command requested the sign-change hypothesis) in bit 14 and the code slots in
+[23:16] and [31:24]. Word 1 is the capture start
 index. Words 2 to 5 carry the peak and the second peak (value, delay and
 Doppler), the mean cell power, the search cycle count and the search
 settings.
@@ -563,7 +564,8 @@ Acquisition
 
 A capture command stores up to ``DWELLS`` dwells of resampled input starting
 at a commanded sample index, dwell *j* starting 6 *j* ms later. A search
-command names one code slot or two, a replica, a Doppler centre, and uses the
+command names one code slot or two, a replica, a Doppler centre and whether
+each dwell is also searched for a sign change at the code epoch, and uses the
 global span and dwell settings. A search is refused while the twiddle tables
 are being filled after reset, while a capture runs, and while another search
 runs. A capture is refused while a search still reads the snapshot.
