@@ -5,6 +5,14 @@ The resampler and the six-bit snapshot are exact integer rules and are
 reproduced as such. The transforms follow the radix-2^2 pipeline with its
 16-bit clipping, which the spectrum of a repeated 1,023-chip code reaches,
 but without any rounding.
+
+Probed cells are also evaluated directly in time, as the circular correlation
+y(tau) and, with --flip, the sign-change correlation z(tau) summed over the
+samples before and after the epoch, which shares no step with the half-bin
+rotation of the map. The script fails when the two differ at any probed cell
+or at the map's own peak and second peak by more than AGREEMENT of the value.
+When any transform of the map clips, the direct values are given as -1 and
+the count of clipped components is printed instead.
 """
 
 import argparse
@@ -16,6 +24,7 @@ import numpy as np
 RATE = 312749975
 LIMIT = 32767.0
 WORD_BASE_SHORT = 12800
+AGREEMENT = 1e-6
 
 
 def code_chips(memory, slot):
@@ -51,7 +60,11 @@ def replica(chips, points, inputs, bpsk):
     return np.bincount(interval(inputs), weights=value, minlength=points)[:points]
 
 
+clipped = [0]
+
+
 def clip(value):
+    clipped[0] += np.count_nonzero(np.abs(value.real) > LIMIT) + np.count_nonzero(np.abs(value.imag) > LIMIT)
     return np.clip(value.real, -LIMIT, LIMIT) + 1j * np.clip(value.imag, -LIMIT, LIMIT)
 
 
@@ -93,6 +106,41 @@ def transform(samples):
     natural = np.empty_like(data)
     natural[bit_reversal(points)] = data
     return natural
+
+
+def correlations(x, r, tau):
+    """y(tau) and z(tau) of one frame by their sums over the dwell."""
+    points = len(x)
+    scale = 128.0 * np.sqrt(points)
+    shifted = np.roll(x, -tau)
+    after = np.sum(shifted[:points - tau] * r[:points - tau])
+    before = np.sum(shifted[points - tau:] * r[points - tau:])
+    y = np.conj(after + before) / scale
+    z = np.exp(1j * np.pi * tau / points) * np.conj(after - before) / scale
+    return y, z
+
+
+def direct_cell(args, dwell_samples, replicas, length, cell, m):
+    """Map value of one cell, summed over codes and dwells, by direct correlation."""
+    points = args.points
+    n = np.arange(points)
+    rate = (args.centre + m * 2 ** (31 - int(np.log2(points)))) % 2 ** 32
+    value = 0.0
+    for k in range(points // length):
+        total = 0.0
+        for r in replicas:
+            for dwell, samples in enumerate(dwell_samples):
+                x = samples * np.exp(-2j * np.pi * ((rate * n) % 2 ** 32) / 2.0 ** 32)
+                tau = cell + k * length
+                if points == 16384 and dwell % 2 == 1:
+                    tau = (tau - points // 2) % points
+                y, z = correlations(x, r, tau)
+                power = abs(y) ** 2 / 8.0
+                if args.flip:
+                    power = max(power, abs(z) ** 2 / 8.0)
+                total += power
+        value = max(value, total)
+    return value
 
 
 def main():
@@ -175,10 +223,32 @@ def main():
     print(f'peak {profile[peak]:.6f} {peak} {doppler[peak]}')
     print(f'second {profile[second]:.6f} {second} {doppler[second]}')
     print(f'mean {profile.sum() / length:.6f}')
+    plain = [replica(chips, points, inputs, args.bpsk) for chips in
+             [code_chips(memory, slot) for slot in slots]]
+    worst = 0.0
+    cells = [(peak, int(doppler[peak])), (second, int(doppler[second]))]
     for probe in args.probe:
         probe_delay, probe_m = (int(field) for field in probe.split(','))
         value = maps[probe_m][probe_delay] if probe_m in maps and 0 <= probe_delay < length else -1.0
         print(f'probe {probe_delay} {probe_m} {value:.6f}')
+        if value >= 0.0 and not clipped[0]:
+            cells.append((probe_delay, probe_m))
+            direct = direct_cell(args, dwell_samples, plain, length, probe_delay, probe_m)
+            print(f'direct {probe_delay} {probe_m} {direct:.6f}')
+        else:
+            print(f'direct {probe_delay} {probe_m} -1.0')
+    if clipped[0]:
+        # the pipeline's clipping has no place in the direct sums
+        print(f'clipped {clipped[0]}')
+        cells = []
+    for cell, m in cells:
+        direct = direct_cell(args, dwell_samples, plain, length, cell, m)
+        difference = abs(maps[m][cell] - direct) / max(direct, 1.0)
+        if difference > worst:
+            worst, where = difference, (cell, m, maps[m][cell], direct)
+    if worst > AGREEMENT:
+        sys.exit(f'map and direct correlation differ by {worst:.3g} of the value at delay {where[0]}, m {where[1]}: '
+                 f'{where[2]:.3f} and {where[3]:.3f}')
 
 
 if __name__ == '__main__':

@@ -18,7 +18,7 @@ extern "C" {
 #define ALPHA 0.95346258924559235 /* sqrt(10/11) */
 #define BETA 0.30151134457776363  /* sqrt(1/11) */
 
-enum { DATA_RANDOM, DATA_ALTERNATE, DATA_CONSTANT };
+enum { DATA_RANDOM, DATA_ALTERNATE, DATA_CONSTANT, DATA_EPOCH };
 
 typedef struct {
   uint64_t seed;
@@ -97,13 +97,16 @@ void acq_signal_setup(int seed, int on, int gps, int slot_data, int slot_pilot, 
   s->origin = origin;
   s->secondary = (uint32_t)secondary & 0x1ffffff;
   /* an alternating pattern starts at secondary chip 0 so that its run is where the test puts it */
-  s->secondary_offset = data_mode == DATA_ALTERNATE ? 0 : (int)(splitmix(s->seed ^ 0x5ec0ULL) % 25);
+  s->secondary_offset = data_mode == DATA_ALTERNATE || data_mode == DATA_EPOCH
+                            ? 0
+                            : (int)(splitmix(s->seed ^ 0x5ec0ULL) % 25);
   s->data_mode = data_mode;
 }
 
 static int data_symbol(const signal_t *s, int64_t symbol) {
   switch (s->data_mode) {
     case DATA_ALTERNATE:
+    case DATA_EPOCH:
       return (symbol & 1) ? -1 : 1;
     case DATA_CONSTANT:
       return 1;
@@ -120,8 +123,10 @@ static double waveform(const signal_t *s, int64_t index) {
   int64_t epoch = (int64_t)floor(phase / s->length);
   int chip = (int)(whole - (double)epoch * s->length);
 
+  /* DATA_EPOCH changes the sign at every epoch, also on a 1,023-chip code */
   if (s->gps) {
-    return data_symbol(s, epoch >= 0 ? epoch / 20 : (epoch - 19) / 20) * chip_sign(s->slot_data, chip);
+    int64_t symbol = s->data_mode == DATA_EPOCH ? epoch : (epoch >= 0 ? epoch / 20 : (epoch - 19) / 20);
+    return data_symbol(s, symbol) * chip_sign(s->slot_data, chip);
   }
 
   /* boc(1,1) positive in the first half chip, boc(6,1) in the first twelfth */
@@ -207,10 +212,10 @@ static void remove_case(const char *directory) {
 }
 
 int acq_map_run(const char *script, long long start, int points, int dwells, int slot_a, int slot_b,
-                int two_codes, int bpsk, int centre, int span, int probe_delay0, int probe_m0,
+                int two_codes, int bpsk, int flip, int centre, int span, int probe_delay0, int probe_m0,
                 int probe_delay1, int probe_m1, double *peak, int *peak_delay, int *peak_m,
                 double *second, int *second_delay, int *second_m, double *mean, double *probe0,
-                double *probe1) {
+                double *probe1, double *direct0, double *direct1) {
   const char *temp = getenv("TMPDIR");
   char directory[4096];
   char command[8192];
@@ -231,16 +236,17 @@ int acq_map_run(const char *script, long long start, int points, int dwells, int
 
   snprintf(command, sizeof(command),
            "python3 %s --samples %s/samples.bin --memory %s/memory.hex --points %d --dwells %d "
-           "--slot-a %d --slot-b %d --two-codes %d --bpsk %d --centre %d --span %d "
+           "--slot-a %d --slot-b %d --two-codes %d --bpsk %d --flip %d --centre %d --span %d "
            "--probe %d,%d --probe %d,%d",
-           script, directory, directory, points, dwells, slot_a, slot_b, two_codes, bpsk, centre, span,
-           probe_delay0, probe_m0, probe_delay1, probe_m1);
+           script, directory, directory, points, dwells, slot_a, slot_b, two_codes, bpsk, flip, centre,
+           span, probe_delay0, probe_m0, probe_delay1, probe_m1);
   FILE *pipe = popen(command, "r");
   if (!pipe) {
     remove_case(directory);
     return -1;
   }
   int probes = 0;
+  int directs = 0;
   while (fgets(line, sizeof(line), pipe)) {
     double value;
     int delay, m;
@@ -261,6 +267,12 @@ int acq_map_run(const char *script, long long start, int points, int dwells, int
       if (probes == 0) *probe0 = value;
       if (probes == 1) *probe1 = value;
       probes++;
+    } else if (sscanf(line, "clipped %d", &delay) == 1) {
+      fprintf(stderr, "acq_map: %d transform outputs clip, so no direct correlation is compared\n", delay);
+    } else if (sscanf(line, "direct %d %d %lf", &delay, &m, &value) == 3) {
+      if (directs == 0) *direct0 = value;
+      if (directs == 1) *direct1 = value;
+      directs++;
     } else {
       fprintf(stderr, "acq_map: unparsed line: %s", line);
       unparsed++;
@@ -268,8 +280,9 @@ int acq_map_run(const char *script, long long start, int points, int dwells, int
   }
   int status = pclose(pipe);
   remove_case(directory);
-  if (status != 0 || found != 7 || probes != 2 || unparsed != 0) {
-    fprintf(stderr, "acq_map: script status %d, fields %d, probes %d\n", status, found, probes);
+  if (status != 0 || found != 7 || probes != 2 || directs != 2 || unparsed != 0) {
+    fprintf(stderr, "acq_map: script status %d, fields %d, probes %d, direct values %d\n", status, found,
+            probes, directs);
     return -1;
   }
   return 0;

@@ -23,6 +23,8 @@ static const int32_t arctangent[CORDIC_STEPS] = {2097152, 1238021, 654136, 33205
 
 static int32_t spectrum_re[MAX_POINTS];
 static int32_t spectrum_im[MAX_POINTS];
+static int32_t turned_re[MAX_POINTS];
+static int32_t turned_im[MAX_POINTS];
 
 static int32_t clip(int64_t value) {
   if (value > LIMIT) return LIMIT;
@@ -118,6 +120,27 @@ static void replica(int slot, int bpsk, int points, int32_t *value) {
   }
 }
 
+/* v / 2^k rounded half away from zero */
+static int32_t round_away(int64_t value, int shift) {
+  int64_t half = (int64_t)1 << (shift - 1);
+  return (int32_t)(value >= 0 ? (value + half) >> shift : (value + half - 1) >> shift);
+}
+
+/* quarter-wave prerotation table, 2047 sin((i + 0.5) pi / 512) */
+static int32_t sine_table(int entry) { return (int32_t)lround(2047.0 * sin((entry + 0.5) * M_PI / 512.0)); }
+
+/* cosine and sine of the prerotation angle of ten phase bits */
+static void rotation(int phase, int32_t *cosine, int32_t *sine) {
+  int quadrant = (phase >> 8) & 3;
+  int entry = phase & 255;
+  switch (quadrant) {
+    case 0: *cosine = sine_table(255 - entry); *sine = sine_table(entry); break;
+    case 1: *cosine = -sine_table(entry); *sine = sine_table(255 - entry); break;
+    case 2: *cosine = -sine_table(255 - entry); *sine = -sine_table(entry); break;
+    default: *cosine = sine_table(entry); *sine = -sine_table(255 - entry); break;
+  }
+}
+
 /* forward transform in output order, one stage pair at a time */
 static void transform(int points, int32_t *re, int32_t *im) {
   static int32_t upper_re[MAX_POINTS / 2], upper_im[MAX_POINTS / 2];
@@ -170,22 +193,35 @@ static void transform(int points, int32_t *re, int32_t *im) {
   }
 }
 
-/* transform output of the code frame of a slot, in output order */
+/* transform outputs of the code frame of a slot in both lanes, in output
+   order: lane 0 from 256 r(n), lane 1 from r(n) turned by half a bin */
 int acq_spectrum_build(int slot, int bpsk, int points) {
+  int shift = 0;
   if (points != 4096 && points != 16384) return -1;
   if (slot < 0 || slot > 131) return -1;
+  while ((1 << (shift + 9)) < points) shift++;
   replica(slot, bpsk, points, spectrum_re);
   for (int n = 0; n < points; n++) {
-    spectrum_re[n] *= 256;
+    int32_t cosine, sine;
+    int32_t value = spectrum_re[n];
+    rotation(n >> shift, &cosine, &sine);
+    turned_re[n] = round_away((int64_t)value * cosine, 3);
+    turned_im[n] = round_away(-(int64_t)value * sine, 3);
+    spectrum_re[n] = 256 * value;
     spectrum_im[n] = 0;
   }
   transform(points, spectrum_re, spectrum_im);
+  transform(points, turned_re, turned_im);
   return 0;
 }
 
 int acq_spectrum_re(int position) { return spectrum_re[position]; }
 
 int acq_spectrum_im(int position) { return spectrum_im[position]; }
+
+int acq_spectrum_turned_re(int position) { return turned_re[position]; }
+
+int acq_spectrum_turned_im(int position) { return turned_im[position]; }
 
 #ifdef __cplusplus
 }

@@ -28,6 +28,8 @@ module tb_acq #(
   import "DPI-C" function int acq_spectrum_build(input int slot, input int bpsk, input int points);
   import "DPI-C" function int acq_spectrum_re(input int position);
   import "DPI-C" function int acq_spectrum_im(input int position);
+  import "DPI-C" function int acq_spectrum_turned_re(input int position);
+  import "DPI-C" function int acq_spectrum_turned_im(input int position);
   import "DPI-C" function int acq_map_run(
     input string script,
     input longint start,
@@ -37,6 +39,7 @@ module tb_acq #(
     input int slot_b,
     input int two_codes,
     input int bpsk,
+    input int flip,
     input int centre,
     input int span,
     input int probe_delay0,
@@ -51,7 +54,9 @@ module tb_acq #(
     output int second_m,
     output real mean,
     output real probe0,
-    output real probe1
+    output real probe1,
+    output real direct0,
+    output real direct1
   );
 
   localparam int INPUTS = FFT_POINTS == 16384 ? 225000 : 56250;
@@ -63,6 +68,8 @@ module tb_acq #(
   localparam int DATA_RANDOM = 0;
   localparam int DATA_ALTERNATE = 1;
   localparam int DATA_CONSTANT = 2;
+  localparam int DATA_EPOCH = 3;
+  localparam int SECONDARY_ALTERNATE = 32'h0155_5555;
 
   // profile tolerance: y per component within 2.5 LSB of the float value
   // (2 LSB rms for each transform, product and table rounding below 1 LSB)
@@ -451,6 +458,8 @@ module tb_acq #(
   int spectrum_slot;
   int expected_re;
   int expected_im;
+  int turned_errors;
+  int turned_frame_errors;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -476,6 +485,7 @@ module tb_acq #(
         spectrum_active = 1'b1;
         spectrum_position = 0;
         spectrum_frame_errors = 0;
+        turned_frame_errors = 0;
       end
       if (spectrum_active) begin
         expected_re = acq_spectrum_re(spectrum_position);
@@ -489,14 +499,26 @@ module tb_acq #(
           end
           spectrum_frame_errors++;
         end
+        expected_re = acq_spectrum_turned_re(spectrum_position);
+        expected_im = acq_spectrum_turned_im(spectrum_position);
+        if (int'(signed'(dut.fft_turned_re)) != expected_re ||
+            int'(signed'(dut.fft_turned_im)) != expected_im) begin
+          if (turned_frame_errors < 4) begin
+            fail($sformatf("lane 1 code spectrum of slot %0d at output %0d: (%0d, %0d), model (%0d, %0d)",
+                           spectrum_slot, spectrum_position, signed'(dut.fft_turned_re),
+                           signed'(dut.fft_turned_im), expected_re, expected_im));
+          end
+          turned_frame_errors++;
+        end
         spectrum_position++;
         if (spectrum_position == FFT_POINTS) begin
           spectrum_active = 1'b0;
           spectrum_frames++;
           spectrum_errors += spectrum_frame_errors;
-          $display("code spectrum of slot %0d (%s): %0d of %0d outputs differ from the model",
+          turned_errors += turned_frame_errors;
+          $display("code spectrum of slot %0d (%s): %0d and %0d of %0d outputs of lanes 0 and 1 differ from the model",
                    spectrum_slot, running_search.bpsk != 0 ? "BPSK" : "BOC(1,1)",
-                   spectrum_frame_errors, FFT_POINTS);
+                   spectrum_frame_errors, turned_frame_errors, FFT_POINTS);
           spectrum_code++;
         end
       end
@@ -749,17 +771,17 @@ module tb_acq #(
     int peak_m = int'(signed'(record.word[3][31:16]));
     int second_delay = int'(record.word[3][47:32]);
     int second_m = int'(signed'(record.word[3][63:48]));
-    real model_peak, model_second, model_mean, at_peak, at_second;
+    real model_peak, model_second, model_mean, at_peak, at_second, direct_peak, direct_second;
     int model_peak_delay, model_peak_m, model_second_delay, model_second_m;
     real ratio, model_ratio, ratio_tolerance;
     int status;
 
     void'($value$plusargs("acq_map=%s", script));
     status = acq_map_run(script, start, FFT_POINTS, used, command.slot_a, command.slot_b,
-                         command.two_codes, command.bpsk, command.centre, command.span, peak_delay,
-                         peak_m, second_delay, second_m, model_peak, model_peak_delay, model_peak_m,
-                         model_second, model_second_delay, model_second_m, model_mean, at_peak,
-                         at_second);
+                         command.two_codes, command.bpsk, command.flip, command.centre, command.span,
+                         peak_delay, peak_m, second_delay, second_m, model_peak, model_peak_delay,
+                         model_peak_m, model_second, model_second_delay, model_second_m, model_mean,
+                         at_peak, at_second, direct_peak, direct_second);
     if (status != 0) begin
       fail($sformatf("%s: the floating-point map could not be computed", what));
       return;
@@ -770,8 +792,20 @@ module tb_acq #(
              model_peak, model_peak_delay, model_peak_m, model_second, model_second_delay,
              model_second_m, model_mean);
 
+    $display("%s: direct correlation %0.1f at the peak and %0.1f at the second peak%s", what, direct_peak,
+             direct_second, command.flip != 0 ? ", with the sign-change hypothesis" : "");
     if (magnitude(peak - at_peak) > tolerance(at_peak, frames)) begin
       fail($sformatf("%s: peak %0.0f, map %0.1f at that cell", what, peak, at_peak));
+    end
+    if (direct_peak < 0.0 || direct_second < 0.0) begin
+      $display("%s: the map's transforms clip, so the record is compared with the map alone", what);
+    end
+    if (direct_peak >= 0.0 && magnitude(peak - direct_peak) > tolerance(direct_peak, frames)) begin
+      fail($sformatf("%s: peak %0.0f, direct correlation %0.1f at that cell", what, peak, direct_peak));
+    end
+    if (direct_second >= 0.0 && magnitude(second - direct_second) > tolerance(direct_second, frames)) begin
+      fail($sformatf("%s: second peak %0.0f, direct correlation %0.1f at that cell", what, second,
+                     direct_second));
     end
     if (at_peak < model_peak - tolerance(model_peak, frames) - tolerance(at_peak, frames)) begin
       fail($sformatf("%s: peak at (%0d, %0d), map peak at (%0d, %0d)", what, peak_delay, peak_m,
@@ -1037,6 +1071,146 @@ module tb_acq #(
     directed("layout", 1'b1, gps_slot, gps_slot, 48.0, doppler, delay, 1, 0, DATA_CONSTANT);
     searched("layout", request(gps_slot, 0, 0, 1, doppler + 3 * STEP_HZ, 3, 1), delay, doppler, 1'b1, 1'b1);
     searched("layout, 4,092-chip code", request(pick(0, 99), 0, 0, 0, 0.0, 1, 1), delay, doppler, 1'b1,
+             1'b0);
+  endtask
+
+  // sign-change searches: every code epoch flips the data, and on the E1
+  // pilot the secondary code as well
+  function automatic search_t flip_request(input int slot_a, input int slot_b, input int two_codes,
+                                           input int bpsk, input real centre_hz, input int span,
+                                           input int dwells_setting);
+    search_t result = request(slot_a, slot_b, two_codes, bpsk, centre_hz, span, dwells_setting);
+    result.flip = 1;
+    return result;
+  endfunction
+
+  task automatic flip_snapshot(input string what, input logic gps, input int slot_data,
+                               input int slot_pilot, input real cn0, input real doppler_hz, input real delay,
+                               input int dwells);
+    directed(what, gps, slot_data, slot_pilot, cn0, doppler_hz, delay, dwells, SECONDARY_ALTERNATE,
+             DATA_EPOCH);
+  endtask
+
+  // a refused search keeps FLIP in its record; with a capture running there
+  // is no snapshot, so the record gives 0 dwells only when that is checked
+  task automatic refused_flip_search(input string what, input search_t wanted, input logic check_dwells);
+    capture_t running;
+    search_t refused;
+    record_t record;
+    logic [63:0] settings;
+    capture_early_slot(bus_index() + 200, 1, running);
+    capture_accepted(running);
+    search(wanted, refused);
+    expect_refused(refused.pulse, 1'b0);
+    wait_record(record);
+    settings = word5(refused.centre, refused.span, 0);
+    if (!check_dwells) begin
+      settings[42:40] = record.word[5][42:40];
+      check_refused_search(what, record, refused, int'(record.word[5][42:40]));
+    end else begin
+      check_refused_search(what, record, refused, 0);
+    end
+    if (record.word[0][14] !== 1'b1) fail($sformatf("%s: FLIP clear in the refused record", what));
+    if (record.word[5] !== settings) fail($sformatf("%s: settings word %016h", what, record.word[5]));
+    wait_capture(running);
+    settle(4);
+    check_pulses(what);
+  endtask
+
+  // a refused search during a capture that follows a complete snapshot
+  task automatic test_refused_dwells();
+    int gps_slot = pick(100, 131);
+    capture_t command;
+    start_up();
+    capture_early_slot(bus_index() + 200, 1, command);
+    capture_accepted(command);
+    wait_capture(command);
+    searched("search of the first snapshot", flip_request(gps_slot, 0, 0, 1, 0.0, 0, 1), 0.0, 0.0, 1'b0,
+             1'b0);
+    refused_flip_search("search refused during a second capture", flip_request(gps_slot, 0, 0, 1, 0.0, 1, 1),
+                        1'b1);
+  endtask
+
+  // the layout build holds one period of a 1,023-chip code in its dwell, so
+  // the sign-change hypothesis is exact there
+  task automatic test_flip_layout();
+    int gps_slot = pick(100, 131);
+    int other_slot = 100 + (gps_slot - 100 + 1 + pick(0, 30)) % 32;
+    real delay;
+    real doppler;
+
+    start_up();
+    code_stalls = 1'b1;
+    record_stalls = 1'b1;
+
+    // sign change at the first sample of the dwell, peak in pass 1
+    delay = 0.4;
+    doppler = 1000.0;
+    flip_snapshot("flip, first sample", 1'b1, gps_slot, gps_slot, 48.0, doppler, delay, 1);
+    searched("flip, first sample", flip_request(gps_slot, 0, 0, 1, doppler - STEP_HZ, 2, 1), delay,
+             doppler, 1'b1, 1'b1);
+
+    // sign change at mid-dwell, where only the hypothesis keeps the peak;
+    // then the same snapshot without FLIP
+    delay = FFT_POINTS / 2.0 + 0.3;
+    doppler = -500.0;
+    flip_snapshot("flip, middle", 1'b1, gps_slot, gps_slot, 48.0, doppler, delay, 1);
+    searched("flip, middle", flip_request(gps_slot, 0, 0, 1, doppler, 1, 1), delay, doppler, 1'b1, 1'b1);
+    searched("flip off after flip, middle", request(gps_slot, 0, 0, 1, doppler, 1, 1), delay, doppler,
+             1'b1, 1'b0);
+
+    // sign change at the last sample, peak on the lower edge of the span
+    delay = FFT_POINTS - 0.6;
+    doppler = 0.0;
+    flip_snapshot("flip, last sample", 1'b1, gps_slot, gps_slot, 48.0, doppler, delay, 1);
+    searched("flip, last sample, edge m = -2", flip_request(gps_slot, 0, 0, 1, doppler + 2 * STEP_HZ, 2, 1),
+             delay, doppler, 1'b1, 1'b1);
+
+    // a quarter into the dwell, peak on the upper edge of the span, two codes
+    delay = FFT_POINTS / 4.0 + 0.2;
+    doppler = 1500.0;
+    flip_snapshot("flip, two codes", 1'b1, gps_slot, gps_slot, 48.0, doppler, delay, 1);
+    searched("flip, two codes, edge m = +3", flip_request(gps_slot, other_slot, 1, 1, doppler - 3 * STEP_HZ,
+             3, 1), delay, doppler, 1'b1, 1'b1);
+    code_stalls = 1'b0;
+    record_stalls = 1'b0;
+    searched("flip off after flip, two codes", request(gps_slot, other_slot, 1, 1, doppler - 3 * STEP_HZ, 3,
+             1), delay, doppler, 1'b1, 1'b0);
+
+    refused_flip_search("flip refused during a capture", flip_request(gps_slot, other_slot, 1, 1, 0.0, 2, 1),
+                        1'b0);
+  endtask
+
+  // the full build holds one period of a 4,092-chip code in each dwell, and
+  // the stagger puts the odd dwell's epoch half a dwell away from the even one's
+  task automatic test_flip();
+    int prn = pick(0, 49);
+    int data = 2 * prn;
+    int pilot = 2 * prn + 1;
+    real delay;
+    real doppler;
+
+    start_up();
+
+    // epoch at the code wrap of dwell 0 and mid-dwell in dwell 1, code reads
+    // stalled and records held back
+    code_stalls = 1'b1;
+    record_stalls = 1'b1;
+    delay = 0.3;
+    doppler = 875.0;
+    flip_snapshot("flip, wrap low", 1'b0, data, pilot, 45.0, doppler, delay, 2);
+    searched("flip, wrap low", flip_request(pilot, 0, 0, 0, doppler, 1, 2), delay, doppler, 1'b1, 1'b1);
+    code_stalls = 1'b0;
+    record_stalls = 1'b0;
+
+    // epoch at the last sample of a single dwell, two codes, peak on the span
+    // edge; then the same snapshot without FLIP
+    delay = FFT_POINTS - 0.7;
+    doppler = -1625.0;
+    flip_snapshot("flip, wrap high", 1'b0, data, pilot, 45.0, doppler, delay, 1);
+    searched("flip, wrap high, two codes, edge m = -1", flip_request(data, pilot, 1, 0, doppler + STEP_HZ, 1,
+             2), delay, doppler, 1'b1, 1'b1);
+    searched("flip off after flip, wrap high", request(pilot, 0, 0, 0, doppler, 1, 2), delay, doppler, 1'b1,
              1'b0);
   endtask
 
@@ -1371,6 +1545,7 @@ module tb_acq #(
     spectrum_code = 0;
     spectrum_position = 0;
     spectrum_errors = 0;
+    turned_errors = 0;
     spectrum_frames = 0;
     spectrum_frame_errors = 0;
     capture_done_count = 0;
@@ -1398,6 +1573,9 @@ module tb_acq #(
       "acq_refuse": watchdog = 40000000;
       "acq_layout": watchdog = 10000000;
       "acq_spectrum": watchdog = 10000000;
+      "acq_flip": watchdog = 40000000;
+      "acq_flip_layout": watchdog = 20000000;
+      "acq_refused_dwells": watchdog = 4000000;
       default: watchdog = 64'd4000000000;
     endcase
     case (test)
@@ -1408,12 +1586,15 @@ module tb_acq #(
       "acq_accuracy_flip": test_accuracy(1);
       "acq_layout": test_layout();
       "acq_spectrum": test_spectrum();
+      "acq_flip": test_flip();
+      "acq_flip_layout": test_flip_layout();
+      "acq_refused_dwells": test_refused_dwells();
       default: fail($sformatf("unknown test '%s'", test));
     endcase
 
     settle(10);
-    $display("code spectra: %0d frames compared, %0d outputs differ from the model", spectrum_frames,
-             spectrum_errors);
+    $display("code spectra: %0d frames compared, %0d and %0d outputs of lanes 0 and 1 differ from the model",
+             spectrum_frames, spectrum_errors, turned_errors);
     if (spectrum_frames == 0) fail("no code frame compared with the model");
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %s (%0d mismatches)", first_error, errors);
