@@ -1015,7 +1015,7 @@
                                     output logic [63:0] words[8]);
     foreach (words[w]) words[w] = 64'd0;
     words[0] = 64'd3 | (64'(refused) << 9) | (64'(late) << 10) | (64'(search[16]) << 11) | (64'(search[17]) << 12) |
-               (64'(capture) << 13) | (64'(search[7:0]) << 16) | (64'(search[15:8]) << 24);
+               (64'(capture) << 13) | (64'(search[18]) << 14) | (64'(search[7:0]) << 16) | (64'(search[15:8]) << 24);
     words[1] = 64'(index);
     words[5] = 64'(centre) | (64'(span) << 32) | (64'(dwells) << 40) | (64'(ACQ_STAGGER_MS) << 48);
   endfunction
@@ -1071,7 +1071,7 @@
   // a search and a late capture of a bad dwell count while a capture runs
   task automatic test_acq_irq();
     logic [31:0] search = 32'(urandom_range_int(0, 99)) | (32'(urandom_range_int(0, 99)) << 8) | 32'h1_0000 |
-                          (32'(urandom_range_int(0, 1)) << 17);
+                          (32'(urandom_range_int(0, 1)) << 17) | (32'(urandom_range_int(0, 1)) << 18);
     logic [31:0] centre = $urandom;
     logic [63:0] expected[8];
     logic [31:0] status;
@@ -1131,7 +1131,7 @@
 
     // while it runs, a search is refused, and so is a capture of five dwells, which is not late
     search = 32'(urandom_range_int(100, 131)) | (32'(urandom_range_int(100, 131)) << 8) |
-             (32'(urandom_range_int(0, 3)) << 16);
+             (32'(urandom_range_int(0, 7)) << 16);
     reg_write(ADDR_ACQ_SEARCH, search);
     reg_write(ADDR_ACQ_CMD, ACQ_SEARCH);
     expect_acq_status(ACQ_TWIDDLE_READY | ACQ_CAPTURE_BUSY | ACQ_REFUSED, IRQ_ACQ_REFUSED,
@@ -1274,6 +1274,209 @@
              $sformatf("second %0d, mean %0d, %0d cycles", words[2][63:32], words[4][31:0], words[4][63:32]));
   endtask
 
+  import "DPI-C" function void acq_map_clear();
+  import "DPI-C" function void acq_map_sample(input int sample_i, input int sample_q);
+  import "DPI-C" function int acq_map_count();
+  import "DPI-C" function int acq_map_check(
+    input string script,
+    input int points,
+    input int dwells,
+    input int slot_a,
+    input int slot_b,
+    input int two_codes,
+    input int bpsk,
+    input int flip,
+    input int centre,
+    input int span,
+    input int probe_delay0,
+    input int probe_m0,
+    input int probe_delay1,
+    input int probe_m1,
+    output real peak,
+    output int peak_delay,
+    output int peak_m,
+    output real second,
+    output int second_delay,
+    output int second_m,
+    output real mean,
+    output real probe0,
+    output real probe1,
+    output real direct0,
+    output real direct1
+  );
+
+  bit acq_recording;
+  longint acq_record_start;
+
+  // the engine's own input samples of a capture, for the map
+  always @(posedge clk) begin
+    if (acq_recording && dut.u_acq.sample_valid && longint'(dut.u_acq.sample_index) >= acq_record_start &&
+        longint'(dut.u_acq.sample_index) < acq_record_start + DWELL_INPUTS) begin
+      acq_map_sample(int'(signed'(dut.u_acq.sample_i)), int'(signed'(dut.u_acq.sample_q)));
+    end
+  end
+
+  // map tolerance of the unit bench: 2.5 LSB per output component, the
+  // twiddle and table gains, and the power floor of every frame
+  function automatic real acq_tolerance(input real value, input int frames);
+    return 0.002 * value + 15.0 * $sqrt(value / 2.0) + 2.0 * real'(frames);
+  endfunction
+
+  function automatic real acq_magnitude(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // a record's peak, second peak and mean against the floating-point map
+  // and the direct correlation of dv/scripts/acq_map.py
+  task automatic acq_against_map(input string what, input logic [63:0] words[8], input int slot, input int flip,
+                                 input logic [31:0] centre, input int span);
+    real peak = real'(words[2][31:0]);
+    real second = real'(words[2][63:32]);
+    real mean = real'(words[4][31:0]);
+    int peak_delay = int'(words[3][15:0]);
+    int peak_m = int'(signed'(words[3][31:16]));
+    int second_delay = int'(words[3][47:32]);
+    int second_m = int'(signed'(words[3][63:48]));
+    real model_peak, model_second, model_mean, at_peak, at_second, direct_peak, direct_second;
+    int model_peak_delay, model_peak_m, model_second_delay, model_second_m;
+
+    if (acq_map_check("dv/scripts/acq_map.py", FFT_POINTS, 1, slot, 0, 0, 0, flip, int'(centre), span, peak_delay,
+                      peak_m, second_delay, second_m, model_peak, model_peak_delay, model_peak_m, model_second,
+                      model_second_delay, model_second_m, model_mean, at_peak, at_second, direct_peak,
+                      direct_second) != 0) begin
+      fail($sformatf("%s: the floating-point map could not be computed", what));
+      return;
+    end
+    $display("%s: record peak %0.0f at (%0d, %0d), second %0.0f at (%0d, %0d), mean %0.0f", what, peak, peak_delay,
+             peak_m, second, second_delay, second_m, mean);
+    $display("%s: map peak %0.1f at (%0d, %0d), second %0.1f at (%0d, %0d), mean %0.1f, direct %0.1f and %0.1f",
+             what, model_peak, model_peak_delay, model_peak_m, model_second, model_second_delay, model_second_m,
+             model_mean, direct_peak, direct_second);
+    if (acq_magnitude(peak - at_peak) > acq_tolerance(at_peak, 1)) fail($sformatf("%s: peak %0.0f, map %0.1f", what, peak, at_peak));
+    // the front end's dc offset can clip bin 0 of the snapshot's transform, which only the map models
+    if (direct_peak < 0.0 || direct_second < 0.0) begin
+      $display("%s: the map's transforms clip, so the record is compared with the map alone", what);
+    end
+    if (direct_peak >= 0.0 && acq_magnitude(peak - direct_peak) > acq_tolerance(direct_peak, 1)) begin
+      fail($sformatf("%s: peak %0.0f, direct correlation %0.1f", what, peak, direct_peak));
+    end
+    if (direct_second >= 0.0 && acq_magnitude(second - direct_second) > acq_tolerance(direct_second, 1)) begin
+      fail($sformatf("%s: second peak %0.0f, direct correlation %0.1f", what, second, direct_second));
+    end
+    if (at_peak < model_peak - acq_tolerance(model_peak, 1) - acq_tolerance(at_peak, 1)) begin
+      fail($sformatf("%s: peak at (%0d, %0d), map peak at (%0d, %0d)", what, peak_delay, peak_m, model_peak_delay,
+                     model_peak_m));
+    end
+    if (acq_magnitude(mean - model_mean) > acq_tolerance(model_mean, 1)) begin
+      fail($sformatf("%s: mean %0.0f, map %0.1f", what, mean, model_mean));
+    end
+  endtask
+
+  // one dwell of an E1 satellite whose pilot changes sign at a code epoch near mid-dwell, searched with FLIP
+  task automatic test_acq_e1_flip();
+    int pilot_slot = urandom_range_int(0, 99);
+    int data_slot = (pilot_slot + urandom_range_int(1, 99)) % 100;
+    logic [31:0] secondary = 32'(fe_secondary_code(0));
+    int period = -1;
+    real doppler = real'(urandom_range_int(-40000, 40000)) / 10.0;
+    real centre_hz = 500.0 * $floor(doppler / 500.0 + 0.5) + ACQ_STEP_HZ * real'(urandom_range_int(-1, 1));
+    logic [31:0] centre = 32'(longint'($floor(centre_hz / ACQ_SAMPLE_RATE * TWO_POW_32 + 0.5)));
+    int span = 2;
+    logic [31:0] search = 32'(pilot_slot) | (32'd1 << 18);
+    real target;
+    real t;
+    real chips;
+    real phase;
+    real truth;
+    real found_hz;
+    int sat;
+    int peak_delay;
+    int peak_m;
+    longint points = longint'(FFT_POINTS);
+    longint expected_cycles;
+    longint capture_start;
+    longint index;
+    logic [31:0] status;
+    logic [63:0] words[8];
+    logic [63:0] expected[8];
+
+    tracking_bring_up();
+    ring_setup(2, ACQ_RING, 3);
+    reg_write(ADDR_ACQ_SPAN, 32'(span));
+    reg_write(ADDR_ACQ_DWELLS, 32'd1);
+    reg_write(ADDR_MEAS_CTRL, MEAS_APPLY);
+    repeat (20) @(posedge clk);
+
+    // period P starts at the epoch; its secondary chip differs from that of P - 1
+    for (int p = 1; p <= 25 && period < 0; p++) begin
+      if (secondary[p - 1] != secondary[p % 25]) period = 100 + p;
+    end
+    if (period < 0) fail("testbench: the secondary code has no sign change");
+    target = real'(FFT_POINTS) * (real'(urandom_range_int(400, 600)) / 1000.0);
+    capture_start = sample_now() + 3000;
+    t = real'(fe_sample_of(capture_start)) / SAMPLE_RATE;
+    sat = fe_add_e1(data_slot, pilot_slot, 0, 50.0,
+                    4092.0 * real'(period) - target * CHIP_RATE / ACQ_SAMPLE_RATE - CHIP_RATE * t - doppler * t / 1540.0,
+                    doppler, 0.0, real'($urandom) / TWO_POW_32);
+    if (sat < 0) fail("front-end satellite not added");
+    phase = fe_code_phase(sat, fe_sample_of(capture_start));
+    chips = 4092.0 - (phase - 4092.0 * $floor(phase / 4092.0));
+    truth = chips / ((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE) * real'(RESAMPLE_RATE) / TWO_POW_32;
+
+    // capture, recording the engine's input samples
+    acq_map_clear();
+    acq_record_start = capture_start;
+    acq_recording = 1'b1;
+    reg_write(ADDR_ACQ_CAPTURE_LO, 32'(capture_start));
+    reg_write(ADDR_ACQ_CAPTURE_HI, 32'(capture_start >> 32));
+    reg_write(ADDR_ACQ_CAPTURE_DWELLS, 32'd1);
+    command_write(ADDR_ACQ_CMD, ACQ_CAPTURE, index);
+    if (capture_start < index + ACQ_LEAD) fail("testbench: the capture was written too late");
+    do begin
+      repeat (4000) @(posedge clk);
+      host.read32(17'(ADDR_ACQ_STATUS), status);
+      if ((status & ACQ_CAPTURE_DONE) == 0 && sample_now() > capture_start + DWELL_INPUTS + 2000) begin
+        fail("the capture never finished");
+        return;
+      end
+    end while ((status & ACQ_CAPTURE_DONE) == 0);
+    acq_recording = 1'b0;
+    if (acq_map_count() != int'(DWELL_INPUTS)) fail($sformatf("%0d input samples recorded", acq_map_count()));
+
+    // the search with FLIP
+    expected_cycles = longint'(1 + 1 + 2 + (2 * span + 1)) * points + (points + 6 * longint'($clog2(FFT_POINTS)) - 8) +
+                      points + 128 + 3 + 55;
+    begin
+      string what = "acq_e1_flip";
+      reg_write(ADDR_ACQ_SEARCH, search);
+      reg_write(ADDR_ACQ_CENTRE, centre);
+      reg_write(ADDR_ACQ_CMD, ACQ_SEARCH);
+      acq_record(0, 2 * int'(expected_cycles), words);
+      acq_words(0, 0, 0, search, capture_start, centre, span, 1, expected);
+      foreach (words[w]) begin
+        logic [63:0] mask = w == 0 ? 64'h0000_0000_ffff_ffff : (w == 2 || w == 3 || w == 4) ? 64'h0 : '1;
+        if ((words[w] & mask) !== (expected[w] & mask)) begin
+          fail($sformatf("%s: record word %0d is %h, expected %h", what, w, words[w], expected[w]));
+        end
+      end
+      if (words[4][63:32] != 32'(expected_cycles)) begin
+        fail($sformatf("%s: search took %0d cycles, expected %0d", what, words[4][63:32], expected_cycles));
+      end
+      acq_against_map(what, words, pilot_slot, 1, centre, span);
+      peak_delay = int'(words[3][15:0]);
+      peak_m = int'(signed'(words[3][31:16]));
+      found_hz = real'(signed'(centre)) * ACQ_SAMPLE_RATE / TWO_POW_32 + ACQ_STEP_HZ * real'(peak_m);
+      $display("%s: pilot slot %0d, epoch %0.1f samples into the dwell, signal at %0.2f and %0.1f Hz, peak at %0d and %0.1f Hz",
+               what, pilot_slot, target, truth, doppler, peak_delay, found_hz);
+      if (delay_error(real'(peak_delay), truth, FFT_POINTS) > 1.0 || found_hz - doppler > ACQ_STEP_HZ ||
+          doppler - found_hz > ACQ_STEP_HZ) begin
+        fail($sformatf("%s: peak at delay %0d and %0.1f Hz, the signal at %0.2f and %0.1f Hz", what, peak_delay,
+                       found_hz, truth, doppler));
+      end
+    end
+    ring_expect(2, RING_PROD, 32'd1, "RING_PROD");
+  endtask
+
   // all 32 channels run and the measurement ring has room for only part of an epoch
   task automatic test_ring_full_32();
     int sats[8];
@@ -1355,6 +1558,7 @@
       "chan_stop": test_chan_stop();
       "acq_irq": test_acq_irq();
       "acq_e1": test_acq_e1();
+      "acq_e1_flip": test_acq_e1_flip();
       "ring_full_32": test_ring_full_32();
       "chan_gps_track", "chan_replicas", "chan_mode_regs", "chan_acq_gps", "bj_top_early", "bj_top_queue", "bj_top_late", "bj_top_fail", "bj_top_meet", "sync_coh": run_chan_test(name);
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced": run_pps_ring_test(name);
