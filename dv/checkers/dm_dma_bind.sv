@@ -40,7 +40,8 @@ bind dm_dma_queue dm_dma_queue_checker #(
     .write_now     (write_now),
     .take          (take),
     .skip          (skip),
-    .read          (read)
+    .read          (read),
+    .drop          (drop)
 );
 
 bind dm_dma_ring dm_dma_ring_checker u_ring_checker (
@@ -52,5 +53,14 @@ bind dm_dma_ring dm_dma_ring_checker u_ring_checker (
     .publish     (publish),
     .alloc_reg   (alloc_reg),
     .prod_reg    (prod_reg),
-    .inflight_reg(inflight_reg)
+    .inflight_reg(inflight_reg),
+    .ring_enable (ring_enable),
+    .halted_reg  (halted_reg),
+    .can_alloc   (can_alloc),
+    .alloc_drop  (alloc_drop),
+    .queue_drop  (queue_drop),
+    .fail_now    (fail_now),
+    .lost        (lost),
+    .drop_flag   (drop_flag),
+    .drops_reg   (drops_reg)
 );

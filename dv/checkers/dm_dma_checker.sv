@@ -107,7 +107,8 @@ module dm_dma_queue_checker #(
     input               write_now,
     input               take,
     input               skip,
-    input               read
+    input               read,
+    input               drop
 );
 
   int beat;
@@ -142,6 +143,26 @@ module dm_dma_queue_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && s_valid && s_ready |-> s_last == (beat == RECORD_BEATS - 1));
 
+  // formal rules, also proved in dv/formal/dma
+
+  // beats stored, held or reserved by kept records
+  int reserved;
+  wire record_start = s_valid && s_ready && beat == 0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) reserved <= 0;
+    else
+      reserved <= reserved + ((record_start && !drop) ? RECORD_BEATS : 0) - (read ? 2 : 0) -
+          ((take && skip) ? RECORD_BEATS : 0);
+  end
+
+  // a record is dropped exactly when its first beat finds no room for it
+  a_drop_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop == (record_start && reserved > DEPTH - RECORD_BEATS));
+
+  a_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved >= 0 && reserved <= DEPTH);
+
 endmodule
 
 module dm_dma_ring_checker (
@@ -153,7 +174,16 @@ module dm_dma_ring_checker (
     input        publish,
     input [31:0] alloc_reg,
     input [31:0] prod_reg,
-    input [ 4:0] inflight_reg
+    input [ 4:0] inflight_reg,
+    input        ring_enable,
+    input        halted_reg,
+    input        can_alloc,
+    input        alloc_drop,
+    input [ 2:0] queue_drop,
+    input        fail_now,
+    input        lost,
+    input        drop_flag,
+    input [31:0] drops_reg
 );
 
   logic [31:0] cons_before;
@@ -179,5 +209,55 @@ module dm_dma_ring_checker (
 
   a_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> inflight_reg < 5'd20);
+
+  // formal rules, also proved in dv/formal/dma
+
+  // the allocation rule on the indices and size of two cycles before
+  logic [31:0] alloc_before;
+  logic [31:0] alloc_used;
+  logic [ 4:0] size_before;
+  logic [ 4:0] size_used;
+  logic [32:0] slots_used;
+  always_ff @(posedge clk) begin
+    alloc_before <= alloc_reg;
+    alloc_used   <= alloc_before;
+    size_before  <= ring_size;
+    size_used    <= size_before;
+  end
+
+  assign slots_used = 33'd1 << (size_used > 5'd16 ? 5'd16 : size_used);
+
+  a_can_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n, 2) && $past(rst_n) |->
+    can_alloc == (ring_enable && !halted_reg && {1'b0, alloc_used - cons_used} < slots_used));
+
+  // every loss counted two cycles later and flagged on the next record
+  logic [31:0] drops_model;
+  logic [ 2:0] losses_before;
+  logic        pending_model;
+  wire  [ 2:0] losses = 3'(queue_drop[0]) + 3'(queue_drop[1]) + 3'(queue_drop[2]) +
+      3'(alloc_drop) + 3'(lost);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drops_model   <= '0;
+      losses_before <= '0;
+      pending_model <= 1'b0;
+    end else begin
+      losses_before <= losses;
+      drops_model   <= drops_model + 32'(losses_before);
+      pending_model <= (pending_model && !alloc) || (|queue_drop) || alloc_drop || fail_now;
+    end
+  end
+
+  a_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) drops_reg == drops_model);
+
+  a_drop_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> drop_flag == pending_model);
+
+  // P advances by one on each publishing response and on nothing else
+  a_publish :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+    prod_reg == $past(prod_reg) + 32'($past(publish)));
 
 endmodule

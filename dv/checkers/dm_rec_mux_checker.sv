@@ -1,5 +1,6 @@
 module dm_rec_mux_checker #(
-    parameter int SOURCES = 2
+    parameter int SOURCES   = 2,
+    parameter int MAX_BEATS = 16
 ) (
     input                  clk,
     input                  rst_n,
@@ -74,6 +75,69 @@ module dm_rec_mux_checker #(
     ) && $stable(
         s_last[i]
     ));
+  end
+
+  // formal rules, also proved in dv/formal/rec_mux
+
+  // records of at most MAX_BEATS beats, a source contract
+  int in_beat[SOURCES];
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SOURCES; i++) begin
+      if (!rst_n) in_beat[i] <= 0;
+      else if (accepted[i]) in_beat[i] <= s_last[i] ? 0 : in_beat[i] + 1;
+    end
+  end
+
+  // beats taken and not yet shown, in order
+  logic [64:0] taken_beats[2];
+  int taken_count;
+  wire out_fire = m_valid && m_ready;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count <= 0;
+    end else begin
+      logic [64:0] beats[2];
+      int count;
+      beats = taken_beats;
+      count = taken_count;
+      if (out_fire && count > 0) begin
+        beats[0] = beats[1];
+        count = count - 1;
+      end
+      for (int i = 0; i < SOURCES; i++) begin
+        if (accepted[i]) begin
+          if (count < 2) beats[count] = {s_last[i], s_data[64*i+:64]};
+          count = count + 1;
+        end
+      end
+      taken_beats <= beats;
+      taken_count <= count;
+    end
+  end
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid |-> taken_count > 0 && {m_last, m_data} == taken_beats[0]);
+
+  a_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_count <= 2 && m_valid == (taken_count > 0));
+
+  for (genvar i = 0; i < SOURCES; i++) begin : g_fair
+    a_record_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      s_valid[i] && in_beat[i] == MAX_BEATS - 1 |-> s_last[i]);
+
+    // a source waiting at a record start is served before the others pass
+    // more than (SOURCES - 1) * MAX_BEATS beats
+    int others;
+    wire waiting = s_valid[i] && !(open_record && owner == i);
+    always_ff @(posedge clk) begin
+      if (!rst_n || !waiting || accepted[i]) others <= 0;
+      else if (accepted != '0) others <= others + 1;
+    end
+
+    a_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) others <= (SOURCES - 1) * MAX_BEATS);
   end
 
   // a record starts in the cycle after the last beat of the one before

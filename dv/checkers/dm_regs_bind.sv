@@ -42,5 +42,9 @@ bind dm_regs dm_regs_checker #(
     .chan_restart_valid  (chan_restart_valid),
     .chan_restart_channel(chan_restart_channel),
     .trk_stale           (trk_stale),
-    .ch_state            (ch_state)
+    .ch_state            (ch_state),
+    .global_apply        (global_apply),
+    .global_pending      (global_pending),
+    .global_applied      (global_applied),
+    .pps_mode            (pps_mode)
 );

@@ -42,7 +42,11 @@ module dm_regs_checker #(
     input                  chan_restart_valid,
     input [           4:0] chan_restart_channel,
     input [          31:0] trk_stale,
-    input [32*ENGINES-1:0] ch_state
+    input [32*ENGINES-1:0] ch_state,
+    input                  global_apply,
+    input                  global_pending,
+    input                  global_applied,
+    input [           1:0] pps_mode
 );
 
   localparam int CODE_WORDS = 13824;
@@ -279,6 +283,29 @@ module dm_regs_checker #(
   a_sync_slew_absent :
   assert property (@(posedge clk) disable iff (!rst_n)
     sync_slew_ready && int'(sync_slew_channel) >= CHANNELS |-> !cmd_valid);
+
+  // formal rules, also proved in dv/formal/regs
+
+  // each apply of the global set is taken exactly once: the pending flag
+  // rises only with an apply and falls after the take unless another apply
+  // came in the take cycle or in the pulse cycle
+  a_global_raise :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
+      global_pending
+  ) |-> $past(
+      global_apply
+  ));
+
+  a_global_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    global_applied |=> global_pending == ($past(global_apply, 2) || $past(global_apply)));
+
+  a_global_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(
+      pps_mode
+  ) |-> $past(
+      global_applied
+  ));
 
   c_sync_slew :
   cover property (@(posedge clk) disable iff (!rst_n) sync_slew_valid && sync_slew_ready);

@@ -32,5 +32,6 @@ bind dm_time dm_time_checker #(
     .pps_record_slot   (pps_record_slot),
     .tm_valid          (tm_valid),
     .tm_time           (tm_time),
-    .tm_missed         (tm_missed)
+    .tm_missed         (tm_missed),
+    .pps_time          (pps_time)
 );

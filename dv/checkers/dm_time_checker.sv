@@ -32,7 +32,8 @@ module dm_time_checker #(
     input logic [           2:0] pps_record_slot,
     input logic                  tm_valid,
     input logic [          95:0] tm_time,
-    input logic [           7:0] tm_missed
+    input logic [           7:0] tm_missed,
+    input logic [          95:0] pps_time
 );
 
   localparam CHANNELS = 8 * ENGINES;
@@ -216,6 +217,51 @@ module dm_time_checker #(
 
   a_missed_count :
   assert property (disable iff (!rst_n) tm_missed >= $past(tm_missed) || $past(!rst_n));
+
+  // formal rules, also proved in dv/formal/time
+
+  // every epoch is latched or dropped, never both
+  a_drop_is_epoch :
+  assert property (disable iff (!rst_n) meas_dropped |-> meas_epoch);
+
+  a_epoch_outcome :
+  assert property (disable iff (!rst_n) meas_epoch |-> meas_dropped != $rose(latch_now));
+
+  // a steered edge is skipped five cycles after its command when late, and
+  // otherwise fires in the cycle that begins at its edge
+  localparam logic [66:0] PPS_LEAD = 67'd16;
+  localparam int PPS_CHECK_CYCLES = 5;
+
+  logic [66:0] command_edge;
+  logic command_late;
+  logic [2:0] command_age;
+  wire [66:0] position = {sample_index, slot};
+
+  always_ff @(posedge clk) begin
+    if (accepted_arm) begin
+      command_edge <= 67'((pps_time + 96'h1000_0000) >> 29);
+      command_late <= 67'((pps_time + 96'h1000_0000) >> 29) < position + PPS_LEAD;
+      command_age  <= 3'd0;
+    end else if (command_age != 3'd7) begin
+      command_age <= command_age + 3'd1;
+    end
+  end
+
+  wire steered_open = command_live && command_steered && !command_decided && !mode_changed &&
+      arm_age >= REPLACE_WINDOW;
+
+  a_pps_skip_late :
+  assert property (disable iff (!rst_n)
+    pps_skipped && steered_open |-> command_late && command_age == 3'(PPS_CHECK_CYCLES - 1));
+
+  a_pps_skip_due :
+  assert property (disable iff (!rst_n)
+    steered_open && command_late && command_age == 3'(PPS_CHECK_CYCLES - 1) |-> pps_skipped);
+
+  a_pps_fire_due :
+  assert property (disable iff (!rst_n)
+    steered_open && !command_late && command_age >= 3'(PPS_CHECK_CYCLES - 1) &&
+    position == command_edge - 67'd2 |-> pps_fired);
 
   // event records
   logic [2:0] event_beat;

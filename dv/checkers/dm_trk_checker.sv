@@ -26,7 +26,11 @@ module dm_trk_checker #(
     input                   restart_valid,
     input [            4:0] restart_channel,
     input [           31:0] trk_stale,
-    input [            6:0] step_reg
+    input [            6:0] step_reg,
+    input [    ENGINES-1:0] dump_valid,
+    input [  5*ENGINES-1:0] dump_channel,
+    input [    ENGINES-1:0] dump_overrun,
+    input [            4:0] disp_channel
 );
 
   localparam [6:0] S_PARTIAL = 7'd67;
@@ -108,6 +112,78 @@ module dm_trk_checker #(
   a_known: assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({upd_valid, m_rec_valid, m_evt_valid, feed_valid}));
 
+  // formal rules, also proved in dv/formal/trk
+
+  // dumps stored and not yet dispatched, per channel; a dump that is dropped
+  // or replaces another shows overrun two cycles after it came
+  localparam int CHANNELS = 8 * ENGINES;
+  localparam int READ_GAP = 16;
+  localparam int IDLE_BOUND = READ_GAP + CHANNELS + 3;
+
+  logic [ENGINES-1:0] arrive_valid[2];
+  logic [5*ENGINES-1:0] arrive_channel[2];
+  logic [ENGINES-1:0] dump_before;
+  int waiting[CHANNELS];
+  int any_waiting;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_valid[0] <= '0;
+      arrive_valid[1] <= '0;
+      for (int c = 0; c < CHANNELS; c++) waiting[c] <= 0;
+    end else begin
+      arrive_valid[0] <= dump_valid;
+      arrive_valid[1] <= arrive_valid[0];
+      for (int c = 0; c < CHANNELS; c++) begin
+        int count;
+        count = waiting[c];
+        for (int e = 0; e < ENGINES; e++) begin
+          if (arrive_valid[1][e] && !dump_overrun[e] && int'(arrive_channel[1][5*e+:5]) == c)
+            count++;
+        end
+        if (disp_valid && int'(disp_channel) == c) count--;
+        waiting[c] <= count;
+      end
+    end
+    arrive_channel[0] <= dump_channel;
+    arrive_channel[1] <= arrive_channel[0];
+    dump_before <= dump_valid;
+  end
+
+  always_comb begin
+    any_waiting = 0;
+    for (int c = 0; c < CHANNELS; c++) if (waiting[c] != 0) any_waiting = 1;
+  end
+
+  a_dispatch_waiting: assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid |-> int'(disp_channel) < CHANNELS && waiting[int'(disp_channel) % CHANNELS] > 0);
+
+  // an idle sequencer gets a waiting dump within the bound while no engine
+  // dumps in two cycles running
+  int idle;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !core_ready || any_waiting == 0 || disp_valid || (dump_valid & dump_before) != '0)
+      idle <= 0;
+    else idle <= idle + 1;
+  end
+
+  a_idle_bound: assert property (@(posedge clk) disable iff (!rst_n) idle <= IDLE_BOUND);
+
+  generate
+    for (genvar c = 0; c < CHANNELS; c++) begin : g_round_robin
+      int others;
+      always_ff @(posedge clk) begin
+        if (!rst_n || waiting[c] == 0 || (disp_valid && int'(disp_channel) == c)) others <= 0;
+        else if (disp_valid) others <= others + 1;
+      end
+
+      a_entries: assert property (@(posedge clk) disable iff (!rst_n) waiting[c] <= 2);
+
+      // while a dump of this channel waits, every other channel is dispatched
+      // at most once before it
+      a_round_robin: assert property (@(posedge clk) disable iff (!rst_n) others <= CHANNELS - 1);
+    end
+  endgenerate
+
   c_rec_stall: cover property (@(posedge clk) disable iff (!rst_n) m_rec_valid && !m_rec_ready);
   c_lock_event: cover property (@(posedge clk) disable iff (!rst_n) lock_push);
   c_feed_gap: cover property (@(posedge clk) disable iff (!rst_n) feed_valid ##16 feed_valid);
@@ -143,5 +219,9 @@ bind dm_trk dm_trk_checker #(
     .restart_valid(restart_valid),
     .restart_channel(restart_channel),
     .trk_stale  (trk_stale),
-    .step_reg   (step_reg)
+    .step_reg   (step_reg),
+    .dump_valid (dump_valid),
+    .dump_channel(dump_channel),
+    .dump_overrun(trk_dump_overrun),
+    .disp_channel(disp_channel)
 );
