@@ -7,6 +7,9 @@ BUILD ?= build
 JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
 TEST_TIMEOUT ?= 300
 MUTANT_TIMEOUT ?= 300
+EQUIV_TIMEOUT ?= 1800
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 600
 
 include tools/tools.mk
 
@@ -26,7 +29,7 @@ export SIM_RUN SIM_RAN SIM_FAIL
 all: lint test elab
 
 check-tools:
-	@for tool in $(TOOL_COMMANDS) verilator slang python3 gcc g++ shuf eqy yosys; do \
+	@for tool in $(TOOL_COMMANDS) verilator slang python3 gcc g++ shuf eqy yosys sby; do \
 	  command -v $$tool > /dev/null || { echo "missing on PATH: $$tool"; exit 1; }; \
 	done
 	@python3 -c 'import numpy' || { echo "missing: python3 numpy"; exit 1; }
@@ -61,7 +64,12 @@ stats:
 	python3 dv/run_tests.py --list dv/stats.list --build $(BUILD)/stats --jobs $(JOBS) --timeout 7200
 
 mutants:
-	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --equiv-timeout $(EQUIV_TIMEOUT)
+
+# proofs of dv/formal, each task of a .sby file run on its own
+formal:
+	bash dv/formal/run.sh --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # full build at the slow corner, RVT cells, fakeram macros last
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -114,9 +122,9 @@ vsim:
 	@! grep -qE '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log || { grep -E '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log | head; exit 1; }
 	@echo "vsim: $(VSIM_TEST) passed in Verilator"
 
-pnr coverage formal:
+pnr coverage:
 	@echo "$@: not set up yet"
 	@exit 1
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/formal

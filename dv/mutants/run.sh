@@ -4,6 +4,7 @@ set -euo pipefail
 build=build/mutants
 jobs=1
 timeout=300
+equiv_timeout=900
 table=dv/mutants/table.tsv
 units=dv/mutants/units.list
 one=
@@ -13,6 +14,7 @@ while [ $# -gt 0 ]; do
     --build) build=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout=$2; shift 2 ;;
+    --equiv-timeout) equiv_timeout=$2; shift 2 ;;
     --table) table=$2; shift 2 ;;
     --units) units=$2; shift 2 ;;
     --one) one=$2; shift 2 ;;
@@ -64,9 +66,11 @@ EOF
     verdict="no kill (build error or crash)"
   elif grep -q '^PASS ' "$copy/test.log"; then
     verdict=survived
-    # a waived row keeps its written reason, so its proof is not run again
+    # a survivor that is not waived gets its equivalence proof, and counts as
+    # equivalent only if the proof passes; a waived row keeps its written reason
     if ! awk -F'\t' '!/^#/ { print $1 }' dv/mutants/waivers.tsv | grep -qx "$id" &&
-      bash dv/mutants/equiv.sh --build "$build" --table "$table" "$id" > "$copy/equiv.log" 2>&1; then
+      bash dv/mutants/equiv.sh --build "$build" --table "$table" --timeout "$equiv_timeout" "$id" \
+        > "$copy/equiv.log" 2>&1; then
       verdict="proved equivalent"
     fi
   else
@@ -103,7 +107,7 @@ for test in $(rows | awk -F'\t' -v ids=" ${ids[*]} " 'index(ids, " " $1 " ") { p
 done
 
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash "$0" --one {} --build "$build" \
-  --timeout "$timeout" --table "$table"
+  --timeout "$timeout" --equiv-timeout "$equiv_timeout" --table "$table"
 
 # a survivor may be waived, at most two in all, each with its reason
 waivers=dv/mutants/waivers.tsv

@@ -1,0 +1,16 @@
+# dm_dma_axi as built, with a reader that follows the dm_dma read pipeline and
+# a memory that answers only finished bursts, unbounded by abc pdr
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang dm_dma_fifo.v dm_dma_axi.v dm_dma_axi_formal.sv --top dm_dma_axi_formal
+prep -top dm_dma_axi_formal
+
+[files]
+rtl/dm_dma_fifo.v
+rtl/dm_dma_axi.v
+dv/formal/dma/dm_dma_axi_formal.sv

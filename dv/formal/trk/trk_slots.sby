@@ -1,0 +1,19 @@
+# the dump slots and scheduler of dm_trk as built at ENGINES=1 (eight
+# channels), with at most one dump every other cycle and runs of 1 to 24
+# cycles, unbounded by abc pdr
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . dm_ram_model.v dm_ram_sp.v dm_trk_slots.v dm_trk_slots_formal.sv --top dm_trk_slots_formal
+prep -top dm_trk_slots_formal
+
+[files]
+rtl/dm_defs.vh
+rtl/dm_ram_model.v
+rtl/dm_ram_sp.v
+rtl/dm_trk_slots.v
+dv/formal/trk/dm_trk_slots_formal.sv
