@@ -34,8 +34,9 @@ as a known issue. Logs and counterexample traces are left in
 Proofs
 ------
 
-"Unbounded" means proved for every reachable state by abc pdr, so no depth
-applies. A bounded proof gives the depth in cycles from the first cycle.
+"Unbounded" means proved for every reachable state, by abc pdr or by
+k-induction, whose depth is given. A bounded proof gives its depth in cycles
+from the first cycle.
 
 .. list-table::
    :header-rows: 1
@@ -64,23 +65,25 @@ applies. A bounded proof gives the depth in cycles from the first cycle.
        within 3 cycles of its last beat; records are read in arrival order,
        each pair once, with the right beats; ``s_ready`` low only at a record
        start without room
-   * - ``dma_ring``
+   * - ``dma_ring_pointers``, ``dma_ring_alloc``, ``dma_ring_losses``
      - ``dm_dma_ring``, rings of 1, 2 and 4 slots, up to 8 units in flight
-     - abc pdr, unbounded
-     - A - C never exceeds the ring size and P stays between C and A; the
-       allocation rule on A, C and the size of two cycles before; every
-       loss (full queue, full, halted or disabled ring, error) counted in
-       ``ring_drops`` two cycles later and flagged on the ring's next record;
-       P advances by one on each publishing response and on nothing else;
-       slot = A mod ring size
-   * - ``dma_axi``
+     - abc pdr, unbounded; ``alloc`` by k-induction of depth 6, also
+       unbounded
+     - pointers: A - C never exceeds the ring size, P stays between C and A
+       and advances by one on each publishing response and on nothing else,
+       slot = A mod ring size; alloc: the allocation rule on A, C and the
+       size of two cycles before; losses: every loss (full queue, full,
+       halted or disabled ring, error) counted in ``ring_drops`` two cycles
+       later and flagged on the ring's next record
+   * - ``dma_axi_protocol``, ``dma_axi_order``
      - ``dm_dma_axi``, FIFOs as built
      - abc pdr, unbounded
-     - valids and ``m_axi_bready`` low in reset, ``m_axi_bready`` high
-       after it; at most eight bursts between address handshake and response;
-       AWVALID and WVALID held until ready with their payload stable; fixed
-       burst fields and strobes; addresses, beats and response tags leave in
-       push order, none lost or duplicated; WLAST on every eighth beat
+     - protocol: valids and ``m_axi_bready`` low in reset, ``m_axi_bready``
+       high after it, at most eight bursts between address handshake and
+       response, AWVALID and WVALID held until ready with their payload
+       stable, fixed burst fields and strobes, a response passed on for every
+       response taken; order: addresses, beats and response tags leave in
+       push order, none lost or duplicated, WLAST on every eighth beat
    * - ``regs_axil``
      - ``dm_regs_axil``
      - abc pdr, unbounded
@@ -120,13 +123,13 @@ applies. A bounded proof gives the depth in cycles from the first cycle.
        port; an engine request granted within ENGINES - 1 cycles; in a run of
        back-to-back requests at an engine port the n-th is granted within
        4 n cycles, so the last of a 16-request burst is served within 70
-   * - ``trk_slots``
+   * - ``trk_slots_order``, ``trk_slots_idle``
      - ``dm_trk_slots``, ENGINES = 1 (8 channels)
      - abc pdr, unbounded
-     - at most two dumps waiting per channel; only a channel with a waiting
-       dump is dispatched; while a channel waits, every other channel is
-       dispatched at most once before it; an idle sequencer gets a waiting
-       dump within 16 + 8 + 3 = 27 cycles
+     - order: at most two dumps waiting per channel, only a channel with a
+       waiting dump is dispatched, and while a channel waits every other
+       channel is dispatched at most once before it; idle: an idle sequencer
+       gets a waiting dump within 16 + 8 + 3 = 27 cycles
 
 Environment rules of the wrappers:
 

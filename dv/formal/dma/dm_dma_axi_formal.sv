@@ -1,4 +1,6 @@
-module dm_dma_axi_formal (
+module dm_dma_axi_formal #(
+    parameter int GROUP = 1
+) (
     input       clk,
     input       rst_n,
     input       read_request,
@@ -156,15 +158,21 @@ module dm_dma_axi_formal (
   assume property (@(posedge clk) !m_axi_bvalid || (aw_count != b_count && w_bursts != b_count));
 
   // reset
-  assert_reset_quiet :
-  assert property (@(posedge clk) rst_n || (!m_axi_awvalid && !m_axi_wvalid && !m_axi_bready));
+  if (GROUP == 1) begin : g_assert_reset_quiet
+    assert_reset_quiet :
+    assert property (@(posedge clk) rst_n || (!m_axi_awvalid && !m_axi_wvalid && !m_axi_bready));
+  end
 
-  assert_bready :
-  assert property (@(posedge clk) !rst_n || m_axi_bready);
+  if (GROUP == 1) begin : g_assert_bready
+    assert_bready :
+    assert property (@(posedge clk) !rst_n || m_axi_bready);
+  end
 
   // at most eight bursts between address handshake and response
-  assert_outstanding :
-  assert property (@(posedge clk) !checking || UNIT_W'(aw_count - b_count) <= MAX_OUTSTANDING);
+  if (GROUP == 1) begin : g_assert_outstanding
+    assert_outstanding :
+    assert property (@(posedge clk) !checking || UNIT_W'(aw_count - b_count) <= MAX_OUTSTANDING);
+  end
 
   // valid held until ready, payload stable
   logic        past_aw_wait;
@@ -182,36 +190,52 @@ module dm_dma_axi_formal (
 
   // payloads are checked on their tag bits, which the reader model sets; the
   // other bits are written as zero and pass through the same FIFO entries
-  assert_aw_hold :
-  assert property (@(posedge clk) !(checking && past_aw_wait) ||
-                   (m_axi_awvalid && m_axi_awaddr[9:6] == past_awaddr[9:6]));
+  if (GROUP == 1) begin : g_assert_aw_hold
+    assert_aw_hold :
+    assert property (@(posedge clk) !(checking && past_aw_wait) ||
+                     (m_axi_awvalid && m_axi_awaddr[9:6] == past_awaddr[9:6]));
+  end
 
-  assert_w_hold :
-  assert property (@(posedge clk) !(checking && past_w_wait) ||
-                   (m_axi_wvalid && m_axi_wdata[6:0] == past_wdata[6:0] && m_axi_wlast == past_wlast));
+  if (GROUP == 1) begin : g_assert_w_hold
+    assert_w_hold :
+    assert property (@(posedge clk) !(checking && past_w_wait) ||
+                     (m_axi_wvalid && m_axi_wdata[6:0] == past_wdata[6:0] && m_axi_wlast == past_wlast));
+  end
 
-  assert_aw_fixed :
-  assert property (@(posedge clk) !checking || !m_axi_awvalid ||
-                   (m_axi_awid == 4'd0 && m_axi_awlen == 8'd7 && m_axi_awsize == 3'd3 &&
-                    m_axi_awburst == 2'b01));
+  if (GROUP == 1) begin : g_assert_aw_fixed
+    assert_aw_fixed :
+    assert property (@(posedge clk) !checking || !m_axi_awvalid ||
+                     (m_axi_awid == 4'd0 && m_axi_awlen == 8'd7 && m_axi_awsize == 3'd3 &&
+                      m_axi_awburst == 2'b01));
+  end
 
-  assert_w_strobes :
-  assert property (@(posedge clk) !checking || !m_axi_wvalid || m_axi_wstrb == 8'hff);
+  if (GROUP == 1) begin : g_assert_w_strobes
+    assert_w_strobes :
+    assert property (@(posedge clk) !checking || !m_axi_wvalid || m_axi_wstrb == 8'hff);
+  end
 
   // bursts, beats and responses in order, none lost or duplicated
-  assert_aw_order :
-  assert property (@(posedge clk) !checking || !m_axi_awvalid || m_axi_awaddr[9:6] == aw_count);
+  if (GROUP == 2) begin : g_assert_aw_order
+    assert_aw_order :
+    assert property (@(posedge clk) !checking || !m_axi_awvalid || m_axi_awaddr[9:6] == aw_count);
+  end
 
-  assert_w_order :
-  assert property (@(posedge clk) !checking || !m_axi_wvalid ||
-                   (m_axi_wdata[6:0] == w_count && m_axi_wlast == (w_count[2:0] == 3'd7)));
+  if (GROUP == 2) begin : g_assert_w_order
+    assert_w_order :
+    assert property (@(posedge clk) !checking || !m_axi_wvalid ||
+                     (m_axi_wdata[6:0] == w_count && m_axi_wlast == (w_count[2:0] == 3'd7)));
+  end
 
-  assert_resp_order :
-  assert property (@(posedge clk) !checking || !resp_valid ||
-                   (resp_ring == b_count[1:0] && resp_gen == b_count[2] && resp_last == b_count[3] &&
-                    resp_code == m_axi_bresp));
+  if (GROUP == 2) begin : g_assert_resp_order
+    assert_resp_order :
+    assert property (@(posedge clk) !checking || !resp_valid ||
+                     (resp_ring == b_count[1:0] && resp_gen == b_count[2] && resp_last == b_count[3] &&
+                      resp_code == m_axi_bresp));
+  end
 
-  assert_resp_all :
-  assert property (@(posedge clk) !checking || resp_valid == b_fire);
+  if (GROUP == 1) begin : g_assert_resp_all
+    assert_resp_all :
+    assert property (@(posedge clk) !checking || resp_valid == b_fire);
+  end
 
 endmodule

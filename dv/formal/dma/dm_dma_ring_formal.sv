@@ -1,4 +1,6 @@
-module dm_dma_ring_formal (
+module dm_dma_ring_formal #(
+    parameter int GROUP = 1
+) (
     input        clk,
     input        rst_n,
     input [ 4:0] ring_size,
@@ -184,29 +186,43 @@ module dm_dma_ring_formal (
   end
 
   // the write pointer never passes the read pointer, and P stays between C and A
-  assert_ring_bound :
-  assert property (@(posedge clk) !checking || ring_alloc - ring_cons <= slots[31:0]);
+  if (GROUP == 1) begin : g_assert_ring_bound
+    assert_ring_bound :
+    assert property (@(posedge clk) !checking || ring_alloc - ring_cons <= slots[31:0]);
+  end
 
-  assert_prod_between :
-  assert property (@(posedge clk) !checking || ring_prod - ring_cons <= ring_alloc - ring_cons);
+  if (GROUP == 1) begin : g_assert_prod_between
+    assert_prod_between :
+    assert property (@(posedge clk) !checking || ring_prod - ring_cons <= ring_alloc - ring_cons);
+  end
 
   // allocation rule, on the indices of two cycles before
-  assert_can_alloc :
-  assert property (@(posedge clk) !checking || since_reset < 2'd2 ||
-                   can_alloc == (ring_enable && !ring_halted && alloc_used - cons_used < slots[31:0]));
+  if (GROUP == 2) begin : g_assert_can_alloc
+    assert_can_alloc :
+    assert property (@(posedge clk) !checking || since_reset < 2'd2 ||
+                     can_alloc == (ring_enable && !ring_halted && alloc_used - cons_used < slots[31:0]));
+  end
 
   // every loss counted, two cycles later, and flagged on the next record
-  assert_drops :
-  assert property (@(posedge clk) !checking || ring_drops == drops_model);
+  if (GROUP == 3) begin : g_assert_drops
+    assert_drops :
+    assert property (@(posedge clk) !checking || ring_drops == drops_model);
+  end
 
-  assert_drop_flag :
-  assert property (@(posedge clk) !checking || !alloc || drop_flag == pending_model);
+  if (GROUP == 3) begin : g_assert_drop_flag
+    assert_drop_flag :
+    assert property (@(posedge clk) !checking || !alloc || drop_flag == pending_model);
+  end
 
   // P advances by one on each publishing response and on nothing else
-  assert_publish :
-  assert property (@(posedge clk) !checking || ring_prod == prod_before + 32'(publish_before));
+  if (GROUP == 1) begin : g_assert_publish
+    assert_publish :
+    assert property (@(posedge clk) !checking || ring_prod == prod_before + 32'(publish_before));
+  end
 
-  assert_slot :
-  assert property (@(posedge clk) !checking || slot == (ring_alloc[15:0] & 16'(slots - 1'b1)));
+  if (GROUP == 1) begin : g_assert_slot
+    assert_slot :
+    assert property (@(posedge clk) !checking || slot == (ring_alloc[15:0] & 16'(slots - 1'b1)));
+  end
 
 endmodule

@@ -1,5 +1,10 @@
 # dm_dma_axi as built, with a reader that follows the dm_dma read pipeline and
-# a memory that answers only finished bursts, unbounded by abc pdr
+# a memory that answers only finished bursts, unbounded by abc pdr; the
+# protocol rules and the order rules are proved in tasks of their own
+[tasks]
+protocol
+order
+
 [options]
 mode prove
 
@@ -7,7 +12,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang dm_dma_fifo.v dm_dma_axi.v dm_dma_axi_formal.sv --top dm_dma_axi_formal
+protocol: read_slang dm_dma_fifo.v dm_dma_axi.v dm_dma_axi_formal.sv --top dm_dma_axi_formal -G GROUP=1
+order: read_slang dm_dma_fifo.v dm_dma_axi.v dm_dma_axi_formal.sv --top dm_dma_axi_formal -G GROUP=2
 prep -top dm_dma_axi_formal
 
 [files]

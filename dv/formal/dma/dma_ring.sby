@@ -1,14 +1,26 @@
 # dm_dma_ring as built, at ring sizes of 1, 2 and 4 slots, with allocations at
 # least eight cycles apart, up to eight units in flight and a firmware that
-# consumes only published records, unbounded by abc pdr
+# consumes only published records, unbounded; the pointer rules, the
+# allocation rule and the loss accounting are proved in tasks of their own,
+# the allocation rule by k-induction of depth 6, the others by abc pdr
+[tasks]
+pointers
+alloc
+losses
+
 [options]
 mode prove
+alloc: depth 6
 
 [engines]
-abc pdr
+pointers: abc pdr
+alloc: smtbmc yices
+losses: abc pdr
 
 [script]
-read_slang dm_dma_ring.v dm_dma_ring_formal.sv --top dm_dma_ring_formal
+pointers: read_slang dm_dma_ring.v dm_dma_ring_formal.sv --top dm_dma_ring_formal -G GROUP=1
+alloc: read_slang dm_dma_ring.v dm_dma_ring_formal.sv --top dm_dma_ring_formal -G GROUP=2
+losses: read_slang dm_dma_ring.v dm_dma_ring_formal.sv --top dm_dma_ring_formal -G GROUP=3
 prep -top dm_dma_ring_formal
 
 [files]

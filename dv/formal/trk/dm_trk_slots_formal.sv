@@ -1,4 +1,6 @@
-module dm_trk_slots_formal (
+module dm_trk_slots_formal #(
+    parameter int GROUP = 1
+) (
     input       clk,
     input       rst_n,
     input       dump_valid,
@@ -108,8 +110,10 @@ module dm_trk_slots_formal (
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     // two entries per channel at most
-    assert_entries :
-    assert property (@(posedge clk) !checking || waiting[c] <= 2'd2);
+    if (GROUP == 1) begin : g_assert_entries
+      assert_entries :
+      assert property (@(posedge clk) !checking || waiting[c] <= 2'd2);
+    end
 
     // round robin: while a dump of this channel waits, every other channel is
     // dispatched at most once before it
@@ -119,13 +123,17 @@ module dm_trk_slots_formal (
       else if (disp_valid) others <= others + 1'b1;
     end
 
-    assert_round_robin :
-    assert property (@(posedge clk) !checking || others <= 5'(CHANNELS - 1));
+    if (GROUP == 1) begin : g_assert_round_robin
+      assert_round_robin :
+      assert property (@(posedge clk) !checking || others <= 5'(CHANNELS - 1));
+    end
   end
 
-  assert_dispatch_channel :
-  assert property (@(posedge clk) !checking || !disp_valid || (disp_channel < CHANNELS &&
-                   waiting[disp_channel[2:0]] != '0));
+  if (GROUP == 1) begin : g_assert_dispatch_channel
+    assert_dispatch_channel :
+    assert property (@(posedge clk) !checking || !disp_valid || (disp_channel < CHANNELS &&
+                     waiting[disp_channel[2:0]] != '0));
+  end
 
   // an idle sequencer gets a waiting dump within the bound
   logic [5:0] idle;
@@ -134,7 +142,9 @@ module dm_trk_slots_formal (
     else if (idle != 6'h3f) idle <= idle + 1'b1;
   end
 
-  assert_idle_bound :
-  assert property (@(posedge clk) !checking || idle <= 6'(IDLE_BOUND));
+  if (GROUP == 2) begin : g_assert_idle_bound
+    assert_idle_bound :
+    assert property (@(posedge clk) !checking || idle <= 6'(IDLE_BOUND));
+  end
 
 endmodule

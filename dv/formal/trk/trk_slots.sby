@@ -1,6 +1,11 @@
 # the dump slots and scheduler of dm_trk as built at ENGINES=1 (eight
 # channels), with at most one dump every other cycle and runs of 1 to 24
-# cycles, unbounded by abc pdr
+# cycles, unbounded by abc pdr; the round robin and the idle bound are proved
+# in tasks of their own
+[tasks]
+order
+idle
+
 [options]
 mode prove
 
@@ -8,7 +13,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . dm_ram_model.v dm_ram_sp.v dm_trk_slots.v dm_trk_slots_formal.sv --top dm_trk_slots_formal
+order: read_slang -I . dm_ram_model.v dm_ram_sp.v dm_trk_slots.v dm_trk_slots_formal.sv --top dm_trk_slots_formal -G GROUP=1
+idle: read_slang -I . dm_ram_model.v dm_ram_sp.v dm_trk_slots.v dm_trk_slots_formal.sv --top dm_trk_slots_formal -G GROUP=2
 prep -top dm_trk_slots_formal
 
 [files]
