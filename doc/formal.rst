@@ -166,11 +166,77 @@ Environment rules of the wrappers:
 Results
 -------
 
-Known issue: ``time_pps_any`` fails at step 5. A command whose R + 16 wraps
-past 2^67 while X lies just below the wrap is judged not late by the unsigned
-compare of ``time.rst``, but its edge comes before the five-cycle check ends,
-so it is neither fired nor skipped. The position reaches 2^67 only after
-2^64 samples. ``time_pps_nowrap`` passes.
+One run of ``make formal FORMAL_TIMEOUT=2400`` on a machine of 8 cores that
+other runs kept at a load of 30 to 50 gave the following. Wall times are those
+of that run. CPU times are those that SymbiYosys reported for the proof and
+are the better guide to an unshared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Wall time (s)
+     - CPU time (s)
+   * - ``rec_mux``
+     - pass
+     - 30
+     - 5
+   * - ``dma_queue_hold``, ``dma_queue_drop``
+     - pass
+     - 104, 112
+     - 13, 17
+   * - ``dma_ring_alloc``, ``dma_ring_losses``
+     - pass
+     - 5, 33
+     - 0, 5
+   * - ``dma_ring_pointers``
+     - time-out: slot and publish rules proved, ring bound and P between C
+       and A undecided
+     - 2,400
+     - n/a
+   * - ``dma_axi_protocol``
+     - pass
+     - 1,102
+     - 167
+   * - ``dma_axi_order``
+     - time-out: beat order proved, address and response order undecided
+     - 2,400
+     - n/a
+   * - ``regs_axil``, ``regs_time``
+     - pass
+     - 23, 4
+     - 5, 0
+   * - ``time_latch``
+     - pass
+     - 15
+     - 2
+   * - ``time_pps_any``
+     - fails at step 5 (known issue)
+     - 4
+     - 0
+   * - ``time_pps_nowrap``
+     - pass (BMC to depth 24)
+     - 2,170
+     - 322
+   * - ``codemem``
+     - pass
+     - 160
+     - 22
+   * - ``trk_slots_order``, ``trk_slots_idle``
+     - not closed when the run was read, after about 1,400 and 300 s
+     - 
+     - 
+
+``time_pps_any`` fails at step 5. A command whose R + 16 wraps past 2^67
+while X lies just below the wrap is judged not late by the unsigned compare
+of ``time.rst``, but its edge comes before the five-cycle check ends, so it is
+neither fired nor skipped. The position reaches 2^67 only after 2^64 samples.
+
+The undecided proofs fail ``make formal``. Their rules held in bounded runs
+made outside the target: BMC to 10 cycles for ``dma_axi_order``,
+``trk_slots_order`` and ``trk_slots_idle``, to 23 cycles for
+``dma_axi_order`` and to 34 cycles for ``dma_ring_pointers``.
 
 Not proved
 ----------
