@@ -8,6 +8,9 @@ JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
 TEST_TIMEOUT ?= 300
 STATS_TIMEOUT ?= 7200
 MUTANT_TIMEOUT ?= 300
+EQUIV_TIMEOUT ?= 1800
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 600
 
 include tools/tools.mk
 
@@ -65,7 +68,12 @@ stats:
 	python3 dv/run_tests.py --list dv/stats.list --build $(BUILD)/stats --jobs $(JOBS) --timeout $(STATS_TIMEOUT) $(if $(ONLY),--only $(ONLY))
 
 mutants:
-	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	bash dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --equiv-timeout $(EQUIV_TIMEOUT)
+
+# proofs of dv/formal, each task of a .sby file run on its own
+formal:
+	bash dv/formal/run.sh --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # full build at the slow corner, RVT cells, fakeram macros last
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -127,9 +135,9 @@ coverage: export COV_MAKE_TAIL = $(VERILATOR_MAKE_TAIL)
 coverage:
 	python3 dv/coverage/run.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) $(COVERAGE_OPTIONS)
 
-pnr formal:
+pnr:
 	@echo "$@: not set up yet"
 	@exit 1
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/vsim $(BUILD)/coverage
+	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/vsim $(BUILD)/coverage $(BUILD)/formal

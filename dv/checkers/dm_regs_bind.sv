@@ -40,5 +40,9 @@ bind dm_regs dm_regs_checker #(
     .sync_slew_channel   (sync_slew_channel),
     .sync_slew_chips     (sync_slew_chips),
     .trk_stale           (trk_stale),
-    .ch_state            (ch_state)
+    .ch_state            (ch_state),
+    .global_apply        (global_apply),
+    .global_pending      (global_pending),
+    .global_applied      (global_applied),
+    .pps_mode            (pps_mode)
 );

@@ -36,5 +36,6 @@ bind dm_time dm_time_checker #(
     .pps_backlog_empty (u_pps.backlog_empty),
     .tm_valid          (tm_valid),
     .tm_time           (tm_time),
-    .tm_missed         (tm_missed)
+    .tm_missed         (tm_missed),
+    .pps_time          (pps_time)
 );
