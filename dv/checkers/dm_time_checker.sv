@@ -267,11 +267,13 @@ module dm_time_checker #(
   logic command_late;
   logic [2:0] command_age;
   wire [66:0] position = {sample_index, slot};
+  // late by the sign of the margin, so the rule holds across the position wrap
+  wire [66:0] late_margin = 67'((pps_time + 96'h1000_0000) >> 29) - (position + 67'(PPS_LEAD));
 
   always_ff @(posedge clk) begin
     if (accepted_arm) begin
       command_edge <= 67'((pps_time + 96'h1000_0000) >> 29);
-      command_late <= 67'((pps_time + 96'h1000_0000) >> 29) < position + PPS_LEAD;
+      command_late <= late_margin[66];
       command_age  <= 3'd0;
     end else if (command_age != 3'd7) begin
       command_age <= command_age + 3'd1;
