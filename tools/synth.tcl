@@ -53,6 +53,7 @@ set dont_use [setting SYNTH_DONT_USE " "]
 set threads [setting SYNTH_THREADS 2]
 set effort [setting SYNTH_EFFORT medium]
 set path_count [setting SYNTH_PATH_COUNT 20]
+set stages [setting SYNTH_STAGES " "]
 
 file mkdir $out
 set_thread_count $threads
@@ -86,7 +87,12 @@ set_memory_limit 4096
 set ::env(SDC_BEFORE_PLACEMENT) 1
 read_sdc $sdc
 
-synthesize -effort $effort
+# the stage files guide the equivalence proof of the layout
+set synth_options [list -effort $effort]
+if {[string trim $stages] ne ""} {
+  lappend synth_options -stages $stages
+}
+synthesize {*}$synth_options
 
 # reports
 report_results > $out/results.rpt

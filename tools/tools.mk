@@ -17,5 +17,20 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix -G ,$
 SYNTH_COMMANDS = gatesyn
 SYNTH_RUN = gatesyn tools/synth.tcl
 
-TOOL_COMMANDS = $(SIM_COMMANDS) $(ELAB_COMMANDS) $(SYNTH_COMMANDS)
-TOOL_VERSIONS = poppy --version && gatesyn --version
+# place and route: the stock OpenROAD flow with laypnr in place of openroad,
+# from the netlist of synth.tcl
+# $(call PNR_RUN,config,work folder,netlist,flow targets)
+PNR_COMMANDS = laypnr
+PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+	WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v laypnr) \
+	SYNTH_NETLIST_FILES=$(abspath $(3)) NUM_CORES=$(NUM_CORES) $(4)
+
+# equivalence of the routed netlist with the RTL; the Makefile exports EQUIV_*
+EQUIV_COMMANDS = gatesyn eqcheck
+EQUIV_RUN = bash tools/equiv.sh
+
+# gate-level simulation from unknown values: four states, no specify blocks
+GATE_SIM_RUN = poppy sim --top {top} --seed {seed} -nospecify --status {status} --status-ended $(GATE_SOURCES) -f {files} {csources} {plusargs}
+
+TOOL_COMMANDS = $(SIM_COMMANDS) $(ELAB_COMMANDS) $(SYNTH_COMMANDS) $(PNR_COMMANDS) $(EQUIV_COMMANDS)
+TOOL_VERSIONS = poppy --version && gatesyn --version && laypnr --version && eqcheck --version
