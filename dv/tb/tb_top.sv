@@ -1,10 +1,20 @@
+`ifndef TB_ENGINES
+`define TB_ENGINES 4
+`endif
+`ifndef TB_FFT_POINTS
+`define TB_FFT_POINTS 16384
+`endif
+`ifndef TB_DWELLS
+`define TB_DWELLS 4
+`endif
+
 module tb_top;
   import dm_tb_pkg::*;
 
   localparam int CLOCK_PERIOD = 2222;
-  localparam int ENGINES = 4;
-  localparam int FFT_POINTS = 16384;
-  localparam int DWELLS = 4;
+  localparam int ENGINES = `TB_ENGINES;
+  localparam int FFT_POINTS = `TB_FFT_POINTS;
+  localparam int DWELLS = `TB_DWELLS;
   localparam int AXIL_ADDR_W = 17;
   localparam int AXI_ADDR_W = 40;
 
@@ -77,11 +87,16 @@ module tb_top;
   logic pps;
   logic irq;
 
+  // a gate netlist has its parameters built in
+`ifdef TB_NETLIST
+  dm_top dut (
+`else
   dm_top #(
       .ENGINES   (ENGINES),
       .FFT_POINTS(FFT_POINTS),
       .DWELLS    (DWELLS)
   ) dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .fe_i          (fe_i),
