@@ -21,7 +21,7 @@ VERILATOR_SIM = verilator --binary --timing --assert -Wno-fatal --x-assign uniqu
 export SIM_RUN SIM_RAN SIM_FAIL
 
 .PHONY: all check-tools lint lint-waivers lint-verilator lint-slang elab test mutants \
-	synth vsim pnr coverage formal stats clean
+	synth vsim pnr pnr-synth pnr-layout pnr-report pnr-paths pnr-equiv pnr-gates coverage formal stats clean
 
 all: lint test elab
 
@@ -114,7 +114,89 @@ vsim:
 	@! grep -qE '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log || { grep -E '$(VSIM_FAIL)' $(VSIM_DIR)/$(VSIM_TEST).log | head; exit 1; }
 	@echo "vsim: $(VSIM_TEST) passed in Verilator"
 
-pnr coverage formal:
+# layout build: synthesis, placement and routing on ASAP7 at both corners,
+# the routed netlist proved against the RTL, and gate-level tests
+NUM_CORES ?= 4
+PNR_DIR = $(BUILD)/pnr
+PNR_CONFIG = syn/layout/config.mk
+PNR_NETLIST = $(PNR_DIR)/synth/$(TOP).v
+PNR_FLOW_DIR = $(PNR_DIR)/flow
+PNR_ROUTED = $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base/6_final.v
+ASAP7_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(addprefix $(ASAP7_CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_NETLIST ?= $(PNR_ROUTED)
+GATE_SOURCES = $(GATE_NETLIST) $(ASAP7_CELL_MODELS)
+
+# the checks after the layout all run, and any failure fails the target
+pnr:
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-layout
+	status=0; \
+	$(MAKE) pnr-report || status=1; \
+	$(MAKE) pnr-equiv || status=1; \
+	$(MAKE) pnr-gates || status=1; \
+	exit $$status
+
+pnr-synth: export SYNTH_TOP = $(TOP)
+pnr-synth: export SYNTH_FILE_LIST = $(LAYOUT_F)
+pnr-synth: export SYNTH_SDC = syn/dm_top.sdc
+pnr-synth: export SYNTH_OUT = $(PNR_DIR)/synth
+pnr-synth: export SYNTH_LIBS = $(ASAP7_SLOW_LIBS)
+pnr-synth: export SYNTH_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
+pnr-synth: export SYNTH_DEFINES = DM_RAM_MACROS
+pnr-synth: export SYNTH_PARAMS = $(LAYOUT_PARAMS)
+pnr-synth: export SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+pnr-synth: export SYNTH_STAGES = $(PNR_DIR)/synth/stages
+
+pnr-synth:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "pnr: no ASAP7 libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	rm -rf $(PNR_DIR)/synth
+	mkdir -p $(PNR_DIR)/synth
+	$(SYNTH_RUN) > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
+	python3 syn/check_reports.py $(PNR_DIR)/synth
+
+pnr-layout:
+	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST)"; exit 1; }
+	rm -rf $(PNR_FLOW_DIR)
+	mkdir -p $(PNR_FLOW_DIR)
+	$(call PNR_RUN,$(PNR_CONFIG),$(PNR_FLOW_DIR),$(PNR_NETLIST),finish) > $(PNR_DIR)/flow.log 2>&1 || \
+	  { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+
+pnr-report:
+	python3 syn/layout/report.py $(PNR_FLOW_DIR) $(TOP)
+
+# routed slack of the paths that make synth reports worst, for comparison
+pnr-paths:
+	$(call PNR_RUN,$(PNR_CONFIG),$(PNR_FLOW_DIR),$(PNR_NETLIST),run RUN_SCRIPT=$(abspath syn/layout/paths.tcl) \
+	  RUN_LOG_NAME_STEM=6_paths) > $(PNR_DIR)/paths.log 2>&1 || { tail -20 $(PNR_DIR)/paths.log; exit 1; }
+	cat $(PNR_FLOW_DIR)/reports/asap7/$(TOP)/base/6_paths.rpt
+
+pnr-equiv: export EQUIV_DIR = $(PNR_DIR)/equiv
+pnr-equiv: export EQUIV_TOP = $(TOP)
+pnr-equiv: export EQUIV_FILE_LIST = $(LAYOUT_F)
+pnr-equiv: export EQUIV_PARAMS = $(LAYOUT_PARAMS)
+pnr-equiv: export EQUIV_DEFINES = DM_RAM_MACROS
+pnr-equiv: export EQUIV_NETLIST = $(PNR_ROUTED)
+pnr-equiv: export EQUIV_STAGES = $(PNR_DIR)/synth/stages
+pnr-equiv: export EQUIV_LIBS = $(ASAP7_SLOW_LIBS)
+pnr-equiv: export EQUIV_MACRO_LIBS = $(ASAP7_MACRO_LIBS)
+pnr-equiv: export EQUIV_CLOCK = clk
+pnr-equiv: export EQUIV_THREADS = $(NUM_CORES)
+
+pnr-equiv:
+	$(EQUIV_RUN)
+
+# gate-level tests start from unknown values in four states, without timing
+pnr-gates: export SIM_RUN = $(GATE_SIM_RUN)
+
+pnr-gates:
+	@test -f $(GATE_NETLIST) || { echo "pnr: no netlist $(GATE_NETLIST)"; exit 1; }
+	python3 dv/run_tests.py --list dv/gate/tests.list --known-issues - --build $(PNR_DIR)/gates \
+	  --jobs 2 --timeout 1800
+
+coverage formal:
 	@echo "$@: not set up yet"
 	@exit 1
 
