@@ -228,7 +228,7 @@ module dm_sync #(
 
   dm_sync_beat u_beat (
       .clk         (clk),
-      .stage       (stage_reg[4:0]),
+      .stage       (stage_reg[6:0]),
       .pilot_i     (pilot_i_reg),
       .pilot_q     (pilot_q_reg),
       .data_i      (data_i_reg),

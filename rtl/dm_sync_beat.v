@@ -1,6 +1,6 @@
 module dm_sync_beat (
     input             clk,
-    input      [ 4:0] stage,
+    input      [ 6:0] stage,
     input      [31:0] pilot_i,
     input      [31:0] pilot_q,
     input      [31:0] data_i,
@@ -103,11 +103,18 @@ module dm_sync_beat (
   end
 
   // step power and slew chips
-  reg [32:0] acc_scaled_reg;
+  // The power sum and its scaled copy are added in 16-bit halves over two
+  // stages each, because a whole 32-bit sum after the state RAM read missed
+  // 450 MHz.
+  reg  [16:0] acc_low_reg;
+  reg  [16:0] scaled_low_reg;
+  reg  [32:0] acc_scaled_reg;
+  wire [32:0] scaled_a = {1'b0, acc_new_reg};
+  wire [32:0] scaled_b = {2'b00, acc_new_reg[31:1]};
 
   always @(posedge clk) begin
     if (stage[2]) begin
-      acc_new_reg <= acc + power_reg;
+      acc_low_reg <= {1'b0, acc[15:0]} + {1'b0, power_reg[15:0]};
       chips_reg <= $unsigned(
           {{26{d_signed_reg[5]}}, d_signed_reg} <<< 12
       ) - $unsigned(
@@ -115,9 +122,17 @@ module dm_sync_beat (
       );
     end
     if (stage[3]) begin
-      acc_scaled_reg <= {1'b0, acc_new_reg} + {2'b00, acc_new_reg[31:1]};
+      acc_new_reg <= {acc[31:16] + power_reg[31:16] + {15'd0, acc_low_reg[16]}, acc_low_reg[15:0]};
     end
     if (stage[4]) begin
+      scaled_low_reg <= {1'b0, scaled_a[15:0]} + {1'b0, scaled_b[15:0]};
+    end
+    if (stage[5]) begin
+      acc_scaled_reg <= {
+        scaled_a[32:16] + scaled_b[32:16] + {16'd0, scaled_low_reg[16]}, scaled_low_reg[15:0]
+      };
+    end
+    if (stage[6]) begin
       fell_reg <= acc_scaled_reg < {1'b0, power_before};
     end
   end
