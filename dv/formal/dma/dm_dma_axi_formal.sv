@@ -233,6 +233,60 @@ module dm_dma_axi_formal #(
                       resp_code == m_axi_bresp));
   end
 
+  // induction helpers: the reader pipeline, the credits and every FIFO entry
+  // agree with the counts of pushed and taken units and beats
+  wire [UNIT_W-1:0] units_issued = units_read + UNIT_W'(pair_index != 2'd0);
+  wire [UNIT_W-1:0] units_pushed = units_issued - UNIT_W'(s1_valid && s1_unit_first);
+  wire [BEAT_W-1:0] beats_issued = {units_read, pair_index, 1'b0};
+  wire [BEAT_W-1:0] beats_waiting = (s1_valid ? BEAT_W'(2) : BEAT_W'(0)) +
+                                    (pair_state == 2'd1 ? BEAT_W'(2) : pair_state == 2'd2 ? BEAT_W'(1) : BEAT_W'(0));
+  wire [       2:0] aw_entries = dut.u_aw_fifo.count_reg;
+  wire [       3:0] w_entries = dut.u_w_fifo.count_reg;
+  wire [       3:0] b_entries = dut.u_b_fifo.count_reg;
+
+  function automatic logic [3:0] unit_tag(input logic [UNIT_W-1:0] unit);
+    unit_tag = {unit[1:0], unit[2], unit[3]};
+  endfunction
+
+  if (GROUP == 1 || GROUP == 2) begin : g_assert_helpers
+    assert_pipeline :
+    assert property (@(posedge clk) !checking || (pair_state != 2'd3 && !(s1_valid && pair_state == 2'd1) &&
+                     (!s1_valid || (s1_unit_first == (pair_index == 2'd1) && s1_unit_end == (pair_index == 2'd0) &&
+                                    s1_unit == units_read - UNIT_W'(pair_index == 2'd0))) &&
+                     (pair_state != 2'd1 || !beats_pushed[0]) &&
+                     (pair_state != 2'd2 || (beats_pushed[0] && pair_end == (beats_pushed[2:0] == 3'd7))) &&
+                     (pair_state != 2'd0 || !beats_pushed[0])));
+
+    assert_beats :
+    assert property (@(posedge clk) !checking || beats_pushed + beats_waiting == beats_issued);
+
+    assert_counts :
+    assert property (@(posedge clk) !checking ||
+                     (UNIT_W'(aw_entries) == units_pushed - aw_count && aw_entries <= 3'd4 &&
+                      UNIT_W'(dut.aw_space_reg) + (units_issued - aw_count) == UNIT_W'(4) &&
+                      BEAT_W'(w_entries) == beats_pushed - w_count && w_entries <= 4'd8 &&
+                      BEAT_W'(dut.w_space_reg) + (beats_issued - w_count) == BEAT_W'(8) &&
+                      UNIT_W'(b_entries) == aw_count - b_count && b_entries <= 4'd8));
+
+    for (genvar e = 0; e < 8; e++) begin : g_entries
+      if (e < 4) begin : g_aw
+        assert_aw_entry :
+        assert property (@(posedge clk) !checking || e >= aw_entries ||
+                         (dut.u_aw_fifo.entries_reg[e*44+:44] ==
+                          {30'd0, UNIT_W'(aw_count + e), 6'd0, unit_tag(UNIT_W'(aw_count + e))}));
+      end
+
+      assert_w_entry :
+      assert property (@(posedge clk) !checking || e >= w_entries ||
+                       (dut.u_w_fifo.entries_reg[e*65+:65] ==
+                        {BEAT_W'(w_count + e) % 8 == 7, 57'd0, BEAT_W'(w_count + e)}));
+
+      assert_b_entry :
+      assert property (@(posedge clk) !checking || e >= b_entries ||
+                       dut.u_b_fifo.entries_reg[e*4+:4] == unit_tag(UNIT_W'(b_count + e)));
+    end
+  end
+
   if (GROUP == 1) begin : g_assert_resp_all
     assert_resp_all :
     assert property (@(posedge clk) !checking || resp_valid == b_fire);

@@ -214,6 +214,38 @@ module dm_dma_ring_formal #(
     assert property (@(posedge clk) !checking || !alloc || drop_flag == pending_model);
   end
 
+  // induction helpers: A - P counts the current records in flight, stale
+  // units are answered before current ones, and the fullness pipeline holds
+  // A - C of the cycles before
+  logic [3:0] current_records;
+  always_comb begin
+    current_records = '0;
+    for (int u = 0; u < UNITS; u++) begin
+      if (u < units && unit_last[u] && unit_gen[u] == generation) current_records = current_records + 1'b1;
+    end
+  end
+
+  if (GROUP == 1) begin : g_assert_helpers
+    assert_units :
+    assert property (@(posedge clk) !checking || units <= 4'(UNITS));
+
+    assert_current_records :
+    assert property (@(posedge clk) !checking || ring_alloc - ring_prod == 32'(current_records));
+
+    assert_mask :
+    assert property (@(posedge clk) !checking || dut.mask_reg == 16'(slots - 1'b1));
+
+    for (genvar u = 0; u + 1 < UNITS; u++) begin : g_stale_first
+      assert_stale_first :
+      assert property (@(posedge clk) !checking || u + 1 >= units || unit_gen[u] != generation ||
+                       unit_gen[u + 1] == generation);
+    end
+
+    assert_fullness :
+    assert property (@(posedge clk) !checking || since_reset < 2'd2 ||
+                     dut.room_reg == (alloc_used - cons_used < slots[31:0]));
+  end
+
   // P advances by one on each publishing response and on nothing else
   if (GROUP == 1) begin : g_assert_publish
     assert_publish :

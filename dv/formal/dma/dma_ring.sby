@@ -2,7 +2,8 @@
 # least eight cycles apart, up to eight units in flight and a firmware that
 # consumes only published records, unbounded; the pointer rules, the
 # allocation rule and the loss accounting are proved in tasks of their own,
-# the allocation rule by k-induction of depth 6, the others by abc pdr
+# the pointer rules by k-induction of depth 12, the allocation rule by
+# k-induction of depth 6 and the losses by abc pdr
 [tasks]
 pointers
 alloc
@@ -10,10 +11,11 @@ losses
 
 [options]
 mode prove
+pointers: depth 12
 alloc: depth 6
 
 [engines]
-pointers: abc pdr
+pointers: smtbmc yices
 alloc: smtbmc yices
 losses: abc pdr
 
