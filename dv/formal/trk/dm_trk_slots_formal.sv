@@ -129,6 +129,34 @@ module dm_trk_slots_formal #(
     end
   end
 
+  // induction helpers: the reference counts follow the entries, the dump in
+  // dispatch and the arrivals not yet counted
+  wire dispatching = dut.read_pending_reg || disp_valid;
+
+  if (GROUP == 1 || GROUP == 2) begin : g_assert_helpers
+    assert_pipeline :
+    assert property (@(posedge clk) !checking || (dut.pointer_reg < 5'(CHANNELS) && disp_channel < 5'(CHANNELS) &&
+                     !(dut.read_pending_reg && disp_valid) && (!dispatching || (dut.wait_core_reg && core_ready)) &&
+                     (!dut.wait_core_reg || dispatching || !core_ready) &&
+                     arrive_valid[0] == dut.in_valid_reg[0] && arrive_channel[0] == dut.in_channel_reg[2:0] &&
+                     arrive_channel[1] == overrun_channel[2:0]));
+
+    for (genvar c = 0; c < CHANNELS; c++) begin : g_count
+      wire arriving = arrive_valid[1] && !overrun && arrive_channel[1] == c;
+      wire leaving = dispatching && disp_channel == c;
+
+      assert_waiting :
+      assert property (@(posedge clk) !checking ||
+                       3'(waiting[c]) + 3'(arriving) == 3'(dut.occ0_reg[c]) + 3'(dut.occ1_reg[c]) + 3'(leaving));
+
+      begin : g_lap
+        assert_lap :
+        assert property (@(posedge clk) !checking || waiting[c] == '0 || leaving ||
+                         8'(g_channel[c].others) + 8'(dispatching) + 8'(3'(c - dut.pointer_reg[2:0])) <= 8'(CHANNELS - 1));
+      end
+    end
+  end
+
   if (GROUP == 1) begin : g_assert_dispatch_channel
     assert_dispatch_channel :
     assert property (@(posedge clk) !checking || !disp_valid || (disp_channel < CHANNELS &&
