@@ -27,13 +27,19 @@ if [ -n "$one" ]; then
   rm -rf "$work"
   started=$SECONDS
   status=0
-  if [ "$task" = - ]; then
-    timeout "$timeout" sby -f -d "$work" "$file" > "$build/$name.log" 2>&1 || status=$?
-  else
-    timeout "$timeout" sby -f -d "$work" "$file" "$task" > "$build/$name.log" 2>&1 || status=$?
-  fi
+  args=(-f -d "$work" "$file")
+  [ "$task" = - ] || args+=("$task")
+  timeout --kill-after=10 "$timeout" sby "${args[@]}" > "$build/$name.log" 2>&1 || status=$?
   seconds=$((SECONDS - started))
-  if [ "$status" -eq 124 ]; then
+
+  # the provers run in process groups of their own, so a prover that outlives
+  # a timed-out or killed sby is found by this proof's session and killed
+  if [ "$(ps -o sid= -p $$ | tr -d ' ')" = "$$" ]; then
+    leftover=$(pgrep -s $$ | grep -vx "$$" || true)
+    [ -z "$leftover" ] || kill -KILL $leftover 2> /dev/null || true
+  fi
+
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     verdict=TIMEOUT
   elif [ "$status" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$build/$name.log"; then
     verdict=PASS
@@ -63,8 +69,9 @@ done
 [ ${#proofs[@]} -gt 0 ] || { echo "no proofs found under dv/formal"; exit 1; }
 
 rm -f "$build"/*.result
-printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash "$0" --one {} --build "$build" \
-  --timeout "$timeout"
+# each proof in a session of its own, so its provers can be found and killed
+printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} setsid --wait bash "$0" --one {} \
+  --build "$build" --timeout "$timeout"
 
 passed=0
 failed=0
