@@ -268,10 +268,13 @@ module dm_time_checker #(
   logic [2:0] command_age;
   wire [66:0] position = {sample_index, slot};
 
+  // late when bit 66 of X - (R + 16) mod 2^67 is set
+  wire [66:0] command_margin = 67'((pps_time + 96'h1000_0000) >> 29) - (position + PPS_LEAD);
+
   always_ff @(posedge clk) begin
     if (accepted_arm) begin
       command_edge <= 67'((pps_time + 96'h1000_0000) >> 29);
-      command_late <= 67'((pps_time + 96'h1000_0000) >> 29) < position + PPS_LEAD;
+      command_late <= command_margin[66];
       command_age  <= 3'd0;
     end else if (command_age != 3'd7) begin
       command_age <= command_age + 3'd1;

@@ -6,7 +6,7 @@ module dm_time_pps_formal #(
     input [95:0] pps_time,
     input        pps_arm,
     input [31:0] pps_width,
-    input        queue_full
+    input        queue_empty
 );
 
   localparam logic [1:0] MODE_STEERED = 2'd2;
@@ -23,6 +23,8 @@ module dm_time_pps_formal #(
   wire [95:0] record_time;
   wire [63:0] record_index;
   wire [ 2:0] record_slot;
+  wire        lost_valid;
+  wire [15:0] lost_count;
 
   // sample bus after alignment: the position advances by one every cycle
   logic [POSITION_W-1:0] position;
@@ -39,7 +41,7 @@ module dm_time_pps_formal #(
       .pps_period     (32'd0),
       .pps_period_frac(32'd0),
       .pps_width      (pps_width),
-      .queue_full     (queue_full),
+      .queue_empty    (queue_empty),
       .pps            (pps),
       .pps_armed      (pps_armed),
       .pps_fired      (pps_fired),
@@ -47,7 +49,9 @@ module dm_time_pps_formal #(
       .pps_qerr       (pps_qerr),
       .record_time    (record_time),
       .record_index   (record_index),
-      .record_slot    (record_slot)
+      .record_slot    (record_slot),
+      .lost_valid     (lost_valid),
+      .lost_count     (lost_count)
   );
 
   // reset in the first cycle, then one cycle for the mode register
@@ -75,6 +79,9 @@ module dm_time_pps_formal #(
   logic [2:0]            age;
   wire  [POSITION_W-1:0] edge_of_time = POSITION_W'((pps_time + 96'h1000_0000) >> 29);
 
+  // late when bit 66 of X - (R + 16) mod 2^67 is set
+  wire  [POSITION_W-1:0] late_of_time = edge_of_time - (position + LEAD);
+
   assume_one_command :
   assume property (@(posedge clk) !pps_arm || (checking && !open));
 
@@ -89,7 +96,7 @@ module dm_time_pps_formal #(
     end else if (pps_arm) begin
       open          <= 1'b1;
       edge_position <= edge_of_time;
-      late          <= edge_of_time < position + LEAD;
+      late          <= late_of_time[POSITION_W-1];
       age           <= '0;
     end else begin
       if (pps_fired || pps_skipped) open <= 1'b0;
@@ -114,5 +121,50 @@ module dm_time_pps_formal #(
   // armed from the cycle after the command to the cycle before its event
   assert_armed :
   assert property (@(posedge clk) !checking || pps_armed == (open && !pps_fired && !pps_skipped));
+
+  // induction helpers: the command registers, the check pipeline and the
+  // distance to the fire cycle follow the command
+  logic [95:0] command_time;
+  logic [POSITION_W-1:0] command_reference;
+  always_ff @(posedge clk) begin
+    if (pps_arm) begin
+      command_time      <= pps_time;
+      command_reference <= position;
+    end
+  end
+
+  wire [POSITION_W-1:0] time_edge = command_time[95:29];
+  wire [POSITION_W-1:0] edge_full = {dut.edge_top_reg, dut.edge_mid_reg, dut.edge_low_reg};
+  wire [POSITION_W-1:0] limit_full = {dut.limit_top_reg, dut.limit_mid_reg, dut.limit_low_reg};
+  wire [POSITION_W-1:0] target_full = {dut.target_top_reg, dut.target_mid_reg, dut.target_low_reg};
+  wire [POSITION_W-1:0] distance = edge_position - FIRE_AHEAD - position;
+  wire waiting_fire = open && !late && age >= 3'd4;
+
+  assert_quiet :
+  assert property (@(posedge clk) !checking || (dut.mode_reg == MODE_STEERED && !dut.series_reg &&
+                   dut.backlog_reg == '0 && dut.advance_reg == '0 && !dut.restart_wait_reg));
+
+  assert_command :
+  assert property (@(posedge clk) !checking || !open || (dut.time_reg == command_time &&
+                   dut.reference_reg == command_reference && edge_position == time_edge + 67'(command_time[28])));
+
+  assert_stages :
+  assert property (@(posedge clk) !checking || dut.stage_reg == ((open && age <= 3'd3) ? 4'(1 << age) : 4'd0));
+
+  assert_checked :
+  assert property (@(posedge clk) !checking || !open || age < 3'd3 || (edge_full == edge_position &&
+                   limit_full == command_reference + LEAD && target_full == edge_position - 67'd5 &&
+                   dut.borrow_reg == (edge_full[63:0] < limit_full[63:0])));
+
+  assert_late :
+  assert property (@(posedge clk) !checking || !open || age < 3'd3 || dut.late == late);
+
+  assert_distance :
+  assert property (@(posedge clk) !checking || !waiting_fire || distance < 67'h4_0000_0000_0000_0009);
+
+  assert_armed_reg :
+  assert property (@(posedge clk) !checking || (dut.armed_reg == (waiting_fire && distance >= 67'd2) &&
+                   dut.due_reg == (waiting_fire && distance == 67'd1) &&
+                   (!waiting_fire || dut.current_reg == (distance <= 67'd1))));
 
 endmodule
