@@ -20,23 +20,33 @@ registers and RAM words that the design does not reset start from arbitrary
 values. Where a rule concerns order or loss, the wrapper drives the data with
 tags (record number, beat number, source) and checks them at the output.
 
+A proof by k-induction also asserts helper invariants in the wrapper, which
+tie the wrapper's reference state to the unit's registers: FIFO entries and
+credits against the counts of pushed and taken beats, the units in flight
+against the ring pointers, the slot occupancy against the dumps waiting per
+channel, the PPS check pipeline against the command and the distance to its
+fire cycle. They are proved along with the rules. They are not rules of the
+unit, so the bound checkers do not repeat them.
+
 Running
 -------
 
 ``dv/formal/run.sh`` runs every task of every ``.sby`` file under
 ``dv/formal`` as its own proof, four at a time (``FORMAL_JOBS``), each with a
-wall-clock limit of 600 s (``FORMAL_TIMEOUT``). A proof passes only when
-SymbiYosys ends with PASS. A failed, undecided or timed-out proof fails the
-target unless ``dv/known_issues.list`` names it, in which case it is reported
-as a known issue. Logs and counterexample traces are left in
+wall-clock limit of 600 s (``FORMAL_TIMEOUT``). Every proof runs in a session
+of its own. When it ends or times out, whatever is left of that session is
+killed, because SymbiYosys starts each prover in a process group of its own.
+A proof passes only when SymbiYosys ends with PASS. A failed, undecided or
+timed-out proof fails the target unless ``dv/known_issues.list`` names it, in
+which case it is reported as a known issue. Logs and counterexample traces are left in
 ``build/formal/<proof>/``.
 
 Proofs
 ------
 
 "Unbounded" means proved for every reachable state, by abc pdr or by
-k-induction, whose depth is given. A bounded proof gives its depth in cycles
-from the first cycle.
+k-induction (SymbiYosys with yices), whose depth is given. A bounded proof
+gives its depth in cycles from the first cycle.
 
 .. list-table::
    :header-rows: 1
@@ -67,8 +77,8 @@ from the first cycle.
        start without room
    * - ``dma_ring_pointers``, ``dma_ring_alloc``, ``dma_ring_losses``
      - ``dm_dma_ring``, rings of 1, 2 and 4 slots, up to 8 units in flight
-     - abc pdr, unbounded; ``alloc`` by k-induction of depth 6, also
-       unbounded
+     - unbounded: ``pointers`` by k-induction of depth 12, ``alloc`` by
+       k-induction of depth 6, ``losses`` by abc pdr
      - pointers: A - C never exceeds the ring size, P stays between C and A
        and advances by one on each publishing response and on nothing else,
        slot = A mod ring size; alloc: the allocation rule on A, C and the
@@ -77,7 +87,7 @@ from the first cycle.
        later and flagged on the ring's next record
    * - ``dma_axi_protocol``, ``dma_axi_order``
      - ``dm_dma_axi``, FIFOs as built
-     - abc pdr, unbounded
+     - k-induction of depth 12, unbounded
      - protocol: valids and ``m_axi_bready`` low in reset, ``m_axi_bready``
        high after it, at most eight bursts between address handshake and
        response, AWVALID and WVALID held until ready with their payload
@@ -110,10 +120,10 @@ from the first cycle.
        consecutive epoch numbers
    * - ``time_pps_any``, ``time_pps_nowrap``
      - ``dm_time_pps``, steered mode, one command at a time
-     - smtbmc bitwuzla, BMC to depth 24
-     - a late command (X < R + 16) skipped exactly 5 cycles after it; a
-       command in time fired exactly in the cycle with position X - 2, and
-       never otherwise; never both; ``pps_armed`` from the cycle after the
+     - k-induction of depth 8, unbounded
+     - a late command (bit 66 of X - (R + 16) mod 2^67 set) skipped exactly
+       5 cycles after it; a command in time fired exactly in the cycle with
+       position X - 2, and never otherwise; never both; ``pps_armed`` from the cycle after the
        command to the cycle before its event
    * - ``codemem``
      - ``dm_codemem``, ENGINES = 4
@@ -125,7 +135,8 @@ from the first cycle.
        4 n cycles, so the last of a 16-request burst is served within 70
    * - ``trk_slots_order``, ``trk_slots_idle``
      - ``dm_trk_slots``, ENGINES = 1 (8 channels)
-     - abc pdr, unbounded
+     - unbounded: ``order`` by k-induction of depth 12, ``idle`` by
+       k-induction of depth 30
      - order: at most two dumps waiting per channel, only a channel with a
        waiting dump is dispatched, and while a channel waits every other
        channel is dispatched at most once before it; idle: an idle sequencer
@@ -156,7 +167,9 @@ Environment rules of the wrappers:
 * ``time_pps``: the position advances by one every cycle from any value;
   ``pps_mode`` is 2; a new command only after the last one fired or was
   skipped, and no reset after the first cycle. The ``nowrap`` task also keeps
-  commands more than 1,024 positions from the 2^67 wrap.
+  commands more than 1,024 positions from the 2^67 wrap, so it proves a
+  subset of the cases of ``any``, which includes commands whose R + 16 wraps
+  past 2^67.
 * ``codemem``: every client holds its valid (and the firmware its write
   flag) until granted; addresses are free, as the grants do not depend on
   them.
@@ -166,77 +179,107 @@ Environment rules of the wrappers:
 Results
 -------
 
-One run of ``make formal FORMAL_TIMEOUT=2400`` on a machine of 8 cores that
-other runs kept at a load of 30 to 50 gave the following. Wall times are those
-of that run. CPU times are those that SymbiYosys reported for the proof and
-are the better guide to an unshared machine.
+One run of ``make formal FORMAL_JOBS=4`` on a machine of 8 cores, which other
+runs kept at a load average of 37 when it started and 25 when it ended, took
+83 s of wall time and 194 s of user CPU time. Every proof passed and is
+unbounded. Wall times are those of that run. CPU times are those that
+SymbiYosys reported for the proof and are the better guide to an unshared
+machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
      - Result
+     - Engine, depth
      - Wall time (s)
      - CPU time (s)
    * - ``rec_mux``
      - pass
-     - 30
+     - abc pdr
+     - 10
      - 5
-   * - ``dma_queue_hold``, ``dma_queue_drop``
+   * - ``dma_queue_hold``
      - pass
-     - 104, 112
-     - 13, 17
-   * - ``dma_ring_alloc``, ``dma_ring_losses``
+     - abc pdr
+     - 21
+     - 12
+   * - ``dma_queue_drop``
      - pass
-     - 5, 33
-     - 0, 5
+     - abc pdr
+     - 32
+     - 20
    * - ``dma_ring_pointers``
-     - time-out: slot and publish rules proved, ring bound and P between C
-       and A undecided
-     - 2,400
-     - n/a
+     - pass
+     - k-induction, depth 12
+     - 9
+     - 5
+   * - ``dma_ring_alloc``
+     - pass
+     - k-induction, depth 6
+     - 3
+     - 0
+   * - ``dma_ring_losses``
+     - pass
+     - abc pdr
+     - 8
+     - 5
    * - ``dma_axi_protocol``
      - pass
-     - 1,102
-     - 167
+     - k-induction, depth 12
+     - 9
+     - 5
    * - ``dma_axi_order``
-     - time-out: beat order proved, address and response order undecided
-     - 2,400
-     - n/a
-   * - ``regs_axil``, ``regs_time``
      - pass
-     - 23, 4
-     - 5, 0
+     - k-induction, depth 12
+     - 7
+     - 3
+   * - ``regs_axil``
+     - pass
+     - abc pdr
+     - 7
+     - 4
+   * - ``regs_time``
+     - pass
+     - abc pdr
+     - 2
+     - 0
    * - ``time_latch``
      - pass
-     - 15
-     - 2
+     - abc pdr
+     - 5
+     - 3
    * - ``time_pps_any``
-     - fails at step 5 (known issue)
-     - 4
-     - 0
+     - pass
+     - k-induction, depth 8
+     - 42
+     - 36
    * - ``time_pps_nowrap``
-     - pass (BMC to depth 24)
-     - 2,170
-     - 322
+     - pass
+     - k-induction, depth 8
+     - 44
+     - 39
    * - ``codemem``
      - pass
-     - 160
-     - 22
-   * - ``trk_slots_order``, ``trk_slots_idle``
-     - not closed when the run was read, after about 1,400 and 300 s
-     - 
-     - 
+     - abc pdr
+     - 43
+     - 25
+   * - ``trk_slots_order``
+     - pass
+     - k-induction, depth 12
+     - 7
+     - 4
+   * - ``trk_slots_idle``
+     - pass
+     - k-induction, depth 30
+     - 24
+     - 19
 
-``time_pps_any`` fails at step 5. A command whose R + 16 wraps past 2^67
-while X lies just below the wrap is judged not late by the unsigned compare
-of ``time.rst``, but its edge comes before the five-cycle check ends, so it is
-neither fired nor skipped. The position reaches 2^67 only after 2^64 samples.
-
-The undecided proofs fail ``make formal``. Their rules held in bounded runs
-made outside the target: BMC to 10 cycles for ``dma_axi_order``,
-``trk_slots_order`` and ``trk_slots_idle``, to 23 cycles for
-``dma_axi_order`` and to 34 cycles for ``dma_ring_pointers``.
+The proofs of ``dma_ring_pointers``, ``dma_axi_order`` and the two
+``trk_slots`` tasks did not close by abc pdr within 2,400 s. They close by
+k-induction once the wrapper's helper invariants are added.
+``dma_axi_protocol`` passed by abc pdr as well, in about 170 s of CPU time,
+and moved to k-induction with the same helpers.
 
 Not proved
 ----------
@@ -246,9 +289,7 @@ Not proved
   written into word 0) is not proved; the unit testbench checks it against
   its ring model.
 * PPS free-running series, the replacement of a steered command by a new
-  one and PPS mode changes are not in the proof. ``time_pps`` is bounded, so
-  an edge more than 23 positions after its command is covered only by the
-  ``a_pps_fire_due`` assertion in simulation.
+  one and PPS mode changes are not in the proof.
 * ``time_latch`` does not prove which epochs find a bank free, nor the epoch
   schedule itself; the first epoch lies at least 512 cycles after a start.
 * ``trk_slots`` proves the scheduler at 8 channels with runs of up to 24
