@@ -33,7 +33,7 @@ export SIM_RUN SIM_RAN SIM_FAIL
 all: lint test elab
 
 check-tools:
-	@for tool in $(TOOL_COMMANDS) verilator slang python3 gcc g++ shuf eqy yosys sby bitwuzla; do \
+	@for tool in $(TOOL_COMMANDS) verilator slang python3 gcc g++ shuf eqy yosys sby bitwuzla yices-smt2 setsid pgrep ps; do \
 	  command -v $$tool > /dev/null || { echo "missing on PATH: $$tool"; exit 1; }; \
 	done
 	@python3 -c 'import numpy' || { echo "missing: python3 numpy"; exit 1; }
