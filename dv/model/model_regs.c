@@ -470,6 +470,7 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
   int64_t slew = (int64_t)(((uint64_t)value_at(base + 0x60) << 32) | value_at(base + 0x5C));
   int op = 0;
   int word;
+  int accepted;
 
   if (channel >= 8 * engines) return;
   phase.fraction = value_at(base + 0x44);
@@ -480,8 +481,6 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
   switch (command) {
     case 1:
       op = OP_START;
-      load_loop_words(channel, base);
-      pending_valid[channel] = 0;
       break;
     case 2:
       op = OP_STOP;
@@ -498,8 +497,14 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
     default:
       return;
   }
-  (void)engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
-                       (int32_t)value_at(base + 0x58), mode, slew);
+  accepted = engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
+                            (int32_t)value_at(base + 0x58), mode, slew);
+
+  /* only a START that the engine accepts makes the shadow loop fields active */
+  if (op == OP_START && accepted) {
+    load_loop_words(channel, base);
+    pending_valid[channel] = 0;
+  }
 }
 
 static long long write_cycle = -1;
