@@ -763,7 +763,10 @@ stimulus:
      - all eight channels cross into chip 0 of two different 1,023-chip codes
        in the same sample at the end of a full epoch, where a loop update's
        jump (``jump=1`` for +0.5 chip, ``jump=2`` for -0.5 chip) applies on
-       every channel, with both very early and very late spacings at 0.5 chip
+       every channel, with both very early and very late spacings at 0.5 chip;
+       ``code=e1`` uses 4,092-chip codes started so that this sample is also
+       the secondary-code wrap, and ``apply`` adds an ordinary MODE on every
+       channel that is due at that sample, which is also a latch sample
    * - ``cluster``
      - START, STOP, MODE and SLEW commands on one channel, either written
        within four samples of each other with one on a boundary sample or

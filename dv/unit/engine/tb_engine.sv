@@ -219,6 +219,8 @@ module tb_engine;
   string test_mode_fetch;
   int slow_fetch;
   int r2_jump;
+  logic r2_e1;
+  logic r2_apply;
 
   // scoreboard
   int errors;
@@ -235,6 +237,8 @@ module tb_engine;
   int carried_dumps;
   longint carry_index;
   longint jump_first[$];
+  longint mode_first[$];
+  int boundary_latches;
 
   task automatic fail(input string what);
     errors++;
@@ -463,6 +467,7 @@ module tb_engine;
 
   always @(posedge clk) begin
     if (rst_n && dump_valid && dump_flags[4]) jump_first.push_back(dump_first_index);
+    if (rst_n && dump_valid && dump_flags[2]) mode_first.push_back(dump_first_index);
   end
 
   // loop processor stand-in: one update after every full dump, some with jumps, some late
@@ -500,6 +505,10 @@ module tb_engine;
   longint end_index;
   longint start_at;
   longint r2_boundary;
+
+  always @(posedge clk) begin
+    if (rst_n && latch_valid && latch_sample_index == r2_boundary) boundary_latches++;
+  end
 
   typedef struct {
     longint index;
@@ -751,29 +760,39 @@ module tb_engine;
   endtask
 
   // R2: every channel crosses into chip 0 of both codes in the same sample, where a loop
-  // update's jump applies on all eight
+  // update's jump applies on all eight. With code=e1 the codes are 4,092 chips long and that
+  // sample is also the secondary-code wrap. With apply, an ordinary MODE of every channel is
+  // due there too, in the sample of the measurement latch.
+  function automatic longint r2_mode(int s);
+    return mode_word(
+        $urandom_range(
+            0, 3
+        ),
+        $urandom_range(
+            0, 3
+        ),
+        r2_e1 ? 20 + 2 * s : 100 + s,
+        r2_e1 ? 21 + 2 * s : 116 + s,
+        $urandom_range(
+            0, 16'h8000
+        ),
+        16'h8000
+    );
+  endfunction
+
   task automatic r2_stimulus(input longint n);
     longint rel = n - first_index;
     int frac = -int'(RATE_MAX) - int'(RATE_MAX / 2);
     if (rel >= 10 && rel < 18) begin
       int s = int'(rel - 10);
-      command(1, s, start_at, $urandom_range(0, 65535), $urandom_range(0, 19), 1022, frac, $urandom,
-              int'(RATE_MAX), $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0, mode_word(
-              $urandom_range(
-                  0, 3
-              ),
-              $urandom_range(
-                  0, 3
-              ),
-              100 + s,
-              116 + s,
-              $urandom_range(
-                  0, 16'h8000
-              ),
-              16'h8000
-              ));
+      command(1, s, start_at, $urandom_range(0, 65535), r2_e1 ? 23 : $urandom_range(0, 19),
+              r2_e1 ? 4091 : 1022, frac, $urandom, int'(RATE_MAX),
+              $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0, r2_mode(s));
     end else if (n >= r2_boundary - 48 && n < r2_boundary - 40) begin
       update(int'(n - (r2_boundary - 48)), n, int'(RATE_MAX), r2_jump, r2_boundary - 60);
+    end else if (r2_apply && n >= r2_boundary - 32 && n < r2_boundary - 24) begin
+      command(4, int'(n - (r2_boundary - 32)), 0, 0, 0, 0, 0, 0, 0, 0, 0,
+              r2_mode(int'(n - (r2_boundary - 32))));
     end
   endtask
 
@@ -1040,6 +1059,7 @@ module tb_engine;
     slew_dumps = 0;
     late_dumps = 0;
     mode_dumps = 0;
+    boundary_latches = 0;
     cap_dumps = 0;
     spanning_dumps = 0;
     carried_dumps = 0;
@@ -1067,6 +1087,8 @@ module tb_engine;
     if (!$value$plusargs("fetch=%s", test_mode_fetch)) test_mode_fetch = "normal";
     slow_fetch = test_mode_fetch == "slow";
     if (!$value$plusargs("jump=%d", r2_jump)) r2_jump = 1;
+    r2_e1 = $test$plusargs("code=e1");
+    r2_apply = $test$plusargs("apply");
     if (!$value$plusargs("zero_rate=%d", zero_rate_channel)) zero_rate_channel = -1;
     if (!$value$plusargs("reset_at=%d", reset_rel)) reset_rel = -1;
 
@@ -1077,10 +1099,10 @@ module tb_engine;
     next_index = first_index;
     carry_index = (first_index / WORD_SPAN + 1) * WORD_SPAN;
     start_at = first_index + 150;
-    r2_boundary = start_at + 2 + GPS_EPOCH;
+    r2_boundary = start_at + 2 + (r2_e1 ? E1_EPOCH : GPS_EPOCH);
     case (test_mode)
       "r2": begin
-        end_index   = r2_boundary + (r2_jump == 1 ? GPS_EPOCH : 200) - first_index;
+        end_index = r2_boundary - first_index + (r2_jump != 1 ? 200 : r2_e1 ? E1_EPOCH : GPS_EPOCH);
         loop_enable = 1'b0;
       end
       "wrap": begin
@@ -1206,6 +1228,14 @@ module tb_engine;
         foreach (jump_first[k]) begin
           if (jump_first[k] != r2_boundary)
             fail($sformatf("jump applied at %0d, expected %0d", jump_first[k], r2_boundary));
+        end
+        if (boundary_latches != 8)
+          fail($sformatf("%0d latch records of the boundary sample, expected 8", boundary_latches));
+        if (mode_first.size() != (r2_apply ? 8 : 0))
+          fail($sformatf("%0d dumps with MODE_APPLIED, expected %0d", mode_first.size(), r2_apply ? 8 : 0));
+        foreach (mode_first[k]) begin
+          if (mode_first[k] != r2_boundary)
+            fail($sformatf("mode applied at %0d, expected %0d", mode_first[k], r2_boundary));
         end
       end
       "wrap": begin
