@@ -430,6 +430,11 @@ record start on one of the ring's ports in that cycle.
      - every queue filled to its size while the memory accepts nothing for
        3,000 cycles
      - all checks, no record dropped
+   * - ``overflow``
+     - 12 acquisition and 20 time-event records sent back to back while the
+       memory accepts nothing for 3,000 cycles
+     - all checks, records discarded at the queues of rings 2 and 3 and a
+       later record on each of them carrying DROP, no drop on rings 0 and 1
    * - ``random``
      - rings of 2 to 16 slots, slow consumer, 3% error responses, random
        restarts, disables and coalescing settings
@@ -480,5 +485,7 @@ fields of 0 or above 16, addresses that wrap at 2^40, a consumer index that
 moves backwards, and parameter values other than the default ``AXI_CACHE``
 and ``AXI_PROT``. A queue drop is checked against the record start that
 caused it and against the final count, but the fill level of the queue at that
-moment is checked only in the ``stall`` mode.
+moment is checked only in the ``stall`` mode, where no queue may drop. The
+``overflow`` mode checks that a queue drops, not how many records it held
+when it did.
 

@@ -254,6 +254,7 @@ module tb_dm_dma;
   longint      coal_sets   [RINGS];
   longint      halts       [RINGS];
   longint      restarts_seen[RINGS];
+  longint      drop_flags  [RINGS];
 
   alloc_t allocated[$];
   tag_t   tags[$];
@@ -531,6 +532,7 @@ module tb_dm_dma;
       if (beats[0][8] !== bus_record.drop)
         fail($sformatf("ring %0d record %0d: DROP %0b, model %0b", r, bus_record.index,
                        beats[0][8], bus_record.drop));
+      if (bus_record.drop) drop_flags[r]++;
       if (beats[0][63:32] !== bus_record.seq)
         fail($sformatf("ring %0d record %0d: sequence %0d, model %0d", r, bus_record.index,
                        beats[0][63:32], bus_record.seq));
@@ -953,6 +955,20 @@ module tb_dm_dma;
         src_burst_left = '{32, 32, 4, 64, 8, 64};
         traffic_cycles = 4000;
       end
+      // the acquisition and time-event queues sent past their size while the memory accepts
+      // nothing, so records are discarded at the queue
+      "overflow": begin
+        error_pct = 0;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        b_latency_max = 20;
+        consume_pct = 50;
+        beat_gap_pct = 0;
+        first_access = 0;
+        stall_until = 3000;
+        src_burst_left = '{0, 0, 12, 0, 20, 0};
+        traffic_cycles = 4000;
+      end
       // full rings, errors, restarts, disables and coalescing
       "random", "reset": begin
         error_pct = 3;
@@ -1018,6 +1034,14 @@ module tb_dm_dma;
     if (mode == "smooth" || mode == "stall") begin
       for (int r = 0; r < RINGS; r++)
         if (m_lost[r] + m_inferred[r] != 0) fail($sformatf("ring %0d dropped records", r));
+    end
+    if (mode == "overflow") begin
+      for (int r = 2; r < RINGS; r++) begin
+        if (m_inferred[r] == 0) fail($sformatf("ring %0d: no record discarded at its queue", r));
+        if (m_lost[r] != 0) fail($sformatf("ring %0d: records lost to errors", r));
+        if (drop_flags[r] == 0) fail($sformatf("ring %0d: no record carried DROP", r));
+      end
+      if (m_inferred[0] + m_inferred[1] != 0) fail("a record dropped on rings 0 or 1");
     end
     if (mode == "throughput") begin
       real rate;
