@@ -32,6 +32,7 @@ module axil_host #(
   localparam int TIMEOUT_CYCLES = 20000;
 
   int valid_delay_max = 3;
+  int ready_delay_min = 0;
   int ready_delay_max = 3;
   axil_access_t log[$];
   bit log_enable = 1;
@@ -71,7 +72,7 @@ module axil_host #(
                        output axil_access_t access);
     int address_delay = urandom_range_int(0, valid_delay_max);
     int data_delay = urandom_range_int(0, valid_delay_max);
-    int response_delay = urandom_range_int(0, ready_delay_max);
+    int response_delay = urandom_range_int(ready_delay_min, ready_delay_max);
     bit address_done = 0;
     bit data_done = 0;
     bit response_done = 0;
@@ -137,7 +138,7 @@ module axil_host #(
 
   task automatic read(input logic [ADDR_WIDTH-1:0] addr, output axil_access_t access);
     int address_delay = urandom_range_int(0, valid_delay_max);
-    int data_delay = urandom_range_int(0, ready_delay_max);
+    int data_delay = urandom_range_int(ready_delay_min, ready_delay_max);
     bit address_done = 0;
     bit data_done = 0;
     int waited = 0;
@@ -184,6 +185,112 @@ module axil_host #(
     rready = 1'b0;
     read_open = 0;
     if (log_enable) log.push_back(access);
+    busy = 0;
+  endtask
+
+  // a write and a read issued together, each valid raised after its own delay in cycles, so
+  // that the read can meet the write in any cycle of its handshakes; both responses are
+  // taken as soon as they come
+  task automatic write_and_read(input logic [ADDR_WIDTH-1:0] write_addr, input logic [31:0] data,
+                                input logic [ADDR_WIDTH-1:0] read_addr, input int aw_delay,
+                                input int w_delay, input int ar_delay, output axil_access_t write_access,
+                                output axil_access_t read_access);
+    bit address_done = 0;
+    bit data_done = 0;
+    bit response_done = 0;
+    bit read_address_done = 0;
+    bit read_done = 0;
+    int waited = 0;
+
+    acquire();
+    write_access.write = 1;
+    write_access.addr = write_addr;
+    write_access.data = data;
+    write_access.strb = 4'hf;
+    write_access.aborted = 0;
+    read_access.write = 0;
+    read_access.addr = read_addr;
+    read_access.strb = 4'd0;
+    read_access.aborted = 0;
+    write_open = 1;
+    read_open = 1;
+    @(negedge clk);
+    while (!response_done || !read_done) begin
+      if (!rst_n) begin
+        write_access.aborted = !response_done;
+        read_access.aborted = !read_done;
+        break;
+      end
+      if (!address_done && aw_delay == 0) begin
+        awaddr = write_addr;
+        awprot = 3'd0;
+        awvalid = 1'b1;
+      end
+      if (!data_done && w_delay == 0) begin
+        wdata = data;
+        wstrb = 4'hf;
+        wvalid = 1'b1;
+      end
+      if (!read_address_done && ar_delay == 0) begin
+        araddr = read_addr;
+        arprot = 3'd0;
+        arvalid = 1'b1;
+      end
+      bready = address_done && data_done && !response_done;
+      rready = read_address_done && !read_done;
+      #1;
+      if (bvalid === 1'b1 && !(address_done && data_done)) begin
+        fail($sformatf("axil_host: write response at %h before both handshakes", write_addr));
+      end
+      if (rvalid === 1'b1 && !read_address_done) begin
+        fail($sformatf("axil_host: read data at %h before the address", read_addr));
+      end
+      if (awvalid && awready === 1'b1) begin
+        address_done = 1;
+        write_access.address_cycle = cycle + 1;
+      end
+      if (wvalid && wready === 1'b1) begin
+        data_done = 1;
+        write_access.data_cycle = cycle + 1;
+      end
+      if (bready && bvalid === 1'b1) begin
+        response_done = 1;
+        write_access.resp = bresp;
+        write_access.response_cycle = cycle + 1;
+      end
+      if (arvalid && arready === 1'b1) begin
+        read_address_done = 1;
+        read_access.address_cycle = cycle + 1;
+      end
+      if (rready && rvalid === 1'b1) begin
+        read_done = 1;
+        read_access.data = rdata;
+        read_access.resp = rresp;
+        read_access.response_cycle = cycle + 1;
+        read_access.data_cycle = read_access.response_cycle;
+      end
+      @(negedge clk);
+      if (address_done) awvalid = 1'b0;
+      if (data_done) wvalid = 1'b0;
+      if (read_address_done) arvalid = 1'b0;
+      bready = 1'b0;
+      rready = 1'b0;
+      if (aw_delay > 0) aw_delay--;
+      if (w_delay > 0) w_delay--;
+      if (ar_delay > 0) ar_delay--;
+      if (++waited > TIMEOUT_CYCLES) fail($sformatf("axil_host: write to %h with a read never completed", write_addr));
+    end
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    bready = 1'b0;
+    rready = 1'b0;
+    write_open = 0;
+    read_open = 0;
+    if (log_enable) begin
+      log.push_back(write_access);
+      log.push_back(read_access);
+    end
     busy = 0;
   endtask
 

@@ -226,6 +226,75 @@
     host.set_delays(3, 3);
     model_write(ADDR_SEC_CODE1, $urandom, 4'hf);
     model_read(ADDR_SEC_CODE1, 32'hffff_ffff);
+
+    reset_mid_read();
+    reads_meeting_writes();
+  endtask
+
+  // a reset while a read waits for its data ends the read without a response, and a read
+  // in the first cycle out of reset is answered normally
+  task automatic reset_mid_read();
+    axil_access_t access;
+    model_write(ADDR_SEC_CODE0, $urandom, 4'hf);
+    host.set_delays(0, 30);
+    host.ready_delay_min = 20;
+    fork
+      host.read(17'(ADDR_SEC_CODE0), access);
+      begin
+        @(posedge clk iff (s_axil_arvalid && s_axil_arready));
+        repeat (urandom_range_int(0, 3)) @(posedge clk);
+        reset_for(urandom_range_int(2, 10));
+      end
+    join
+    host.ready_delay_min = 0;
+    if (!access.aborted) fail($sformatf("a read of %h outstanding at reset was answered", ADDR_SEC_CODE0));
+
+    model_regs_reset(ENGINES);
+    host.set_delays(0, 0);
+    model_read(ADDR_SEC_CODE0, 32'hffff_ffff);
+    model_read(ADDR_SEC_CODE1, 32'hffff_ffff);
+  endtask
+
+  // a read of a register meeting a write of it in every order of their handshakes: a read
+  // accepted by the cycle in which the write's address and data pair up returns the value
+  // before the write, and one accepted after the write response the value after it
+  task automatic reads_meeting_writes();
+    int met = 0;
+    for (int k = 0; k < 27; k++) begin
+      axil_access_t write_access;
+      axil_access_t read_access;
+      logic [31:0] data = $urandom;
+      int old_value;
+      int new_value;
+      int read_resp = model_reg_read(ADDR_SEC_CODE1, old_value);
+      int write_resp = model_reg_write(ADDR_SEC_CODE1, int'(data), 'hf);
+      longint paired;
+      void'(model_reg_read(ADDR_SEC_CODE1, new_value));
+
+      host.write_and_read(17'(ADDR_SEC_CODE1), data, 17'(ADDR_SEC_CODE1), k % 3, k / 3 % 3, k / 9,
+                          write_access, read_access);
+      if (write_access.aborted || read_access.aborted) fail("a write with a read was aborted");
+      if (int'(write_access.resp) != write_resp || int'(read_access.resp) != read_resp) begin
+        fail($sformatf("write with a read answered %0d and %0d, expected %0d and %0d", write_access.resp,
+                       read_access.resp, write_resp, read_resp));
+      end
+      paired = write_access.address_cycle > write_access.data_cycle ? write_access.address_cycle :
+          write_access.data_cycle;
+      if (read_access.address_cycle == paired) met++;
+      if (read_access.address_cycle <= paired && read_access.data !== 32'(old_value)) begin
+        fail($sformatf("read accepted in cycle %0d with the write paired in cycle %0d gave %h, expected %h",
+                       read_access.address_cycle, paired, read_access.data, old_value));
+      end
+      if (read_access.address_cycle > write_access.response_cycle && read_access.data !== 32'(new_value)) begin
+        fail($sformatf("read accepted in cycle %0d after the write response gave %h, expected %h",
+                       read_access.address_cycle, read_access.data, new_value));
+      end
+      if (read_access.data !== 32'(old_value) && read_access.data !== 32'(new_value)) begin
+        fail($sformatf("read during a write gave %h, expected %h or %h", read_access.data, old_value, new_value));
+      end
+    end
+    $display("reads_meeting_writes: %0d of 27 reads accepted in the cycle of the write's pairing", met);
+    if (met == 0) fail("no read was accepted in the cycle in which a write paired up");
   endtask
 
   localparam int CHANNEL_PAGES = 'h11000;
