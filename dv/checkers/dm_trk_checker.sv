@@ -99,13 +99,20 @@ module dm_trk_checker #(
   endgenerate
   a_stale_record_only: assert property (@(posedge clk) disable iff (!rst_n)
       disp_valid && disp_stale |=> step_reg == S_PARTIAL);
+  // The flags of the cycle before are registered whole and indexed by the channel of the
+  // update, because $past of an indexed wire would index with the previous cycle's channel.
+  logic [          31:0] stale_before;
+  logic [8*ENGINES-1:0] restart_before;
+  always @(posedge clk) begin
+    stale_before   <= trk_stale;
+    restart_before <= restart_hit;
+  end
+
   generate
     for (genvar e = 0; e < ENGINES; e++) begin : g_stale
-      // an index inside $past is refused by Verilator
-      wire update_stale = trk_stale[upd_channel[5*e+:5]];
-      wire update_restart = restart_hit[upd_channel[5*e+:5]];
       a_update_fresh: assert property (@(posedge clk) disable iff (!rst_n)
-          upd_valid[e] |-> !$past(update_stale) && !$past(update_restart));
+          upd_valid[e] |-> !stale_before[upd_channel[5*e+:5]] &&
+          !restart_before[upd_channel[5*e+:5]]);
     end
   endgenerate
 

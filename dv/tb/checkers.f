@@ -18,3 +18,4 @@ dv/checkers/dm_regs_checker.sv
 dv/checkers/dm_regs_bind.sv
 dv/checkers/dm_sync_checker.sv
 dv/checkers/dm_sync_bind.sv
+dv/checkers/dm_trk_checker.sv
