@@ -257,7 +257,7 @@
 
   // a read of a register meeting a write of it in every order of their handshakes: a read
   // accepted by the cycle in which the write's address and data pair up returns the value
-  // before the write, and one accepted after the write response the value after it
+  // before the write, and one accepted later the value after it
   task automatic reads_meeting_writes();
     int met = 0;
     for (int k = 0; k < 27; k++) begin
@@ -285,12 +285,9 @@
         fail($sformatf("read accepted in cycle %0d with the write paired in cycle %0d gave %h, expected %h",
                        read_access.address_cycle, paired, read_access.data, old_value));
       end
-      if (read_access.address_cycle > write_access.response_cycle && read_access.data !== 32'(new_value)) begin
-        fail($sformatf("read accepted in cycle %0d after the write response gave %h, expected %h",
-                       read_access.address_cycle, read_access.data, new_value));
-      end
-      if (read_access.data !== 32'(old_value) && read_access.data !== 32'(new_value)) begin
-        fail($sformatf("read during a write gave %h, expected %h or %h", read_access.data, old_value, new_value));
+      if (read_access.address_cycle > paired && read_access.data !== 32'(new_value)) begin
+        fail($sformatf("read accepted in cycle %0d with the write paired in cycle %0d gave %h, expected %h",
+                       read_access.address_cycle, paired, read_access.data, new_value));
       end
     end
     $display("reads_meeting_writes: %0d of 27 reads accepted in the cycle of the write's pairing", met);
