@@ -84,9 +84,11 @@ coverage file, a stale exclusion, an unhit cover point or a figure under 90%.
 It writes the merged data, an lcov file, annotated sources and the list of
 misses into ``build/coverage``.
 
-The figures below come from one ``make coverage`` of the current selection
-with ``meas_epochs`` in it, which then timed out, and a run of ``r2_top`` from
-the same build, merged with ``--no-run``. The 43 lines and 26 branches not
+The figures below come from one ``make coverage`` of the current selection,
+which took 26 minutes with JOBS=4 at a load average between 15 and 52 on eight
+cores. In that run ``regs_sync_random`` seed 1 failed the checker assertions
+``a_sync_slew_void`` and ``a_sync_slew_absent`` (see below), so the target
+failed and the figures lack that run. The 50 lines and 28 branches not
 covered are listed in ``build/coverage/misses.txt``. They are arms of the
 generated twiddle and sine tables, constant functions that are evaluated at
 elaboration, default arms of state machines, and paths that no test of the
@@ -101,13 +103,13 @@ in the loop processor.
      - Measured (make coverage)
    * - lines of ``rtl/full.f``
      - 90%
-     - 99.3% (6,455 of 6,498)
+     - 99.2% (6,525 of 6,575)
    * - branches of ``rtl/full.f``
      - 90%
-     - 99.2% (3,124 of 3,150)
+     - 99.1% (3,169 of 3,197)
    * - cover points
      - all hit
-     - 56 of 61 hit, so the target fails (see below)
+     - 61 of 61 hit
 
 Test plan
 ---------
@@ -140,7 +142,7 @@ count there.
      - *meas_epochs*, *track_e1* and ``engine_unit``, ``engine_cap``, ``engine_cluster``, *engine_slew_wrap* (unit)
      - ``dm_engine_checker.c_epoch_latch_apply``
    * - No record is lost or duplicated, and a full ring is counted and flagged
-     - ``ring_full``, *ring_full_32*, ``ring_error``, ``ring_disable``, ``reset_burst`` and ``dma_random``, ``dma_stall``, ``recmux_random``, ``recmux_full`` (unit)
+     - ``ring_full``, *ring_full_32*, ``ring_error``, ``ring_disable``, ``reset_burst`` and ``dma_random``, ``dma_stall``, ``dma_overflow``, ``recmux_random``, ``recmux_full`` (unit)
      - ``dm_dma_checker.c_ring_full``, ``dm_dma_checker.c_meas_ring_full``, ``dm_dma_checker.c_queue_drop``, ``dm_rec_mux_checker.c_back_to_back``, ``dm_bj_evt_checker.c_full``
    * - PPS fires on the core cycle nearest its commanded time, and a late command is skipped and flagged
      - ``pps_steered``, ``pps_free``, *pps_mode_epoch* and ``pps_unit`` (unit)
@@ -149,10 +151,10 @@ count there.
      -
      -
    * - A code epoch, a measurement latch and a shadow update in one sample
-     - *meas_epochs*, *sync_coh*
+     - *meas_epochs*, *sync_coh* and ``engine_r2_e1``, *engine_r2_apply* (unit)
      - ``dm_engine_checker.c_epoch_latch_apply``
    * - A bump jump across the 4,092-chip wrap and the secondary-code boundary
-     - *bj_top_early*, *bj_top_late*, *bj_top_queue* and ``engine_r2_late``, *engine_r2_early* (unit)
+     - *bj_top_early*, *bj_top_late*, *bj_top_queue* and ``engine_r2_late``, ``engine_r2_e1``, *engine_r2_early* (unit)
      - ``dm_engine_checker.c_jump_at_code_wrap``, ``dm_engine_checker.c_jump_at_secondary_wrap``
    * - A PPS command written after its time
      - ``pps_steered`` and ``pps_unit`` (unit)
@@ -221,7 +223,7 @@ count there.
      - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall`` (unit)
      - ``dm_dma_checker.c_outstanding_full``, ``dm_dma_checker.c_aw_stall``, ``dm_dma_checker.c_w_stall``, ``dm_dma_checker.c_slverr``, ``dm_dma_checker.c_ring_halted``
    * - Registers: reset values, access types, SLVERR on unmapped addresses and interrupts
-     - ``reg_reset``, ``reg_access``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
+     - ``reg_reset``, ``reg_access``, ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
    * - RAM wrapper tiles of the macro build
      - ``ram_tiles`` (unit)
@@ -365,29 +367,13 @@ These rows are covered in unit testbenches only:
   ``engine_carry``, ``fe_carry``), because the time base restarts at
   alignment in the top-level testbench.
 
-The checker of ``dm_trk`` is bound in its unit testbenches (``tb_trk``,
-``tb_bjstat``, ``tb_sync_loop``) but not in ``tb_top``, so its assertions and
-cover points are not evaluated at the top level.
-
-Five cover points are not hit in the coverage run, so ``make coverage``
-fails:
-
-* ``dm_engine_checker.c_epoch_latch_apply``: only ``meas_epochs`` and
-  ``sync_coh`` put a code epoch, a measurement latch and a mode apply in one
-  sample. ``meas_epochs`` runs about 5.4 million cycles, which took more than
-  15 minutes in Verilator, so it runs in ``make test`` only.
-* ``dm_engine_checker.c_jump_at_secondary_wrap``: only ``bj_top_early``,
-  ``bj_top_late`` and ``bj_top_queue`` jump at the 25-period boundary, and
-  they run for 12 to 17 million cycles. The coverage run shows the jump at
-  the 4,092-chip wrap only (``c_jump_at_code_wrap``, from ``engine_unit``).
-* ``dm_regs_checker.c_reset_mid_read``: no test resets the block while a
-  register read is outstanding. The mid-traffic resets of
-  ``reg_reset_traffic``, ``reset_burst`` and ``pps_reset`` meet writes and
-  bursts only.
-* ``dm_regs_checker.c_same_cycle``: no test of the coverage run has a read
-  accepted in the cycle in which a write's address and data pair up.
-* ``dm_dma_checker.c_queue_drop``: no test fills a source queue of
-  ``dm_dma`` until a record is discarded, so a queue drop is never simulated.
+In the Verilator build of ``tb_regs_sync``, seed 1 of ``regs_sync_random``
+takes a void request for the absent channel 26 in the cycle in which a
+firmware MODE of channel 10 is on the command bus. The specification allows
+this, because a void request is taken with or without a firmware command and
+nothing is sent for it, but ``a_sync_slew_void`` and ``a_sync_slew_absent``
+require ``cmd_valid`` low in that cycle. The simulator's random sequence of
+the same seed does not reach the case.
 
 These rows are not covered at all: N4, whose fix is not built, N8, which is
 a firmware rule, and N9 and N12, which concern the text. A time mark inside a
