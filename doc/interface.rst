@@ -618,9 +618,9 @@ Requests that meet
        dump
    * - start command refused as late on a running channel
      - the run goes on exactly as before, with its loop updates, bump jumps,
-       carrier steps and sync slews; only START_LATE, its interrupt and the
-       start-late event record show the refusal, and the loop fields of the
-       shadow set become active as for any START write (``registers.rst``)
+       carrier steps and sync slews, its active loop fields and its pending
+       mode; only START_LATE, its interrupt and the start-late event record
+       show the refusal (``registers.rst``)
    * - second start or stop command before the first start's run has
        dumped
      - no dump, update, jump, carrier step or sync slew of the first run

@@ -171,10 +171,20 @@ the ten loop words CH_LOOP_CTRL to CH_OVR_CARR_RATE.
   replaced, because a MODE applies at least ``CMD_LEAD`` samples (25 cycles
   or more) after it is on the bus. A pulse 1 cycle after the handshake cycle
   makes the previous pending set active before the new one is stored.
-* CH_CMD.START sends the START command with the shadow set and makes the
-  loop fields of the shadow set active from the cycle in which the command
-  is on the bus. It discards a pending set, and a later ``mode_applied``
-  pulse with no pending set has no effect.
+* CH_CMD.START sends the START command with the shadow set. The page acts
+  on it only when the engine reports it accepted, with a ``run_valid`` pulse
+  of the channel in the cycle after the command is on the bus (3 cycles
+  after the handshake cycle). From the next cycle, 4 cycles after the
+  handshake cycle, the loop fields of the shadow set as they were at the
+  START write are active on the loop buses and the pending set is
+  discarded. A ``mode_applied`` pulse of the channel in the cycle of the
+  report, or later with no pending set, has no effect. The shadow set is
+  read in the cycle of the report, which is safe because the next register
+  write is performed one cycle later at the earliest.
+* A START that the engine refuses as late (``start_late_valid``) changes
+  nothing in the page but CH_STATUS.START_LATE. The active loop fields stay
+  as they were, and a pending set stays pending until the ``mode_applied``
+  pulse of the MODE that the engine kept.
 * On a channel that is not running, the pending set waits until the engine
   applies the MODE at the channel's first sample, or until a START replaces
   it.
@@ -1285,8 +1295,8 @@ engine *e* at field *e*.
      - engines
      - four state bits and an 8-bit late-update count per channel
    * - ``mode_applied_valid``, ``mode_applied_channel``,
-       ``start_late_valid``, ``start_late_channel``, ``ev_valid``,
-       ``ev_channel``, ``ev_code``
+       ``start_late_valid``, ``start_late_channel``, ``run_valid``,
+       ``run_channel``, ``ev_valid``, ``ev_channel``, ``ev_code``
      - in
      - engines
      - per-engine event pulses

@@ -41,6 +41,8 @@ module dm_regs_chan #(
     input  [ 5*ENGINES-1:0] mode_applied_channel,
     input  [   ENGINES-1:0] start_late_valid,
     input  [ 5*ENGINES-1:0] start_late_channel,
+    input  [   ENGINES-1:0] run_valid,
+    input  [ 5*ENGINES-1:0] run_channel,
     input  [   ENGINES-1:0] ev_valid,
     input  [ 5*ENGINES-1:0] ev_channel,
     input  [ 8*ENGINES-1:0] ev_code,
@@ -52,8 +54,7 @@ module dm_regs_chan #(
     output [          31:0] ch_bj_enable,
     output [          63:0] ch_pilot_replica,
     output [          63:0] ch_sec_sel,
-
-    output start_late_any
+    output                  start_late_any
 );
 
   `include "dm_defs.vh"
@@ -61,7 +62,6 @@ module dm_regs_chan #(
   localparam CHANNELS = 8 * ENGINES;
   localparam CHANNEL_W = ENGINES > 2 ? 5 : ENGINES > 1 ? 4 : 3;
   localparam PAGES = 32;
-
   // 0x11000 to 0x11fff in words
   localparam [4:0] BLOCK_TAG = 5'b10001;
   localparam [4:0] OFF_CMD = 5'd0;
@@ -108,6 +108,25 @@ module dm_regs_chan #(
   assign reg_wr_hit   = wr_mapped;
   assign reg_wr_error = cmd_write & cmd_several;
 
+  // A START acts on its page only when the engine reports it accepted, in the
+  // cycle after the command is on the bus. The shadow set still holds the
+  // START's values then, because a later write is performed one cycle after
+  // the report at the earliest.
+  reg        start_sent_reg;
+  reg  [4:0] start_sent_channel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_sent_reg <= 1'b0;
+    end else begin
+      start_sent_reg <= cmd_valid && cmd_op == `DM_CMD_START;
+    end
+  end
+
+  always @(posedge clk) begin
+    start_sent_channel_reg <= cmd_channel;
+  end
+
   // pages
   wire [31:0] page_rd_data  [0:CHANNELS-1];
   wire [63:0] page_start    [0:CHANNELS-1];
@@ -126,6 +145,8 @@ module dm_regs_chan #(
       wire selected = wr_page == number;
       wire mode_applied = mode_applied_valid[ENGINE] && mode_applied_channel[5*ENGINE+:5] == number;
       wire start_late = start_late_valid[ENGINE] && start_late_channel[5*ENGINE+:5] == number;
+      wire start_taken = start_sent_reg && start_sent_channel_reg == number
+          && run_valid[ENGINE] && run_channel[5*ENGINE+:5] == number;
       wire update_late = ev_valid[ENGINE] && ev_channel[5*ENGINE+:5] == number
           && ev_code[8*ENGINE+:8] == `DM_EVT_UPDATE_LATE;
 
@@ -135,7 +156,7 @@ module dm_regs_chan #(
           .wr_en        (page_write & selected),
           .wr_offset    (wr_offset),
           .wr_data      (reg_wr_data),
-          .start        (cmd_go & selected & cmd_bits[CMD_BIT_START]),
+          .start        (start_taken),
           .apply        (cmd_go & selected & cmd_bits[CMD_BIT_APPLY]),
           .rd_offset    (rd_offset),
           .rd_data      (page_rd_data[channel]),

@@ -142,25 +142,22 @@ module dm_regs_page (
 
   always @* begin
     apply_pending_next = apply_pending_reg;
-    if (take_pending) begin
+    if (take_pending || start) begin
       apply_pending_next = 1'b0;
     end
     if (apply) begin
       apply_pending_next = 1'b1;
-    end
-    if (start) begin
-      apply_pending_next = 1'b0;
     end
 
     guard_next = guard_reg;
     if (guarded) begin
       guard_next = guard_reg - 1'b1;
     end
-    if (apply) begin
-      guard_next = GUARD_CYCLES;
-    end
     if (start) begin
       guard_next = {GUARD_W{1'b0}};
+    end
+    if (apply) begin
+      guard_next = GUARD_CYCLES;
     end
   end
 

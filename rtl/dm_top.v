@@ -882,6 +882,8 @@ module dm_top #(
       .mode_applied_channel(mode_applied_channel),
       .start_late_valid    (start_late_valid),
       .start_late_channel  (start_late_channel),
+      .run_valid           (run_valid),
+      .run_channel         (run_channel),
       .ev_valid            (ev_valid),
       .ev_channel          (ev_channel),
       .ev_code             (ev_code),
