@@ -41,6 +41,18 @@ module dm_regs_checker #(
     input [          31:0] sync_slew_chips,
     input [          31:0] trk_stale,
     input [32*ENGINES-1:0] ch_state,
+    input                  reg_wr_valid,
+    input [   ENGINES-1:0] run_valid,
+    input [ 5*ENGINES-1:0] run_channel,
+    input [   ENGINES-1:0] start_late_valid,
+    input [ 5*ENGINES-1:0] start_late_channel,
+    input [   ENGINES-1:0] mode_applied_valid,
+    input [ 5*ENGINES-1:0] mode_applied_channel,
+    input [       10239:0] ch_loop_cfg,
+    input [         511:0] ch_bj_cfg,
+    input [          31:0] ch_bj_enable,
+    input [          63:0] ch_pilot_replica,
+    input [          63:0] ch_sec_sel,
     input                  global_apply,
     input                  global_pending,
     input                  global_applied,
@@ -245,10 +257,13 @@ module dm_regs_checker #(
   wire slew_pending_now = int'(sync_slew_channel) < CHANNELS &&
       ch_state[4*(int'(sync_slew_channel)%CHANNELS)+2];
 
+  // a firmware write in the take cycle may still put its own command on the bus
   a_sync_slew_void :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && $past(
       void_now
-  ) |-> !cmd_valid);
+  ) |-> !cmd_valid || $past(
+      reg_wr_valid
+  ));
 
   a_sync_slew_pending :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && !$past(
@@ -269,6 +284,50 @@ module dm_regs_checker #(
   a_sync_slew_absent :
   assert property (@(posedge clk) disable iff (!rst_n)
     sync_slew_ready && int'(sync_slew_channel) >= CHANNELS |-> !cmd_valid);
+
+  // START reports and the active loop fields
+
+  // the engine answers every START in the next cycle, accepted or refused
+  wire start_on_bus = cmd_valid && cmd_op == OP_START && int'(cmd_channel) < CHANNELS;
+  wire [1:0] start_engine = 2'(cmd_channel[4:3]);
+
+  a_start_report :
+  assert property (@(posedge clk) disable iff (!rst_n) start_on_bus |=>
+    (run_valid[$past(start_engine)] && run_channel[5*$past(start_engine)+:5] == $past(cmd_channel)) !=
+    (start_late_valid[$past(start_engine)] &&
+     start_late_channel[5*$past(start_engine)+:5] == $past(cmd_channel)));
+
+  // shadow values are read one cycle after a report, so writes must be spaced
+  a_write_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_wr_valid |=> !reg_wr_valid ##1 !reg_wr_valid);
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel++) begin : g_active
+      localparam int ENGINE = channel / 8;
+      wire [340:0] active = {
+        ch_loop_cfg[320*channel+:320],
+        ch_bj_cfg[16*channel+:16],
+        ch_bj_enable[channel],
+        ch_pilot_replica[2*channel+:2],
+        ch_sec_sel[2*channel+:2]
+      };
+      wire start_here = cmd_valid && cmd_op == OP_START && cmd_channel == 5'(channel);
+      wire run_here = run_valid[ENGINE] && run_channel[5*ENGINE+:5] == 5'(channel);
+      wire late_here = start_late_valid[ENGINE] && start_late_channel[5*ENGINE+:5] == 5'(channel);
+      wire applied_here = mode_applied_valid[ENGINE] &&
+          mode_applied_channel[5*ENGINE+:5] == 5'(channel);
+
+      // the active set changes only after an accepted START or a mode_applied,
+      // so a refused START leaves it as it was
+      a_active_source :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(active) |->
+        $past(applied_here) || ($past(run_here) && $past(start_here, 2)));
+
+      c_start_refused :
+      cover property (@(posedge clk) disable iff (!rst_n) start_here ##1 late_here);
+    end
+  endgenerate
 
   // formal rules, also proved in dv/formal/regs
 

@@ -11,8 +11,12 @@ module tb_regs_sync;
 
   // page offsets
   localparam int OFF_CMD = 'h00;
+  localparam int OFF_STATUS = 'h04;
   localparam int OFF_MODE = 'h08;
   localparam int OFF_SPACING = 'h0C;
+  localparam int OFF_BJ = 'h10;
+  localparam int OFF_LOOP = 'h14;
+  localparam int LOOP_WORDS = 10;
   localparam int OFF_START_LO = 'h3C;
   localparam int OFF_START_HI = 'h40;
   localparam int OFF_START_FRAC = 'h44;
@@ -98,6 +102,16 @@ module tb_regs_sync;
   wire [63:0] cmd_slew;
   wire [63:0] cmd_mode;
   wire [63:0] ch_pilot_replica;
+  wire [10239:0] ch_loop_cfg;
+  wire [511:0] ch_bj_cfg;
+  wire [31:0] ch_bj_enable;
+  wire [63:0] ch_sec_sel;
+  logic [ENGINES-1:0] run_valid;
+  logic [5*ENGINES-1:0] run_channel;
+  logic [ENGINES-1:0] start_late_valid;
+  logic [5*ENGINES-1:0] start_late_channel;
+  logic [ENGINES-1:0] mode_applied_valid;
+  logic [5*ENGINES-1:0] mode_applied_channel;
   wire [31:0] sync_cfg;
   wire [31:0] pps_period_frac;
   wire irq;
@@ -199,21 +213,23 @@ module tb_regs_sync;
       .cmd_mode            (cmd_mode),
       .ch_state            (ch_state),
       .ch_late_count       ('0),
-      .mode_applied_valid  ('0),
-      .mode_applied_channel('0),
-      .start_late_valid    ('0),
-      .start_late_channel  ('0),
+      .mode_applied_valid  (mode_applied_valid),
+      .mode_applied_channel(mode_applied_channel),
+      .start_late_valid    (start_late_valid),
+      .start_late_channel  (start_late_channel),
+      .run_valid           (run_valid),
+      .run_channel         (run_channel),
       .ev_valid            ('0),
       .ev_channel          ('0),
       .ev_code             ('0),
       .trk_status          ('0),
       .trk_dump_overrun    ('0),
       .trk_evt_overrun     ('0),
-      .ch_loop_cfg         (),
-      .ch_bj_cfg           (),
-      .ch_bj_enable        (),
+      .ch_loop_cfg         (ch_loop_cfg),
+      .ch_bj_cfg           (ch_bj_cfg),
+      .ch_bj_enable        (ch_bj_enable),
       .ch_pilot_replica    (ch_pilot_replica),
-      .ch_sec_sel          (),
+      .ch_sec_sel          (ch_sec_sel),
       .sec_code            (),
       .bj_status           (bj_status),
       .sync_status         (sync_status),
@@ -327,7 +343,6 @@ module tb_regs_sync;
   } command_t;
 
   logic [31:0] page[PAGES][int];
-  logic [1:0] pilot_active[PAGES];
   command_t expected_cmd[longint];
   bit expected_ready[longint];
   longint fw_slew_sample[PAGES];
@@ -370,11 +385,152 @@ module tb_regs_sync;
   function automatic logic [31:0] stored(input int offset, input logic [31:0] data);
     case (offset)
       OFF_MODE: return data & 32'h013fffff;
+      OFF_BJ: return data & 32'h0000ffff;
+      OFF_LOOP: return data & 32'h0fff077f;
+      OFF_LOOP + 4, OFF_LOOP + 8, OFF_LOOP + 12, OFF_LOOP + 16, OFF_LOOP + 20, OFF_LOOP + 24:
+      return data & 32'h001fffff;
       OFF_START_POS: return data & 32'h0001ffff;
       OFF_START_SEC: return data & 32'h0000ffff;
       default: return data;
     endcase
   endfunction
+
+  // ------------------------------------------------------------------
+  // loop fields of the shadow, pending and active sets, from registers.rst
+  typedef struct packed {
+    logic [LOOP_WORDS-1:0][31:0] loop;
+    logic [15:0] bj;
+    logic bj_enable;
+    logic [1:0] pilot;
+    logic [1:0] sec;
+  } loop_set_t;
+
+  loop_set_t active_set[PAGES];
+  loop_set_t pending_set[PAGES];
+  loop_set_t start_set[PAGES];
+  bit apply_pending[PAGES];
+  longint guard_first[PAGES];
+  longint guard_last[PAGES];
+  int apply_due[longint];
+  loop_set_t apply_due_set[longint];
+  int start_answer[longint];
+  bit start_refuse[longint];
+  longint starts_taken;
+  longint starts_refused;
+  longint applied_taken;
+  longint applied_ignored;
+  int applied_pct;
+
+  function automatic loop_set_t shadow_set(input int channel);
+    loop_set_t set;
+    logic [31:0] mode_word;
+    mode_word = page_word(channel, OFF_MODE);
+    for (int w = 0; w < LOOP_WORDS; w++) set.loop[w] = page_word(channel, OFF_LOOP + 4 * w);
+    set.bj = page_word(channel, OFF_BJ) [15:0];
+    set.bj_enable = mode_word[24];
+    set.pilot = mode_word[1:0];
+    set.sec = mode_word[21:20];
+    return set;
+  endfunction
+
+  function automatic loop_set_t output_set(input int channel);
+    loop_set_t set;
+    for (int w = 0; w < LOOP_WORDS; w++) set.loop[w] = ch_loop_cfg[320*channel+32*w+:32];
+    set.bj = ch_bj_cfg[16*channel+:16];
+    set.bj_enable = ch_bj_enable[channel];
+    set.pilot = ch_pilot_replica[2*channel+:2];
+    set.sec = ch_sec_sel[2*channel+:2];
+    return set;
+  endfunction
+
+  // the engine: a START is answered in the next cycle, refused when its start
+  // index is less than START_LEAD samples after its write; a STOP is accepted
+  task automatic engine_answer();
+    int engine;
+    run_valid <= '0;
+    start_late_valid <= '0;
+    if (cmd_valid !== 1'b1 || int'(cmd_channel) >= CHANNELS) return;
+    engine = int'(cmd_channel) / 8;
+    if (cmd_op == 3'd1) begin
+      if (cmd_start_index < cmd_index + 64'd64) begin
+        start_late_valid[engine] <= 1'b1;
+        start_late_channel[5*engine+:5] <= cmd_channel;
+        start_refuse[cycle+1] = 1;
+      end else begin
+        run_valid[engine] <= 1'b1;
+        run_channel[5*engine+:5] <= cmd_channel;
+      end
+      start_answer[cycle+1] = int'(cmd_channel);
+    end else if (cmd_op == 3'd2) begin
+      run_valid[engine] <= 1'b1;
+      run_channel[5*engine+:5] <= cmd_channel;
+    end
+  endtask
+
+  // mode_applied pulses at random on any channel, or one on a given channel
+  bit force_applied;
+  int force_applied_channel;
+
+  task automatic drive_applied();
+    for (int e = 0; e < ENGINES; e++) begin
+      mode_applied_valid[e] <= chance(applied_pct);
+      mode_applied_channel[5*e+:5] <= 5'(8 * e + $urandom_range(7, 0));
+    end
+    if (force_applied) begin
+      mode_applied_valid[force_applied_channel/8] <= 1'b1;
+      mode_applied_channel[5*(force_applied_channel/8)+:5] <= 5'(force_applied_channel);
+      force_applied = 0;
+    end
+  endtask
+
+  // the outputs of the cycle that ended against the model, then that
+  // cycle's events in the model
+  task automatic loop_step();
+    int channel;
+    bit taken;
+    for (int c = 0; c < CHANNELS; c++)
+      if (output_set(c) !== active_set[c])
+        fail($sformatf("channel %0d: active loop fields %h, model %h", c, output_set(c),
+                       active_set[c]));
+    for (int c = CHANNELS; c < PAGES; c++) active_set[c] = '0;
+
+    // an accepted START discards the pending set and a pulse of its cycle
+    taken = start_answer.exists(cycle) && !start_refuse.exists(cycle);
+    for (int e = 0; e < ENGINES; e++) begin
+      if (mode_applied_valid[e] !== 1'b1) continue;
+      channel = int'(mode_applied_channel[5*e+:5]);
+      if (taken && start_answer[cycle] == channel) continue;
+      if (!apply_pending[channel]) continue;
+      if (cycle >= guard_first[channel] && cycle <= guard_last[channel]) begin
+        applied_ignored++;
+        continue;
+      end
+      active_set[channel] = pending_set[channel];
+      apply_pending[channel] = 0;
+      applied_taken++;
+    end
+    if (start_answer.exists(cycle)) begin
+      channel = start_answer[cycle];
+      if (start_refuse.exists(cycle)) starts_refused++;
+      else begin
+        active_set[channel] = start_set[channel];
+        apply_pending[channel] = 0;
+        guard_last[channel] = -1;
+        starts_taken++;
+      end
+    end
+    if (apply_due.exists(cycle)) begin
+      channel = apply_due[cycle];
+      pending_set[channel] = apply_due_set[cycle];
+      apply_pending[channel] = 1;
+      guard_first[channel] = cycle + 1;
+      guard_last[channel] = cycle + 16;
+    end
+    start_answer.delete(cycle);
+    start_refuse.delete(cycle);
+    apply_due.delete(cycle);
+    apply_due_set.delete(cycle);
+  endtask
 
   // ------------------------------------------------------------------
   // write monitor: the handshake cycle is the later of the two handshakes
@@ -409,7 +565,11 @@ module tb_regs_sync;
       if (bits[2]) fw_slew_sample[channel] = sample_now;
       fw_command_in[sample_now] = 1;
       fw_commands++;
-      if (bits[0]) pilot_active[channel] = page_word(channel, OFF_MODE) [1:0];
+      if (bits[0]) start_set[channel] = shadow_set(channel);
+      if (bits[3]) begin
+        apply_due[cycle+1] = channel;
+        apply_due_set[cycle+1] = shadow_set(channel);
+      end
     end else begin
       pending_write = 1;
       pending_channel = channel;
@@ -665,14 +825,9 @@ module tb_regs_sync;
       acq_step();
       expected_cmd.delete(cycle);
       expected_ready.delete(cycle);
-      if (cmd_valid === 1'b1 && cmd_op == 3'd1)
-        if (ch_pilot_replica[2*cmd_channel+:2] !== pilot_active[cmd_channel])
-          fail($sformatf(
-               "channel %0d: pilot replica %0d, model %0d",
-               cmd_channel,
-               ch_pilot_replica[2*cmd_channel+:2],
-               pilot_active[cmd_channel]
-               ));
+      loop_step();
+      engine_answer();
+      drive_applied();
 
       // decisions of this cycle, before the write performed at its end
       sync_decision();
@@ -1068,6 +1223,116 @@ module tb_regs_sync;
     if (sync_void_stale != voided + 1) fail("request on a stale channel was not discarded");
   endtask
 
+  function automatic loop_set_t written_set(input logic [31:0] mode_word, input logic [15:0] bj,
+                                           input logic [31:0] loop_first);
+    loop_set_t set;
+    set = '0;
+    set.loop[0] = loop_first & 32'h0fff077f;
+    set.bj = bj;
+    set.bj_enable = mode_word[24];
+    set.pilot = mode_word[1:0];
+    set.sec = mode_word[21:20];
+    return set;
+  endfunction
+
+  task automatic write_page(input int channel, input int offset, input logic [31:0] data);
+    logic [1:0] response;
+    host_write(PAGE_BASE + PAGE_STRIDE * channel + offset, data, 4'hf, response);
+  endtask
+
+  task automatic write_set(input int channel, input logic [31:0] mode_word, input logic [15:0] bj,
+                           input logic [31:0] loop_first);
+    write_page(channel, OFF_MODE, mode_word);
+    write_page(channel, OFF_BJ, {16'd0, bj});
+    write_page(channel, OFF_LOOP, loop_first);
+  endtask
+
+  task automatic write_start_index(input int channel, input logic [63:0] start);
+    write_page(channel, OFF_START_LO, start[31:0]);
+    write_page(channel, OFF_START_HI, start[63:32]);
+  endtask
+
+  task automatic expect_active(input int channel, input loop_set_t want, input string name);
+    if (output_set(channel) !== want)
+      fail($sformatf("%s: channel %0d active loop fields %h, expected %h", name, channel,
+                     output_set(channel), want));
+  endtask
+
+  task automatic expect_apply_pending(input int channel, input bit want, input string name);
+    logic [31:0] data;
+    logic [ 1:0] response;
+    host_read(PAGE_BASE + PAGE_STRIDE * channel + OFF_STATUS, data, response);
+    if (data[6] !== want) fail($sformatf("%s: APPLY_PENDING %0b, expected %0b", name, data[6], want));
+  endtask
+
+  // A START refused as late leaves the running channel as it was: its active
+  // loop fields and its pending set stay, and the pending set applies at the
+  // later mode_applied. An accepted START makes its own set active in the
+  // cycle after the engine's report and discards the pending set.
+  task automatic refused_cases();
+    localparam int CHANNEL = 9;
+    localparam logic [31:0] MODE_A = 32'h0010_0001;
+    localparam logic [31:0] MODE_B = 32'h0120_0002;
+    localparam logic [31:0] MODE_C = 32'h0030_0003;
+    loop_set_t set_a;
+    loop_set_t set_b;
+    loop_set_t set_c;
+    longint taken;
+    set_a = written_set(MODE_A, 16'h1111, 32'h0123_0456);
+    set_b = written_set(MODE_B, 16'h2222, 32'h0abc_0321);
+    set_c = written_set(MODE_C, 16'h3333, 32'h0fff_077f);
+
+    // run with set A
+    write_set(CHANNEL, MODE_A, 16'h1111, 32'h0123_0456);
+    write_start_index(CHANNEL, SAMPLE_BASE + 64'(sample_now) + 64'd5000);
+    taken = starts_taken;
+    write_command(CHANNEL, 32'h1);
+    repeat (4) @(posedge clk);
+    if (starts_taken != taken + 1) fail("the first START was not accepted");
+    expect_active(CHANNEL, set_a, "accepted START");
+
+    // set B pending, then set C in the shadow and a START that is late
+    write_set(CHANNEL, MODE_B, 16'h2222, 32'h0abc_0321);
+    write_command(CHANNEL, 32'h8);
+    write_set(CHANNEL, MODE_C, 16'h3333, 32'h0fff_077f);
+    write_start_index(CHANNEL, SAMPLE_BASE + 64'(sample_now));
+    taken = starts_refused;
+    write_command(CHANNEL, 32'h1);
+    repeat (30) @(posedge clk);
+    if (starts_refused != taken + 1) fail("the late START was not refused");
+    expect_active(CHANNEL, set_a, "refused START");
+    expect_apply_pending(CHANNEL, 1, "refused START");
+
+    // the engine applies the MODE it kept
+    force_applied = 1;
+    force_applied_channel = CHANNEL;
+    repeat (4) @(posedge clk);
+    expect_active(CHANNEL, set_b, "mode_applied after a refused START");
+    expect_apply_pending(CHANNEL, 0, "mode_applied after a refused START");
+
+    // set C pending, then an accepted START of set C with B changed in the
+    // shadow: the START's set is active exactly from the fourth cycle after
+    // its handshake cycle, and a later pulse changes nothing
+    write_command(CHANNEL, 32'h8);
+    write_start_index(CHANNEL, SAMPLE_BASE + 64'(sample_now) + 64'd5000);
+    fork
+      write_command(CHANNEL, 32'h1);
+      begin
+        do @(posedge clk); while (!(awvalid && awready && wvalid && wready));
+        repeat (3) @(posedge clk);
+        expect_active(CHANNEL, set_b, "START before its report");
+        @(posedge clk);
+        expect_active(CHANNEL, set_c, "START after its report");
+      end
+    join
+    expect_apply_pending(CHANNEL, 0, "accepted START");
+    force_applied = 1;
+    force_applied_channel = CHANNEL;
+    repeat (4) @(posedge clk);
+    expect_active(CHANNEL, set_c, "mode_applied after an accepted START");
+    if (applied_taken != 1) fail($sformatf("%0d pulses taken, expected 1", applied_taken));
+  endtask
+
   initial begin
     mode = "random";
     void'($value$plusargs("mode=%s", mode));
@@ -1106,7 +1371,27 @@ module tb_regs_sync;
     force_request = 0;
     state_pct = 1;
     stale_pct = 1;
-    for (int c = 0; c < PAGES; c++) pilot_active[c] = 2'd0;
+    for (int c = 0; c < PAGES; c++) begin
+      active_set[c] = '0;
+      pending_set[c] = '0;
+      start_set[c] = '0;
+      apply_pending[c] = 0;
+      guard_first[c] = -1;
+      guard_last[c] = -1;
+    end
+    run_valid = '0;
+    run_channel = '0;
+    start_late_valid = '0;
+    start_late_channel = '0;
+    mode_applied_valid = '0;
+    mode_applied_channel = '0;
+    force_applied = 0;
+    force_applied_channel = 0;
+    applied_pct = 3;
+    starts_taken = 0;
+    starts_refused = 0;
+    applied_taken = 0;
+    applied_ignored = 0;
     for (int c = 0; c < PAGES; c++) fw_slew_sample[c] = -2;
     acq_cmd_hold = 1'b0;
     acq_checks = mode == "hold";
@@ -1145,6 +1430,14 @@ module tb_regs_sync;
         state_pct = 0;
         stale_pct = 0;
       end
+      // refused and accepted STARTs around a pending set
+      "refused": begin
+        request_pct = 0;
+        gap_max = 0;
+        state_pct = 0;
+        stale_pct = 0;
+        applied_pct = 0;
+      end
       default: fail({"unknown mode ", mode});
     endcase
 
@@ -1153,6 +1446,7 @@ module tb_regs_sync;
     repeat (3) @(posedge clk);
     register_checks();
     if (mode == "restart") restart_cases();
+    else if (mode == "refused") refused_cases();
     else if (mode == "hold") begin
       hold_running = 1;
       hold_traffic();
@@ -1175,6 +1469,8 @@ module tb_regs_sync;
     $display(
         "sync requests discarded on a stale channel %0d (%0d in a sample with a firmware command), held by a SLEW %0d",
         sync_void_stale, sync_void_with_command, sync_held);
+    $display("STARTs accepted %0d, refused %0d, mode_applied taken %0d, ignored in the guard %0d",
+             starts_taken, starts_refused, applied_taken, applied_ignored);
     if (mode == "hold") begin
       $display("writes %0d answered %0d, ACQ_CMD held %0d times for %0d cycles, at most %0d",
                writes_issued, writes_answered, writes_held, held_cycles, longest_wait);
@@ -1185,6 +1481,8 @@ module tb_regs_sync;
       if (writes_held == 0 || held_index_moved == 0 || acq_pulses == 0 || reads_while_held == 0 ||
           longest_wait < 10)
         fail("an ACQ_CMD hold case was not reached");
+    end else if (mode == "refused") begin
+      if (starts_taken != 2 || starts_refused != 1) fail("a START case was not reached");
     end else begin
       if (mode != "restart" && (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0))
         fail("a sync slew case was not reached");
