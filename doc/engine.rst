@@ -238,6 +238,14 @@ Run tags
    from new ones (``trk.rst``). At most one command arrives per cycle, so at
    most one engine pulses. Reset clears the issue counts and the run tags.
 
+   Every accepted START and STOP takes a new issue count, also a STOP that
+   replaces a pending STOP or reaches a channel that is neither running nor
+   holding a START. The count wraps after 16 commands, so firmware must not
+   have more than 15 START and STOP commands of one channel accepted from the
+   first sample of an integration of the channel to the cycle in which
+   ``dm_trk`` takes its dump. Otherwise a dump of an old run, the START dump
+   of an earlier START included, can carry the channel's current tag.
+
 START
    A START whose start index *S0* satisfies *S0* < *c* + ``START_LEAD`` (64)
    is refused as late. The channel is not touched: its run, pending
@@ -266,6 +274,13 @@ STOP
    clears the same pending registers. A STOP that is older than a pending
    START (above) cancels nothing and is only cleared. When a START and a STOP
    take effect at the same sample, the START goes first.
+
+   A pending STOP whose boundary *n_b* comes before the START takes effect
+   (*n_b* from *c_START* to *c_START* + 3, for a START at *c_START*) still
+   ends the run at *n_b*. The dump at *n_b* is emitted with the old run's tag
+   and the pending MODE, SLEW, update and jump are cleared, a MODE or SLEW
+   that arrived after the START included. The START then takes effect at
+   *c_START* + 4 on a channel that is not running and waits for *S0*.
 
 MODE
    A MODE replaces a pending MODE. The spacings are clamped to 0x8000 on

@@ -249,6 +249,13 @@ channel into an open record:
 * the record is closed when it holds 16 symbols, when the beat ends sync,
   and by a START or GPS beat.
 
+A STOP does not close the record. The dump at a STOP's boundary is stale in
+``dm_trk`` and is not fed, so no beat of the stopped channel follows, and up
+to 15 symbols stay in its open record until the START dump of the channel's
+next run closes it or reset clears it. Firmware that stops a channel for good
+and needs its last symbols starts the channel again and stops it after the
+record closed by the START beat has been delivered.
+
 Every symbol of a channel is therefore in exactly one record, and the numbers
 in consecutive records of a channel are consecutive unless a record was lost.
 

@@ -199,10 +199,10 @@ Old runs are kept away from new ones as follows.
   channel is set (``registers.rst``).
 
 The tag tells runs apart as long as fewer than 16 START and STOP commands of
-the channel are accepted while one of its dumps waits in a slot. A dump waits
-at most 13,248 cycles (1,656 samples, see "Cycle budget"), so firmware must
-not have more than 15 START and STOP commands of one channel accepted within
-any 2,048 samples.
+the channel are accepted from the first sample of a dump's integration until
+the dump is taken (``engine.rst``, Run tags). A dump waits in a slot at most
+13,248 cycles (1,656 samples, see "Cycle budget") after an integration of at
+most 262,143 samples.
 
 The order of events at the boundaries gives the following outcomes.
 
