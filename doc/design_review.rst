@@ -262,6 +262,62 @@ not built says so, and the README lists it as a known issue.
        and three samples before the first START's boundary, with 32 channels
        dumping there and the memory held)
 
+Run tags review
+---------------
+
+A later review of the run tags and the refused START against the
+requirements found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - START A is accepted (tag 1), then 16 STOPs that each replace the
+       pending one take tags 2 to 15, 0 and 1 while A's START dump is still
+       integrating. That dump then matches the channel's tag and clears the
+       stale bit of a stopped channel.
+     - low
+     - No change to the tags. Firmware must not have more than 15 START and
+       STOP commands of one channel accepted from the first sample of an
+       integration to the take of its dump (``engine.rst``, ``trk.rst``).
+       A pending STOP whose boundary comes in the three samples before a
+       START takes effect still ends the run there with its dump, and
+       clears a MODE or SLEW written after the START, which is listed in
+       the README.
+     - none (firmware rule, text)
+   * - F2
+     - A running channel has a MODE pending after CH_MODE and APPLY, and a
+       START with *S0* < *c* + 64 is refused. ``dm_regs`` had made the
+       shadow loop fields active at the START write and dropped the pending
+       set, so the loop, bump-jump and sync units used the new replica and
+       secondary code on dumps of the old mode, and the later
+       ``mode_applied`` did nothing.
+     - medium
+     - ``dm_regs`` acts on a START only at the engine's ``run_valid`` report
+       of the channel. The START's loop fields are active from 4 cycles
+       after the handshake cycle, and a refused START changes nothing but
+       START_LATE, so the pending set applies at the engine's
+       ``mode_applied`` (``registers.rst``).
+     - ``regs_start_refused`` (refused and accepted STARTs around a pending
+       set); ``regs_sync_random``, ``regs_sync_busy`` (every channel's
+       active fields against the model each cycle); checker
+       ``a_active_source``, ``a_start_report``
+   * - F3
+     - A SYNCED channel holds 10 symbols in its open record and is stopped
+       for good. The STOP dump is stale and not fed, so the symbols are held
+       until a START or GPS beat.
+     - low
+     - Not built. The rule is stated (``sync.rst``) and listed in the
+       README. Closing the record at the STOP's run report would need a
+       beat without a dump in the sync unit's pipeline.
+     - none (text)
+
 Sign-change hypotheses
 ----------------------
 
