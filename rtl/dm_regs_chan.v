@@ -112,8 +112,8 @@ module dm_regs_chan #(
   // cycle after the command is on the bus. The shadow set still holds the
   // START's values then, because a later write is performed one cycle after
   // the report at the earliest.
-  reg        start_sent_reg;
-  reg  [4:0] start_sent_channel_reg;
+  reg       start_sent_reg;
+  reg [4:0] start_sent_channel_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -151,35 +151,35 @@ module dm_regs_chan #(
           && ev_code[8*ENGINE+:8] == `DM_EVT_UPDATE_LATE;
 
       dm_regs_page u_page (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .wr_en        (page_write & selected),
-          .wr_offset    (wr_offset),
-          .wr_data      (reg_wr_data),
-          .start        (start_taken),
-          .apply        (cmd_go & selected & cmd_bits[CMD_BIT_APPLY]),
-          .rd_offset    (rd_offset),
-          .rd_data      (page_rd_data[channel]),
-          .engine_state (ch_state[4*channel+:4]),
-          .trk_status   (trk_status[16*channel+:16]),
-          .late_count   (ch_late_count[8*channel+:8]),
-          .mode_applied (mode_applied),
-          .start_late   (start_late),
-          .update_late  (update_late),
-          .bj_status    (bj_status[16*channel+:16]),
-          .sync_status  (sync_status[16*channel+:16]),
-          .start_index  (page_start[channel]),
-          .code_phase   (page_phase[channel]),
-          .carr_phase   (page_carr[channel]),
-          .code_rate    (page_code_rate[channel]),
-          .carr_rate    (page_carr_rate[channel]),
-          .slew         (page_slew[channel]),
-          .mode         (page_mode[channel]),
-          .loop_cfg     (ch_loop_cfg[320*channel+:320]),
-          .bj_cfg       (ch_bj_cfg[16*channel+:16]),
-          .bj_enable    (ch_bj_enable[channel]),
-          .pilot_replica(ch_pilot_replica[2*channel+:2]),
-          .sec_sel      (ch_sec_sel[2*channel+:2])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .wr_en         (page_write & selected),
+          .wr_offset     (wr_offset),
+          .wr_data       (reg_wr_data),
+          .start_accepted(start_taken),
+          .apply         (cmd_go & selected & cmd_bits[CMD_BIT_APPLY]),
+          .rd_offset     (rd_offset),
+          .rd_data       (page_rd_data[channel]),
+          .engine_state  (ch_state[4*channel+:4]),
+          .trk_status    (trk_status[16*channel+:16]),
+          .late_count    (ch_late_count[8*channel+:8]),
+          .mode_applied  (mode_applied),
+          .start_late    (start_late),
+          .update_late   (update_late),
+          .bj_status     (bj_status[16*channel+:16]),
+          .sync_status   (sync_status[16*channel+:16]),
+          .start_index   (page_start[channel]),
+          .code_phase    (page_phase[channel]),
+          .carr_phase    (page_carr[channel]),
+          .code_rate     (page_code_rate[channel]),
+          .carr_rate     (page_carr_rate[channel]),
+          .slew          (page_slew[channel]),
+          .mode          (page_mode[channel]),
+          .loop_cfg      (ch_loop_cfg[320*channel+:320]),
+          .bj_cfg        (ch_bj_cfg[16*channel+:16]),
+          .bj_enable     (ch_bj_enable[channel]),
+          .pilot_replica (ch_pilot_replica[2*channel+:2]),
+          .sec_sel       (ch_sec_sel[2*channel+:2])
       );
     end
 

@@ -5,7 +5,7 @@ module dm_regs_page (
     input        wr_en,
     input [ 4:0] wr_offset,
     input [31:0] wr_data,
-    input        start,
+    input        start_accepted,
     input        apply,
 
     input      [ 4:0] rd_offset,
@@ -138,11 +138,11 @@ module dm_regs_page (
   wire clear_start_late = status_write & wr_data[STATUS_START_LATE];
   wire clear_update_late = status_write & wr_data[STATUS_UPDATE_LATE];
   wire guarded = guard_reg != {GUARD_W{1'b0}};
-  wire take_pending = mode_applied & apply_pending_reg & ~guarded & ~start;
+  wire take_pending = mode_applied & apply_pending_reg & ~guarded & ~start_accepted;
 
   always @* begin
     apply_pending_next = apply_pending_reg;
-    if (take_pending || start) begin
+    if (take_pending || start_accepted) begin
       apply_pending_next = 1'b0;
     end
     if (apply) begin
@@ -153,7 +153,7 @@ module dm_regs_page (
     if (guarded) begin
       guard_next = guard_reg - 1'b1;
     end
-    if (start) begin
+    if (start_accepted) begin
       guard_next = {GUARD_W{1'b0}};
     end
     if (apply) begin
@@ -220,7 +220,7 @@ module dm_regs_page (
       always @(posedge clk) begin
         if (!rst_n) begin
           act_loop_reg[word] <= 32'd0;
-        end else if (start) begin
+        end else if (start_accepted) begin
           act_loop_reg[word] <= loop_reg[word];
         end else if (take_pending) begin
           act_loop_reg[word] <= pend_loop_reg[word];
@@ -247,7 +247,7 @@ module dm_regs_page (
       act_bj_enable_reg <= 1'b0;
       act_pilot_reg <= 2'd0;
       act_sec_reg <= 2'd0;
-    end else if (start) begin
+    end else if (start_accepted) begin
       act_bj_reg <= bj_reg;
       act_bj_enable_reg <= mode_reg[MODE_BJ_ENABLE];
       act_pilot_reg <= mode_reg[MODE_PILOT_LSB+:2];
