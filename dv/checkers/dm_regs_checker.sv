@@ -287,16 +287,6 @@ module dm_regs_checker #(
 
   // START reports and the active loop fields
 
-  // the engine answers every START in the next cycle, accepted or refused
-  wire start_on_bus = cmd_valid && cmd_op == OP_START && int'(cmd_channel) < CHANNELS;
-  wire [1:0] start_engine = 2'(cmd_channel[4:3]);
-
-  a_start_report :
-  assert property (@(posedge clk) disable iff (!rst_n) start_on_bus |=>
-    (run_valid[$past(start_engine)] && run_channel[5*$past(start_engine)+:5] == $past(cmd_channel)) !=
-    (start_late_valid[$past(start_engine)] &&
-     start_late_channel[5*$past(start_engine)+:5] == $past(cmd_channel)));
-
   // shadow values are read one cycle after a report, so writes must be spaced
   a_write_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) reg_wr_valid |=> !reg_wr_valid ##1 !reg_wr_valid);
@@ -318,11 +308,24 @@ module dm_regs_checker #(
       wire applied_here = mode_applied_valid[ENGINE] &&
           mode_applied_channel[5*ENGINE+:5] == 5'(channel);
 
+      // the engine answers every START in the next cycle, accepted or refused
+      a_start_report :
+      assert property (@(posedge clk) disable iff (!rst_n) start_here |=> run_here != late_here);
+
       // the active set changes only after an accepted START or a mode_applied,
       // so a refused START leaves it as it was
       a_active_source :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(active) |->
-        $past(applied_here) || ($past(run_here) && $past(start_here, 2)));
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && $changed(
+          active
+      ) |-> $past(
+          applied_here
+      ) || ($past(
+          run_here
+      ) && $past(
+          start_here, 2
+      )));
 
       c_start_refused :
       cover property (@(posedge clk) disable iff (!rst_n) start_here ##1 late_here);
@@ -335,18 +338,25 @@ module dm_regs_checker #(
   // rises only with an apply and falls after the take unless another apply
   // came in the take cycle or in the pulse cycle
   a_global_raise :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
       global_pending
   ) |-> $past(
       global_apply
   ));
 
   a_global_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    global_applied |=> global_pending == ($past(global_apply, 2) || $past(global_apply)));
+  assert property (@(posedge clk) disable iff (!rst_n) global_applied |=> global_pending == ($past(
+      global_apply, 2
+  ) || $past(
+      global_apply
+  )));
 
   a_global_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       pps_mode
   ) |-> $past(
       global_applied
