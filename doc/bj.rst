@@ -211,7 +211,8 @@ Configuration
 
 CH_BJ (16 bits of ``ch_bj_cfg`` per channel, channel *c* at
 ``[16c + 15 : 16c]``) belongs to the channel's shadow set and becomes active
-with the other loop fields, at a start or one cycle after a mode applies.
+with the other loop fields, at an accepted start or one cycle after a mode
+applies (``registers.rst``).
 
 ======= ========== ===========================================================
 Bits    Field      Meaning

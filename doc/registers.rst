@@ -1153,8 +1153,8 @@ the window in which ``engine.rst`` takes a command of sample *c*.
    * - 0
      - START
      - 1
-     - the loop fields of the shadow set become active, a pending set is
-       discarded
+     - when the engine accepts it, the loop fields of the shadow set become
+       active and a pending set is discarded
    * - 1
      - STOP
      - 2
@@ -1180,12 +1180,11 @@ operands. ``dm_regs`` does not check them. START_LATE is set by the engine's
 code 0x15 for the channel. IRQ_STATUS.START_LATE is set by every
 ``start_late`` pulse.
 
-The loop fields of a START become active at the write, whether or not the
-engine accepts the START, because ``dm_regs`` does not check the start index.
-Firmware that has a START refused while the channel runs must therefore write
-the running set back, or start again. The engine tells ``dm_trk`` directly
-which STARTs and STOPs it accepts (``engine.rst``), so a refused START does
-not restart the channel in ``dm_trk``.
+``dm_regs`` does not check the start index. It takes the engine's
+``run_valid`` and ``start_late`` reports of each START (``engine.rst``), and
+the loop fields of a START become active only when the engine accepts it, as
+given under "Shadow sets". The same reports tell ``dm_trk`` which STARTs and
+STOPs the engine accepts, so a refused START restarts nothing.
 
 Sync slews
 ~~~~~~~~~~
