@@ -308,27 +308,34 @@ module dm_regs_checker #(
       wire applied_here = mode_applied_valid[ENGINE] &&
           mode_applied_channel[5*ENGINE+:5] == 5'(channel);
 
+      // values of the previous cycle
+      logic [340:0] active_last;
+      logic start_last;
+      logic accepted_last;
+      logic applied_last;
+      logic running_last;
+
+      always_ff @(posedge clk) begin
+        active_last   <= active;
+        start_last    <= start_here;
+        accepted_last <= start_last && run_here;
+        applied_last  <= applied_here;
+        running_last  <= rst_n;
+      end
+
       // the engine answers every START in the next cycle, accepted or refused
       a_start_report :
-      assert property (@(posedge clk) disable iff (!rst_n) start_here |=> run_here != late_here);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        running_last && start_last |-> run_here != late_here);
 
       // the active set changes only after an accepted START or a mode_applied,
       // so a refused START leaves it as it was
       a_active_source :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
-          rst_n
-      ) && $changed(
-          active
-      ) |-> $past(
-          applied_here
-      ) || ($past(
-          run_here
-      ) && $past(
-          start_here, 2
-      )));
+      assert property (@(posedge clk) disable iff (!rst_n)
+        running_last && active != active_last |-> accepted_last || applied_last);
 
       c_start_refused :
-      cover property (@(posedge clk) disable iff (!rst_n) start_here ##1 late_here);
+      cover property (@(posedge clk) disable iff (!rst_n) start_last && late_here);
     end
   endgenerate
 
