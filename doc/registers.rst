@@ -1183,8 +1183,9 @@ code 0x15 for the channel. IRQ_STATUS.START_LATE is set by every
 ``dm_regs`` does not check the start index. It takes the engine's
 ``run_valid`` and ``start_late`` reports of each START (``engine.rst``), and
 the loop fields of a START become active only when the engine accepts it, as
-given under "Shadow sets". The same reports tell ``dm_trk`` which STARTs and
-STOPs the engine accepts, so a refused START restarts nothing.
+given under "Shadow sets". The ``run_valid`` pulses also tell ``dm_trk``
+which STARTs and STOPs the engine accepts, so a refused START restarts
+nothing.
 
 Sync slews
 ~~~~~~~~~~
