@@ -171,10 +171,20 @@ the ten loop words CH_LOOP_CTRL to CH_OVR_CARR_RATE.
   replaced, because a MODE applies at least ``CMD_LEAD`` samples (25 cycles
   or more) after it is on the bus. A pulse 1 cycle after the handshake cycle
   makes the previous pending set active before the new one is stored.
-* CH_CMD.START sends the START command with the shadow set and makes the
-  loop fields of the shadow set active from the cycle in which the command
-  is on the bus. It discards a pending set, and a later ``mode_applied``
-  pulse with no pending set has no effect.
+* CH_CMD.START sends the START command with the shadow set. The page acts
+  on it only when the engine reports it accepted, with a ``run_valid`` pulse
+  of the channel in the cycle after the command is on the bus (3 cycles
+  after the handshake cycle). From the next cycle, 4 cycles after the
+  handshake cycle, the loop fields of the shadow set as they were at the
+  START write are active on the loop buses and the pending set is
+  discarded. A ``mode_applied`` pulse of the channel in the cycle of the
+  report, or later with no pending set, has no effect. The shadow set is
+  read in the cycle of the report, which is safe because the next register
+  write is performed one cycle later at the earliest.
+* A START that the engine refuses as late (``start_late_valid``) changes
+  nothing in the page but CH_STATUS.START_LATE. The active loop fields stay
+  as they were, and a pending set stays pending until the ``mode_applied``
+  pulse of the MODE that the engine kept.
 * On a channel that is not running, the pending set waits until the engine
   applies the MODE at the channel's first sample, or until a START replaces
   it.
@@ -1143,8 +1153,8 @@ the window in which ``engine.rst`` takes a command of sample *c*.
    * - 0
      - START
      - 1
-     - the loop fields of the shadow set become active, a pending set is
-       discarded
+     - when the engine accepts it, the loop fields of the shadow set become
+       active and a pending set is discarded
    * - 1
      - STOP
      - 2
@@ -1170,12 +1180,12 @@ operands. ``dm_regs`` does not check them. START_LATE is set by the engine's
 code 0x15 for the channel. IRQ_STATUS.START_LATE is set by every
 ``start_late`` pulse.
 
-The loop fields of a START become active at the write, whether or not the
-engine accepts the START, because ``dm_regs`` does not check the start index.
-Firmware that has a START refused while the channel runs must therefore write
-the running set back, or start again. The engine tells ``dm_trk`` directly
-which STARTs and STOPs it accepts (``engine.rst``), so a refused START does
-not restart the channel in ``dm_trk``.
+``dm_regs`` does not check the start index. It takes the engine's
+``run_valid`` and ``start_late`` reports of each START (``engine.rst``), and
+the loop fields of a START become active only when the engine accepts it, as
+given under "Shadow sets". The ``run_valid`` pulses also tell ``dm_trk``
+which STARTs and STOPs the engine accepts, so a refused START restarts
+nothing.
 
 Sync slews
 ~~~~~~~~~~
@@ -1285,8 +1295,8 @@ engine *e* at field *e*.
      - engines
      - four state bits and an 8-bit late-update count per channel
    * - ``mode_applied_valid``, ``mode_applied_channel``,
-       ``start_late_valid``, ``start_late_channel``, ``ev_valid``,
-       ``ev_channel``, ``ev_code``
+       ``start_late_valid``, ``start_late_channel``, ``run_valid``,
+       ``run_channel``, ``ev_valid``, ``ev_channel``, ``ev_code``
      - in
      - engines
      - per-engine event pulses

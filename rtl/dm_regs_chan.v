@@ -41,6 +41,8 @@ module dm_regs_chan #(
     input  [ 5*ENGINES-1:0] mode_applied_channel,
     input  [   ENGINES-1:0] start_late_valid,
     input  [ 5*ENGINES-1:0] start_late_channel,
+    input  [   ENGINES-1:0] run_valid,
+    input  [ 5*ENGINES-1:0] run_channel,
     input  [   ENGINES-1:0] ev_valid,
     input  [ 5*ENGINES-1:0] ev_channel,
     input  [ 8*ENGINES-1:0] ev_code,
@@ -52,8 +54,7 @@ module dm_regs_chan #(
     output [          31:0] ch_bj_enable,
     output [          63:0] ch_pilot_replica,
     output [          63:0] ch_sec_sel,
-
-    output start_late_any
+    output                  start_late_any
 );
 
   `include "dm_defs.vh"
@@ -61,7 +62,6 @@ module dm_regs_chan #(
   localparam CHANNELS = 8 * ENGINES;
   localparam CHANNEL_W = ENGINES > 2 ? 5 : ENGINES > 1 ? 4 : 3;
   localparam PAGES = 32;
-
   // 0x11000 to 0x11fff in words
   localparam [4:0] BLOCK_TAG = 5'b10001;
   localparam [4:0] OFF_CMD = 5'd0;
@@ -108,6 +108,25 @@ module dm_regs_chan #(
   assign reg_wr_hit   = wr_mapped;
   assign reg_wr_error = cmd_write & cmd_several;
 
+  // A START acts on its page only when the engine reports it accepted, in the
+  // cycle after the command is on the bus. The shadow set still holds the
+  // START's values then, because a later write is performed one cycle after
+  // the report at the earliest.
+  reg       start_sent_reg;
+  reg [4:0] start_sent_channel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_sent_reg <= 1'b0;
+    end else begin
+      start_sent_reg <= cmd_valid && cmd_op == `DM_CMD_START;
+    end
+  end
+
+  always @(posedge clk) begin
+    start_sent_channel_reg <= cmd_channel;
+  end
+
   // pages
   wire [31:0] page_rd_data  [0:CHANNELS-1];
   wire [63:0] page_start    [0:CHANNELS-1];
@@ -126,39 +145,41 @@ module dm_regs_chan #(
       wire selected = wr_page == number;
       wire mode_applied = mode_applied_valid[ENGINE] && mode_applied_channel[5*ENGINE+:5] == number;
       wire start_late = start_late_valid[ENGINE] && start_late_channel[5*ENGINE+:5] == number;
+      wire start_taken = start_sent_reg && start_sent_channel_reg == number
+          && run_valid[ENGINE] && run_channel[5*ENGINE+:5] == number;
       wire update_late = ev_valid[ENGINE] && ev_channel[5*ENGINE+:5] == number
           && ev_code[8*ENGINE+:8] == `DM_EVT_UPDATE_LATE;
 
       dm_regs_page u_page (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .wr_en        (page_write & selected),
-          .wr_offset    (wr_offset),
-          .wr_data      (reg_wr_data),
-          .start        (cmd_go & selected & cmd_bits[CMD_BIT_START]),
-          .apply        (cmd_go & selected & cmd_bits[CMD_BIT_APPLY]),
-          .rd_offset    (rd_offset),
-          .rd_data      (page_rd_data[channel]),
-          .engine_state (ch_state[4*channel+:4]),
-          .trk_status   (trk_status[16*channel+:16]),
-          .late_count   (ch_late_count[8*channel+:8]),
-          .mode_applied (mode_applied),
-          .start_late   (start_late),
-          .update_late  (update_late),
-          .bj_status    (bj_status[16*channel+:16]),
-          .sync_status  (sync_status[16*channel+:16]),
-          .start_index  (page_start[channel]),
-          .code_phase   (page_phase[channel]),
-          .carr_phase   (page_carr[channel]),
-          .code_rate    (page_code_rate[channel]),
-          .carr_rate    (page_carr_rate[channel]),
-          .slew         (page_slew[channel]),
-          .mode         (page_mode[channel]),
-          .loop_cfg     (ch_loop_cfg[320*channel+:320]),
-          .bj_cfg       (ch_bj_cfg[16*channel+:16]),
-          .bj_enable    (ch_bj_enable[channel]),
-          .pilot_replica(ch_pilot_replica[2*channel+:2]),
-          .sec_sel      (ch_sec_sel[2*channel+:2])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .wr_en         (page_write & selected),
+          .wr_offset     (wr_offset),
+          .wr_data       (reg_wr_data),
+          .start_accepted(start_taken),
+          .apply         (cmd_go & selected & cmd_bits[CMD_BIT_APPLY]),
+          .rd_offset     (rd_offset),
+          .rd_data       (page_rd_data[channel]),
+          .engine_state  (ch_state[4*channel+:4]),
+          .trk_status    (trk_status[16*channel+:16]),
+          .late_count    (ch_late_count[8*channel+:8]),
+          .mode_applied  (mode_applied),
+          .start_late    (start_late),
+          .update_late   (update_late),
+          .bj_status     (bj_status[16*channel+:16]),
+          .sync_status   (sync_status[16*channel+:16]),
+          .start_index   (page_start[channel]),
+          .code_phase    (page_phase[channel]),
+          .carr_phase    (page_carr[channel]),
+          .code_rate     (page_code_rate[channel]),
+          .carr_rate     (page_carr_rate[channel]),
+          .slew          (page_slew[channel]),
+          .mode          (page_mode[channel]),
+          .loop_cfg      (ch_loop_cfg[320*channel+:320]),
+          .bj_cfg        (ch_bj_cfg[16*channel+:16]),
+          .bj_enable     (ch_bj_enable[channel]),
+          .pilot_replica (ch_pilot_replica[2*channel+:2]),
+          .sec_sel       (ch_sec_sel[2*channel+:2])
       );
     end
 

@@ -41,6 +41,18 @@ module dm_regs_checker #(
     input [          31:0] sync_slew_chips,
     input [          31:0] trk_stale,
     input [32*ENGINES-1:0] ch_state,
+    input                  reg_wr_valid,
+    input [   ENGINES-1:0] run_valid,
+    input [ 5*ENGINES-1:0] run_channel,
+    input [   ENGINES-1:0] start_late_valid,
+    input [ 5*ENGINES-1:0] start_late_channel,
+    input [   ENGINES-1:0] mode_applied_valid,
+    input [ 5*ENGINES-1:0] mode_applied_channel,
+    input [       10239:0] ch_loop_cfg,
+    input [         511:0] ch_bj_cfg,
+    input [          31:0] ch_bj_enable,
+    input [          63:0] ch_pilot_replica,
+    input [          63:0] ch_sec_sel,
     input                  global_apply,
     input                  global_pending,
     input                  global_applied,
@@ -245,10 +257,13 @@ module dm_regs_checker #(
   wire slew_pending_now = int'(sync_slew_channel) < CHANNELS &&
       ch_state[4*(int'(sync_slew_channel)%CHANNELS)+2];
 
+  // a firmware write in the take cycle may still put its own command on the bus
   a_sync_slew_void :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && $past(
       void_now
-  ) |-> !cmd_valid);
+  ) |-> !cmd_valid || $past(
+      reg_wr_valid
+  ));
 
   a_sync_slew_pending :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slew_ready && !$past(
@@ -270,24 +285,85 @@ module dm_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     sync_slew_ready && int'(sync_slew_channel) >= CHANNELS |-> !cmd_valid);
 
+  // START reports and the active loop fields
+
+  // shadow values are read one cycle after a report, so writes must be spaced
+  a_write_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_wr_valid |=> !reg_wr_valid ##1 !reg_wr_valid);
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel++) begin : g_active
+      localparam int ENGINE = channel / 8;
+      wire [340:0] active = {
+        ch_loop_cfg[320*channel+:320],
+        ch_bj_cfg[16*channel+:16],
+        ch_bj_enable[channel],
+        ch_pilot_replica[2*channel+:2],
+        ch_sec_sel[2*channel+:2]
+      };
+      wire start_here = cmd_valid && cmd_op == OP_START && cmd_channel == 5'(channel);
+      wire run_here = run_valid[ENGINE] && run_channel[5*ENGINE+:5] == 5'(channel);
+      wire late_here = start_late_valid[ENGINE] && start_late_channel[5*ENGINE+:5] == 5'(channel);
+      wire applied_here = mode_applied_valid[ENGINE] &&
+          mode_applied_channel[5*ENGINE+:5] == 5'(channel);
+
+      // values of the previous cycle
+      logic [340:0] active_last;
+      logic start_last;
+      logic accepted_last;
+      logic applied_last;
+      logic running_last;
+
+      always_ff @(posedge clk) begin
+        active_last   <= active;
+        start_last    <= start_here;
+        accepted_last <= start_last && run_here;
+        applied_last  <= applied_here;
+        running_last  <= rst_n;
+      end
+
+      // the engine answers every START in the next cycle, accepted or refused
+      a_start_report :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        running_last && start_last |-> run_here != late_here);
+
+      // the active set changes only after an accepted START or a mode_applied,
+      // so a refused START leaves it as it was
+      a_active_source :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        running_last && active != active_last |-> accepted_last || applied_last);
+
+      c_start_refused :
+      cover property (@(posedge clk) disable iff (!rst_n) start_last && late_here);
+    end
+  endgenerate
+
   // formal rules, also proved in dv/formal/regs
 
   // each apply of the global set is taken exactly once: the pending flag
   // rises only with an apply and falls after the take unless another apply
   // came in the take cycle or in the pulse cycle
   a_global_raise :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
       global_pending
   ) |-> $past(
       global_apply
   ));
 
   a_global_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    global_applied |=> global_pending == ($past(global_apply, 2) || $past(global_apply)));
+  assert property (@(posedge clk) disable iff (!rst_n) global_applied |=> global_pending == ($past(
+      global_apply, 2
+  ) || $past(
+      global_apply
+  )));
 
   a_global_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       pps_mode
   ) |-> $past(
       global_applied
