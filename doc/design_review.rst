@@ -262,11 +262,12 @@ not built says so, and the README lists it as a known issue.
        and three samples before the first START's boundary, with 32 channels
        dumping there and the memory held)
 
-Run tags review
----------------
+Run tags and PPS series review
+------------------------------
 
-A later review of the run tags and the refused START against the
-requirements found the cases below.
+A later review of the run tags, the refused START and the free-running PPS
+series against the requirements found the cases below. P1 to P5 concern the
+series rules of ``time.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +318,52 @@ requirements found the cases below.
        README. Closing the record at the STOP's run report would need a
        beat without a dump in the sync unit's pipeline.
      - none (text)
+   * - P1
+     - A series 2^32 edges in the past, at the shortest period, with the
+       event port held, fills the skip-report backlog, and the next check
+       then waits for the event port, although the text said the port never
+       delays the checks. The stated lag needed to reach it was wrong.
+     - low
+     - The exception is stated, with the lag that fills the backlog (more
+       than 15 (2^32 - 1) samples, about 19 minutes of the time base)
+       (``time.rst``, ``interface.rst``).
+     - none (text)
+   * - P2
+     - A series 2^32 edges behind at a 16-sample period writes one skipped
+       record per edge, some 4.6e9 records, and floods the event ring for
+       every source that shares it.
+     - low
+     - Not built. Every loss is counted and flagged, so no record is lost
+       uncounted. One skipped record carrying the backlog's count and oldest
+       time would bound it; the README lists it.
+     - none
+   * - P3
+     - The late rule was given twice, as a signed difference and as bit 66
+       of *X* - (*R* + 16), which disagree for *X* - *R* from 2^66 to
+       2^66 + 15. A series more than about 2^63 samples behind counts as
+       ahead.
+     - low
+     - One rule, bit 66 of *X* - (*R* + 16) mod 2^67, with both limits
+       stated (``time.rst``, Edge pipeline).
+     - ``time_pps_any`` (make formal); ``pps_unit`` (commands and a series
+       across the wrap)
+   * - P4
+     - A series re-armed in the cycle of an edge's late decision, or a skip
+       report pulsed in the cycle of an arm or mode change: whether that
+       edge or report is counted as lost is not stated.
+     - low
+     - Not stated yet. The top-level model drops such an edge without
+       counting it, and the tests keep clear of those cycles; the README
+       lists it.
+     - none
+   * - P5
+     - A late decision in the cycle after the last backlog report: whether
+       the edge finds the backlog empty and is reported directly, or joins
+       the backlog, is not stated.
+     - low
+     - Not stated yet; the tests keep clear of that cycle, and the README
+       lists it.
+     - none
 
 Sign-change hypotheses
 ----------------------
