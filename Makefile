@@ -5,9 +5,12 @@ LAYOUT_PARAMS := ENGINES=1 FFT_POINTS=4096 DWELLS=1
 
 BUILD ?= build
 JOBS ?= $(shell n=$$(nproc); echo $$((n > 8 ? 8 : n)))
-TEST_TIMEOUT ?= 300
+# wall-clock guards only; every testbench stops itself by its own cycle watchdog,
+# and the longest top-level runs of 12 to 18 million cycles take up to 300 s on a
+# shared machine
+TEST_TIMEOUT ?= 600
 STATS_TIMEOUT ?= 7200
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 600
 EQUIV_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 600
