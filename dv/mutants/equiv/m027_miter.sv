@@ -184,8 +184,8 @@ module m027_miter (
       assert (gold.sign_b_reg[2] == gate.sign_b_reg[2]);
       assert (gold.sign_b_reg[3] == gate.sign_b_reg[3]);
       for (i = 0; i < 128; i = i + 1) begin
-        assert (gold.g_stream[0].u_buffer.u_model.mem_reg[i] == gate.g_stream[0].u_buffer.u_model.mem_reg[i]);
-        assert (gold.g_stream[1].u_buffer.u_model.mem_reg[i] == gate.g_stream[1].u_buffer.u_model.mem_reg[i]);
+        assert (gold.g_stream[0].u_buffer.u_model.g_row[0].g_words.mem_reg[i] == gate.g_stream[0].u_buffer.u_model.g_row[0].g_words.mem_reg[i]);
+        assert (gold.g_stream[1].u_buffer.u_model.g_row[0].g_words.mem_reg[i] == gate.g_stream[1].u_buffer.u_model.g_row[0].g_words.mem_reg[i]);
       end
       if (!seen_start) begin
         assert (gold.phase_reg == 29'd0 && gate.phase_reg == 29'd0);
