@@ -151,7 +151,8 @@ ASAP7_CELL_MODELS = $(addprefix $(ASAP7_CELL_MODEL_DIR)/,asap7sc7p5t_AO_RVT_TT_2
 	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 GATE_NETLIST ?= $(PNR_ROUTED)
-GATE_SOURCES = $(GATE_NETLIST) $(ASAP7_CELL_MODELS)
+# absolute, because each run starts in a folder of its own under the build folder
+GATE_SOURCES = $(abspath $(GATE_NETLIST)) $(ASAP7_CELL_MODELS)
 
 # the checks after the layout all run, and any failure fails the target
 pnr:
