@@ -1374,13 +1374,16 @@
   bit acq_recording;
   longint acq_record_start;
 
-  // the engine's own input samples of a capture, for the map
+  // the engine's own input samples of a capture, for the map; a gate netlist
+  // has no such hierarchy, and its test does not search
+`ifndef TB_NETLIST
   always @(posedge clk) begin
     if (acq_recording && dut.u_acq.sample_valid && longint'(dut.u_acq.sample_index) >= acq_record_start &&
         longint'(dut.u_acq.sample_index) < acq_record_start + DWELL_INPUTS) begin
       acq_map_sample(int'(signed'(dut.u_acq.sample_i)), int'(signed'(dut.u_acq.sample_q)));
     end
   end
+`endif
 
   // map tolerance of the unit bench: 2.5 LSB per output component, the
   // twiddle and table gains, and the power floor of every frame
