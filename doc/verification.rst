@@ -103,13 +103,13 @@ in the loop processor.
      - Measured (make coverage)
    * - lines of ``rtl/full.f``
      - 90%
-     - 99.2% (6,525 of 6,575)
+     - 99.3% (6,584 of 6,628)
    * - branches of ``rtl/full.f``
      - 90%
-     - 99.1% (3,169 of 3,197)
+     - 99.2% (3,188 of 3,213)
    * - cover points
      - all hit
-     - 61 of 61 hit
+     - 62 of 62 hit
 
 Test plan
 ---------
