@@ -277,9 +277,10 @@ STOP
 
    A pending STOP whose boundary *n_b* comes before the START takes effect
    (*n_b* from *c_START* to *c_START* + 3, for a START at *c_START*) still
-   ends the run at *n_b*. The dump at *n_b* is emitted with the old run's tag
-   and the pending MODE, SLEW, update and jump are cleared, a MODE or SLEW
-   that arrived after the START included. The START then takes effect at
+   ends the run at *n_b*. The dump at *n_b* is emitted with the old run's tag,
+   and the pending update and jump and the MODE and SLEW marked older than the
+   START are cleared. A MODE or SLEW that arrived after the START stays
+   pending and is held for the START's run. The START then takes effect at
    *c_START* + 4 on a channel that is not running and waits for *S0*.
 
 MODE

@@ -249,12 +249,17 @@ channel into an open record:
 * the record is closed when it holds 16 symbols, when the beat ends sync,
   and by a START or GPS beat.
 
-A STOP does not close the record. The dump at a STOP's boundary is stale in
-``dm_trk`` and is not fed, so no beat of the stopped channel follows, and up
-to 15 symbols stay in its open record until the START dump of the channel's
-next run closes it or reset clears it. Firmware that stops a channel for good
-and needs its last symbols starts the channel again and stops it after the
-record closed by the START beat has been delivered.
+An accepted START or STOP also closes the record. The engine's run pulse
+(``run_valid`` with ``run_channel``) marks the channel, and once every beat of
+a dump that ``dm_trk`` took before the pulse has been handled, the channel's
+open record, if it holds symbols, is closed and queued. This happens no later
+than ``CLOSE_LEAD`` (64) cycles after the pulse. No beat of the old run comes
+after that, because every dump of the old run taken after the pulse is stale
+(``trk.rst``), so the symbols of a channel stopped for good are delivered
+without a new START. The close leaves STATE, the history, ``sync_done[c]`` and
+``sync_polarity[c]`` as they are; the START beat of a new run clears them as
+above. A pulse of a channel that has no open record does nothing, and reset
+clears the marks.
 
 Every symbol of a channel is therefore in exactly one record, and the numbers
 in consecutive records of a channel are consecutive unless a record was lost.
