@@ -249,17 +249,22 @@ channel into an open record:
 * the record is closed when it holds 16 symbols, when the beat ends sync,
   and by a START or GPS beat.
 
-An accepted START or STOP also closes the record. The engine's run pulse
-(``run_valid`` with ``run_channel``) marks the channel, and once every beat of
-a dump that ``dm_trk`` took before the pulse has been handled, the channel's
-open record, if it holds symbols, is closed and queued. This happens no later
-than ``CLOSE_LEAD`` (64) cycles after the pulse. No beat of the old run comes
-after that, because every dump of the old run taken after the pulse is stale
-(``trk.rst``), so the symbols of a channel stopped for good are delivered
-without a new START. The close leaves STATE, the history, ``sync_done[c]`` and
-``sync_polarity[c]`` as they are; the START beat of a new run clears them as
-above. A pulse of a channel that has no open record does nothing, and reset
-clears the marks.
+An accepted START or STOP also closes the record. dm_sync takes the engines'
+run pulses (``run_valid`` with ``run_channel``) in the same cycle as
+``dm_trk``, and a beat on the feed in the cycle of a pulse belongs to the old
+run. A pulse sets the channel's close mark. Marked channels are served one at
+a time, lowest channel first, in cycles that no beat needs. Serving a mark
+clears it and LOST, and then closes and queues the channel's open record if
+it holds symbols, after every beat of the old run. A START or GPS beat of a
+marked channel first does what serving the mark does. No beat of the old run
+comes after the pulse, because every dump of the old run taken after it is
+stale (``trk.rst``), so the symbols of a channel stopped for good are
+delivered without a new START. The close leaves STATE, the history,
+``sync_done[c]`` and ``sync_polarity[c]`` as they are, and the START beat of
+a new run clears them as above. Reset clears the marks. With no beat in the
+pipeline a lone mark is served within ``CLOSE_LEAD`` (16) cycles of its
+pulse. Marks of many channels under back-to-back beats can take longer, and
+the START beat of a marked channel then closes the record itself.
 
 Every symbol of a channel is therefore in exactly one record, and the numbers
 in consecutive records of a channel are consecutive unless a record was lost.
@@ -275,8 +280,12 @@ unit per record, with ``m_rec_last`` on the eighth beat. A record that finds
 the queue full is dropped, the channel's LOST status bit is set, and the next
 symbol record of the channel carries the LOSS flag.
 
-A START or GPS beat clears LOST before it queues the record that it closes,
-so LOST shows a loss of the new run only, or the loss of that closing record.
+A START or GPS beat that closes a record clears LOST before it queues that
+record, and serving a close mark clears it as above, so LOST shows a loss
+since the last restart only, or the loss of the closing record. The order of
+a closing record against the records of beats of other channels is not
+fixed, so a test that fills the queue must not rely on which of them is
+dropped.
 The pending LOSS flag is kept across the restart. The first symbol record of
 the channel accepted after the loss carries LOSS, whether it is the record
 that the START beat closes or the first one of the new run, because symbol
