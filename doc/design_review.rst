@@ -453,3 +453,146 @@ that loses or corrupts a result. Rows H9 and H10 are ambiguities of the text.
      - low
      - One cell per word in bits [39:0], the upper half zero.
      - ``acq_map`` (1,023-chip code, folded)
+
+Run close and late STOP review
+------------------------------
+
+Two rules were reviewed against the requirements and the specification after
+they changed: a MODE or SLEW written after a START survives a pending STOP
+whose boundary comes before the START takes effect (``engine.rst``, STOP),
+and an accepted START or STOP closes the channel's open symbol record within
+``CLOSE_LEAD`` cycles of the run pulse (``sync.rst``). The S numbers go on
+from the first set. S9 and S13 to S15 are gaps of the text that the tests
+need settled, and no test covers any row yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S7
+     - 32 synced E1 channels each hold 9 to 15 symbols in their open
+       records, and firmware writes a STOP to every channel back to back. A
+       register write takes three cycles, so the pulses come 3 cycles apart,
+       the last 93 cycles after the first, and every close is due by cycle
+       157. A close reads state words 0, 2, 3, 4 and 5 (record polarity,
+       first index, both symbol words, count and number) and writes word 5
+       back. The 32 closes need 192 cycles of the single state port, more
+       than the 158 there are with no beat at all. With partial-dump beats
+       16 cycles apart the port is free 4 cycles in 16, so already the fourth
+       close of a burst misses the bound. The storage section gives the close
+       no port cycles and no queue slot. At 6 port cycles a close and 4 free
+       cycles in 16, 32 marks take 768 cycles, so a close can come after the
+       new run's START beat, which is 480 cycles after its pulse at the
+       earliest.
+     - medium
+     - Drop the fixed bound. Serve marked channels one at a time, lowest
+       first, in state port cycles that no beat uses, and give the cycle in
+       which such a close takes its queue place. A START or GPS beat of a
+       marked channel clears the mark, because its own step 1 closes the
+       record. Any bound that stays is computed from this schedule.
+     - open
+   * - S8
+     - ``dm_sync`` has no input for the run pulse. Its port table lists no
+       ``run_valid`` or ``run_channel``, and the design's run start
+       connection goes from the engines to ``dm_trk`` only. ``trk.rst`` also
+       lets a beat of the old run reach the feed in the pulse's own cycle
+       (read in cycle *r*, feed in *r* + 3, pulse in *r* + 3 is not stale),
+       so whether that beat counts as taken before the pulse depends on a
+       timing the text does not give.
+     - medium
+     - Add ``run_valid`` (ENGINES bits) and ``run_channel`` (5 x ENGINES
+       bits) to the ports of ``dm_sync`` and to the connection table, driven
+       by the engines in the same cycle as the restart inputs of ``dm_trk``,
+       and state that a feed beat in the cycle of the pulse belongs to the
+       old run.
+     - open
+   * - S9
+     - A channel's check dump has just made it synced, so its record is
+       empty. Its next full dump is taken before a STOP and fed in the
+       pulse's cycle, and its beat adds the first symbol of a new record.
+       At the pulse the channel has no open record, so by "a pulse of a
+       channel that has no open record does nothing" that symbol stays held
+       in a stopped channel.
+     - low
+     - Say that nothing is queued when the record is empty once the beats
+       taken before the pulse are handled. The mirror case, a 16th symbol
+       in that beat closing the record, then queues nothing more.
+     - open
+   * - S10
+     - The queue is full when a synced channel is restarted, so the close at
+       the START's pulse is dropped and sets LOST. The START beat comes at
+       least 480 cycles later, finds no open record and clears LOST, so LOST
+       no longer shows the loss of the closing record as the queue section
+       says. The START beat never closes a record now, so the check of
+       ``sync_restart_loss`` for LOSS on "the record that the START beat
+       closes" cannot fail.
+     - low
+     - Make the close at a pulse clear LOST before it queues its record, and
+       let the START or GPS beat leave LOST as it is. Name the record closed
+       at the pulse in the LOSS text, and restart channels with the queue
+       full in ``sync_restart_loss``.
+     - open
+   * - S11
+     - A channel runs a 4,092-chip code. A START into a 1,023-chip slot is
+       written in sample *c*, a SLEW of +3,000 chips in *c* + 1, and a
+       pending STOP ends the run at *c* + 2. The SLEW is now kept for the
+       new run, but the text does not say with which *L* and *S* a slew is
+       normalized after its commit. With those in force it gives *r* =
+       3,000 and *q* = 0, and in the new run *C* + 3,000 needs more than the
+       one carry of the digit add, so *C* leaves 0 to 1,022. The model, which
+       adds the move to Phi modulo the new run's *M*, expects *r* = 954 and
+       *qK* = 2. The same SLEW held by a START without a late STOP has the
+       gap too.
+     - medium
+     - A SLEW that arrives after a pending START is normalized, and its
+       swap-set target formed, with *L* and *S* of the START's pilot slot.
+     - open
+   * - S12
+     - Rows F1 and F3 above, and the README lines they cite, still say that
+       a late STOP clears a MODE or SLEW written after the START and that a
+       STOP leaves the record open until a START or GPS beat.
+     - low
+     - Update F1, F3 and the README's known issues with the rules.
+     - open
+   * - S13
+     - The queue has one free place. Channel A's pulse comes in cycle *p* and
+       a beat of channel B queues a symbol record in *p* + 20. The close may
+       take its place anywhere up to *p* + 64, so either record can be the
+       one dropped, and their order on ``m_rec`` is either way. The
+       reference model takes each beat with the inputs of its cycle and
+       cannot choose, while the sync tests compare every record in order.
+     - medium
+     - State the cycle in which a close takes its queue place (S7), and have
+       the model take the run pulses as inputs.
+     - open
+   * - S14
+     - A MODE pending from before a START in sample *c* is marked older. An
+       APPLY in *c* + 1 sends a MODE that replaces it, and a pending STOP
+       ends the run in *c* + 2. Whether the replacing MODE keeps the mark of
+       the one it replaced is not stated. If it does, it is cleared, no
+       ``mode_applied`` comes, and APPLY_PENDING stays set while
+       ``dm_regs`` holds its pending set. The same holds for a SLEW, and for
+       a MODE that arrives in sample *c* before the START and is still
+       staged when the START arrives.
+     - low
+     - State that a MODE or SLEW that replaces a marked one is not marked,
+       and that the commands of one sample are marked in arrival order.
+     - open
+   * - S15
+     - START A in sample 0 with *S0* = 64, STOP P in sample 60 and START B
+       in sample 62. P is older than B and due in sample 64, the first
+       sample of A's run. Whether B replaced the waiting A, whether A's run
+       begins for samples 64 and 65, and whether P ends it at 64 are not
+       stated. The late STOP text calls for a dump at 64, but no dump is
+       taken at the first sample of a run. The latch records' running bit,
+       ``ch_state`` and a ``mode_applied`` for a MODE written after A differ
+       between the readings.
+     - low
+     - State that a START replaces a START that is pending or waiting, so A
+       never begins and P is only cleared.
+     - open
