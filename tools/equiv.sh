@@ -47,8 +47,6 @@ for lib in $EQUIV_LIBS ${EQUIV_MACRO_LIBS:-}; do
 done
 library_list=$(IFS=,; echo "${libraries[*]}")
 
-# An x of the reference (a read past the end of an array, which
-# the findings list) may take any value in the netlist.
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -57,7 +55,6 @@ verilog_design1_top: '$EQUIV_TOP'
 verilog_design2_top: '$EQUIV_TOP'
 liberty_files: [$library_list]
 mode: replace
-golden_x: dont_care
 coarse_cells: true
 clock: ['$EQUIV_CLOCK']
 hints: ['in/stages']
