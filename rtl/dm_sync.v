@@ -3,37 +3,40 @@
 module dm_sync #(
     parameter ENGINES = 4
 ) (
-    input          clk,
-    input          rst_n,
-    input          feed_valid,
-    input  [  4:0] feed_channel,
-    input  [  7:0] feed_flags,
-    input  [383:0] feed_sums,
-    input  [ 63:0] feed_first_index,
-    input  [ 17:0] feed_length,
-    input  [  4:0] feed_epoch,
-    input  [ 15:0] feed_second,
-    input  [  7:0] feed_jumps,
-    input  [  7:0] feed_slews,
-    input  [511:0] trk_status,
-    input  [ 63:0] ch_sec_sel,
-    input  [ 99:0] sec_code,
-    input  [ 31:0] sync_cfg,
-    output [ 31:0] sync_done,
-    output [ 31:0] sync_polarity,
-    output         sync_step_valid,
-    output [  4:0] sync_step_channel,
-    output         sync_step_dir,
-    output         sync_slew_valid,
-    input          sync_slew_ready,
-    output [  4:0] sync_slew_channel,
-    output [ 31:0] sync_slew_chips,
-    output [511:0] sync_status,
-    output         sync_irq,
-    output         m_rec_valid,
-    input          m_rec_ready,
-    output [ 63:0] m_rec_data,
-    output         m_rec_last
+    input                  clk,
+    input                  rst_n,
+    input                  feed_valid,
+    input  [          4:0] feed_channel,
+    input  [          7:0] feed_flags,
+    input  [        383:0] feed_sums,
+    input  [         63:0] feed_first_index,
+    input  [         17:0] feed_length,
+    input  [          4:0] feed_epoch,
+    input  [         15:0] feed_second,
+    input  [          7:0] feed_jumps,
+    input  [          7:0] feed_slews,
+    input  [        511:0] trk_status,
+    input  [         63:0] ch_sec_sel,
+    input  [         99:0] sec_code,
+    input  [         31:0] sync_cfg,
+    input  [  ENGINES-1:0] run_valid,
+    input  [5*ENGINES-1:0] run_channel,
+    output                 feed_hold,
+    output [         31:0] sync_done,
+    output [         31:0] sync_polarity,
+    output                 sync_step_valid,
+    output [          4:0] sync_step_channel,
+    output                 sync_step_dir,
+    output                 sync_slew_valid,
+    input                  sync_slew_ready,
+    output [          4:0] sync_slew_channel,
+    output [         31:0] sync_slew_chips,
+    output [        511:0] sync_status,
+    output                 sync_irq,
+    output                 m_rec_valid,
+    input                  m_rec_ready,
+    output [         63:0] m_rec_data,
+    output                 m_rec_last
 );
 
   localparam NCH = 8 * ENGINES;
@@ -62,13 +65,19 @@ module dm_sync #(
   localparam STATE_ADDR_W = WORD_ADDR_W + CH_ADDR_W;
 
   // pipeline stages, stage k high in cycle k + 1 after the beat
-  reg [STAGES-1:0] stage_reg;
+  // A close beat runs the pipeline like a feed beat, on a channel picked from
+  // the close marks, in a cycle with no feed beat.
+  reg  [STAGES-1:0] stage_reg;
+  reg               close_go_reg;
+  reg  [       4:0] pick_channel_reg;
+  wire              beat_valid = feed_valid || close_go_reg;
+  wire [       4:0] beat_channel = close_go_reg ? pick_channel_reg : feed_channel;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_reg <= {STAGES{1'b0}};
     end else begin
-      stage_reg <= {stage_reg[STAGES-2:0], feed_valid};
+      stage_reg <= {stage_reg[STAGES-2:0], beat_valid};
     end
   end
 
@@ -87,6 +96,7 @@ module dm_sync #(
 
   // beat capture
   reg  [       4:0] ch_reg;
+  reg               close_reg;
   reg  [       7:0] flags_reg;
   reg  [      31:0] pilot_i_reg;
   reg  [      31:0] pilot_q_reg;
@@ -106,13 +116,14 @@ module dm_sync #(
   reg               data_invert_reg;
   reg  [       4:0] shift_reg;
 
-  wire [       1:0] feed_sec_sel = ch_sec_sel[2*feed_channel+:2];
+  wire [       1:0] feed_sec_sel = ch_sec_sel[2*beat_channel+:2];
   wire [       3:0] feed_loss = sync_cfg[CFG_LOSS_LSB+:4];
 
   always @(posedge clk) begin
-    if (feed_valid) begin
-      ch_reg            <= feed_channel;
-      flags_reg         <= feed_flags;
+    if (beat_valid) begin
+      ch_reg            <= beat_channel;
+      close_reg         <= close_go_reg;
+      flags_reg         <= close_go_reg ? 8'd0 : feed_flags;
       pilot_i_reg       <= feed_sums[4*32+:32];
       pilot_q_reg       <= feed_sums[5*32+:32];
       data_i_reg        <= feed_sums[10*32+:32];
@@ -120,10 +131,10 @@ module dm_sync #(
       epoch_reg         <= feed_epoch;
       slews_reg         <= feed_slews;
       short_jump_reg    <= feed_flags[`DM_DUMP_JUMPED] && feed_length[17:16] == 2'd0;
-      phase_lock_reg    <= trk_status[16*feed_channel+PHASE_LOCK_BIT];
+      phase_lock_reg    <= trk_status[16*beat_channel+PHASE_LOCK_BIT];
       code_reg          <= sec_code[CHIPS*feed_sec_sel+:CHIPS];
-      init_bit_reg      <= init_reg[feed_channel[CH_ADDR_W-1:0]];
-      slew_sent_bit_reg <= slew_sent_reg[feed_channel[CH_ADDR_W-1:0]];
+      init_bit_reg      <= init_reg[beat_channel[CH_ADDR_W-1:0]];
+      slew_sent_bit_reg <= slew_sent_reg[beat_channel[CH_ADDR_W-1:0]];
       slew_free_reg     <= !slew_valid_reg;
       step_off_reg      <= sync_cfg[CFG_STEP_OFF];
       max_errors_reg    <= sync_cfg[CFG_MAX_ERRORS_LSB+:3];
@@ -137,11 +148,11 @@ module dm_sync #(
   // A channel's state is read one word a cycle in the first six cycles of its
   // beat and written back from nx_reg in cycles 10 to 15, before the next beat
   // can start.
-  wire [WORDS-1:0] read_word = {stage_reg[WORDS-2:0], feed_valid};
+  wire [WORDS-1:0] read_word = {stage_reg[WORDS-2:0], beat_valid};
   wire [WORDS-1:0] write_word = stage_reg[9+:WORDS];
   wire ram_write = |write_word;
   wire [CH_ADDR_W-1:0] ch_index = ch_reg[CH_ADDR_W-1:0];
-  wire [CH_ADDR_W-1:0] ram_channel = feed_valid ? feed_channel[CH_ADDR_W-1:0] : ch_index;
+  wire [CH_ADDR_W-1:0] ram_channel = beat_valid ? beat_channel[CH_ADDR_W-1:0] : ch_index;
   reg [WORD_ADDR_W-1:0] ram_word;
   reg [WORD_W-1:0] ram_wdata;
   wire [WORD_W-1:0] ram_rdata;
@@ -305,6 +316,7 @@ module dm_sync #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .decide              (stage_reg[8]),
+      .close               (close_reg),
       .st_reg              (st_reg),
       .flags_reg           (flags_reg),
       .epoch_reg           (epoch_reg),
@@ -366,7 +378,7 @@ module dm_sync #(
       done_reg     <= {NCH{1'b0}};
       polarity_reg <= {NCH{1'b0}};
       status_reg   <= {NCH * 16{1'b0}};
-    end else if (stage_reg[9]) begin
+    end else if (stage_reg[9] && !close_reg) begin
       init_reg[ch_index]          <= 1'b1;
       done_reg[ch_index]          <= done_next_reg;
       polarity_reg[ch_index]      <= polarity_next_reg;
@@ -417,6 +429,99 @@ module dm_sync #(
       if (slew_fire) begin
         slew_sent_reg[slew_channel_reg[CH_ADDR_W-1:0]] <= 1'b1;
       end
+    end
+  end
+
+  // record close marks
+  // The engine's run pulse marks its channel. dm_trk feeds no dump of the
+  // channel that it takes after the pulse, so once the pipeline is empty the
+  // open record holds every symbol of the old run. A mark of a channel with no
+  // open record is dropped in an empty cycle, and a START or GPS beat, which
+  // closes the record itself, drops the mark too.
+  reg     [NCH-1:0] mark_reg;
+  reg     [NCH-1:0] open_reg;
+  reg     [NCH-1:0] run_hit;
+  reg     [NCH-1:0] mark_done;
+  wire              pipe_empty = stage_reg == {STAGES{1'b0}} && !beat_valid;
+  wire    [NCH-1:0] mark_live = mark_reg & open_reg;
+  wire    [NCH-1:0] mark_keep = mark_reg & ~mark_done & (pipe_empty ? open_reg : {NCH{1'b1}});
+  integer           e;
+  integer           m;
+
+  always @* begin
+    run_hit   = {NCH{1'b0}};
+    mark_done = {NCH{1'b0}};
+    for (e = 0; e < ENGINES; e = e + 1) begin
+      for (m = 0; m < NCH; m = m + 1) begin
+        if (run_valid[e] && run_channel[5*e+:5] == m[4:0]) begin
+          run_hit[m] = 1'b1;
+        end
+      end
+    end
+    if (close_go_reg) begin
+      mark_done[pick_channel_reg[CH_ADDR_W-1:0]] = 1'b1;
+    end
+    if (stage_reg[9] && start_or_gps) begin
+      mark_done[ch_index] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_reg <= {NCH{1'b0}};
+      open_reg <= {NCH{1'b0}};
+    end else begin
+      mark_reg <= mark_keep | run_hit;
+      if (stage_reg[9]) begin
+        open_reg[ch_index] <= nx_reg[F_SYM_COUNT+:5] != 5'd0;
+      end
+    end
+  end
+
+  // lowest live mark, registered
+  reg     [4:0] pick_next;
+  reg           pick_valid_reg;
+  integer       p;
+
+  always @* begin
+    pick_next = 5'd0;
+    for (p = NCH - 1; p >= 0; p = p - 1) begin
+      if (mark_live[p]) begin
+        pick_next = p[4:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg   <= 1'b0;
+      pick_channel_reg <= 5'd0;
+    end else begin
+      pick_valid_reg   <= mark_live != {NCH{1'b0}};
+      pick_channel_reg <= pick_next;
+    end
+  end
+
+  // feed hold and close beat
+  // While a mark waits, feed_hold stops the reads of dm_trk, whose feed beat
+  // follows a read by three cycles. A close beat starts once the hold has
+  // been seen for three cycles and the last beat is 16 cycles old, and the
+  // hold stays up until a read can no longer land within 16 cycles of it.
+  reg hold_reg;
+  reg [1:0] hold_seen_reg;
+  wire close_pending = close_reg && stage_reg[10:0] != 11'd0;
+  wire pick_live = pick_valid_reg && mark_live[pick_channel_reg[CH_ADDR_W-1:0]];
+  wire close_ready = hold_reg && hold_seen_reg == 2'b11 && stage_reg[13:0] == 14'd0 && !beat_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg      <= 1'b0;
+      hold_seen_reg <= 2'b00;
+      close_go_reg  <= 1'b0;
+    end else begin
+      hold_reg      <= mark_reg != {NCH{1'b0}} || close_go_reg || close_pending;
+      hold_seen_reg <= {hold_seen_reg[0], hold_reg};
+      close_go_reg  <= close_ready && pick_live;
     end
   end
 
@@ -486,6 +591,7 @@ module dm_sync #(
   assign sync_slew_channel = slew_channel_reg;
   assign sync_slew_chips   = slew_chips_reg;
   assign sync_irq          = irq_reg;
+  assign feed_hold         = hold_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, feed_length[15:0], feed_second, feed_jumps, feed_sums[383:352],

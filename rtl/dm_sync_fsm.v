@@ -6,6 +6,7 @@ module dm_sync_fsm #(
     input clk,
     input rst_n,
     input decide,
+    input close,
 
     input [WIDTH-1:0] st_reg,
     input [      7:0] flags_reg,
@@ -148,7 +149,11 @@ module dm_sync_fsm #(
     lost             = 1'b0;
     count_inc        = st_count + 5'd1;
 
-    if (start_or_gps) begin
+    if (close) begin
+      // close beat: queue the open record and leave the rest as it is
+      push_next[SLOT_BEFORE] = st_sym_count != 5'd0;
+      nx[F_SYM_COUNT+:5]     = 5'd0;
+    end else if (start_or_gps) begin
       // restart keeps only the symbol number
       push_next[SLOT_BEFORE] = st_sym_count != 5'd0;
       nx                     = {STATE_W{1'b0}};

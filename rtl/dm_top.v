@@ -242,6 +242,7 @@ module dm_top #(
   wire [           15:0] feed_second;
   wire [            7:0] feed_jumps;
   wire [            7:0] feed_slews;
+  wire                   feed_hold;
 
   // bump-jump
   wire                   bj_valid;
@@ -562,7 +563,8 @@ module dm_top #(
       .feed_epoch       (feed_epoch),
       .feed_second      (feed_second),
       .feed_jumps       (feed_jumps),
-      .feed_slews       (feed_slews)
+      .feed_slews       (feed_slews),
+      .feed_hold        (feed_hold)
   );
 
   dm_bj #(
@@ -616,6 +618,9 @@ module dm_top #(
       .ch_sec_sel       (ch_sec_sel),
       .sec_code         (sec_code),
       .sync_cfg         (sync_cfg),
+      .run_valid        (run_valid),
+      .run_channel      (run_channel),
+      .feed_hold        (feed_hold),
       .sync_done        (sync_done),
       .sync_polarity    (sync_polarity),
       .sync_step_valid  (sync_step_valid),

@@ -64,7 +64,8 @@ module dm_trk #(
     output [            4:0] feed_epoch,
     output [           15:0] feed_second,
     output [            7:0] feed_jumps,
-    output [            7:0] feed_slews
+    output [            7:0] feed_slews,
+    input                    feed_hold
 );
 
   localparam EW = 619;
@@ -201,6 +202,7 @@ module dm_trk #(
       .dump_channel   (dump_channel),
       .dump_entry     (dump_entry),
       .core_ready     (core_ready),
+      .feed_hold      (feed_hold),
       .dump_run       (dump_run),
       .restart_valid  (restart_valid),
       .restart_channel(restart_channel),

@@ -8,6 +8,7 @@ module dm_trk_slots #(
     input      [619*ENGINES-1:0] dump_entry,
     input      [  4*ENGINES-1:0] dump_run,
     input                        core_ready,
+    input                        feed_hold,
     input      [    ENGINES-1:0] restart_valid,
     input      [  5*ENGINES-1:0] restart_channel,
     input      [  4*ENGINES-1:0] restart_run,
@@ -115,9 +116,10 @@ module dm_trk_slots #(
   // Reads are at least 16 cycles apart, so the dump feed never carries two
   // dumps closer than that, even for back-to-back partial dumps.
   wire gap_done = gap_reg == 4'd0;
-  wire read_go = core_ready & ~wait_core_reg & ~read_pending_reg & pointer_ready & ~engine_busy &
-                 gap_done;
-  wire scan_go = core_ready & ~wait_core_reg & ~read_pending_reg & ~pointer_ready;
+  // While dm_sync holds the feed, no read starts and the pointer is held.
+  wire read_go = core_ready & ~feed_hold & ~wait_core_reg & ~read_pending_reg & pointer_ready &
+                 ~engine_busy & gap_done;
+  wire scan_go = core_ready & ~feed_hold & ~wait_core_reg & ~read_pending_reg & ~pointer_ready;
 
   // input capture
   always @(posedge clk) begin

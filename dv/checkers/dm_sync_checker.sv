@@ -1,23 +1,26 @@
 module dm_sync_checker #(
     parameter int ENGINES = 4
 ) (
-    input        clk,
-    input        rst_n,
-    input        feed_valid,
-    input [ 4:0] feed_channel,
-    input [ 7:0] feed_flags,
-    input [ 7:0] feed_slews,
-    input [31:0] sync_done,
-    input        sync_step_valid,
-    input        sync_slew_valid,
-    input        sync_slew_ready,
-    input [ 4:0] sync_slew_channel,
-    input [31:0] sync_slew_chips,
-    input        sync_irq,
-    input        m_rec_valid,
-    input        m_rec_ready,
-    input [63:0] m_rec_data,
-    input        m_rec_last
+    input                 clk,
+    input                 rst_n,
+    input                 feed_valid,
+    input                 feed_hold,
+    input                 close_go,
+    input [8*ENGINES-1:0] mark_live,
+    input [          4:0] feed_channel,
+    input [          7:0] feed_flags,
+    input [          7:0] feed_slews,
+    input [         31:0] sync_done,
+    input                 sync_step_valid,
+    input                 sync_slew_valid,
+    input                 sync_slew_ready,
+    input [          4:0] sync_slew_channel,
+    input [         31:0] sync_slew_chips,
+    input                 sync_irq,
+    input                 m_rec_valid,
+    input                 m_rec_ready,
+    input [         63:0] m_rec_data,
+    input                 m_rec_last
 );
 
   localparam int NCH = 8 * ENGINES;
@@ -96,6 +99,46 @@ module dm_sync_checker #(
 
   a_beat_gap :
   assert property (@(posedge clk) disable iff (!rst_n) feed_valid |-> since_beat == 5'(BEAT_GAP));
+
+  // close beats share the pipeline, so every beat, fed or not, is 16 cycles
+  // from the one before
+  logic [4:0] since_any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_any <= 5'(BEAT_GAP);
+    end else if (feed_valid || close_go) begin
+      since_any <= 5'd1;
+    end else if (since_any != 5'(BEAT_GAP)) begin
+      since_any <= since_any + 1'b1;
+    end
+  end
+
+  a_close_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (feed_valid || close_go) |-> since_any == 5'(BEAT_GAP) && !(feed_valid && close_go));
+
+  // A channel whose record waits for a close beat is served after the pipeline
+  // drains (19 cycles) and after at most one close beat of each other channel,
+  // because no feed beat can reopen a record while the feed is held.
+  localparam int LIVE_LIMIT = 19 + BEAT_GAP * 31;
+
+  for (genvar c = 0; c < NCH; c++) begin : g_close_wait
+    int waited;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !mark_live[c]) waited <= 0;
+      else waited <= waited + 1;
+    end
+
+    a_close_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) waited <= LIVE_LIMIT);
+  end
+
+  // A feed beat follows its read by three cycles, and no read starts while the
+  // feed is held, so a close beat never meets a feed beat.
+  a_feed_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_valid |-> !$past(feed_hold, 3));
 
   // reset
   a_reset_quiet :

@@ -15,6 +15,7 @@ module dm_trk_checker #(
     input [           63:0] m_evt_data,
     input                   m_evt_last,
     input                   core_ready,
+    input                   feed_hold,
     input                   disp_valid,
     input                   rec_load,
     input                   rec_busy,
@@ -170,10 +171,11 @@ module dm_trk_checker #(
       disp_valid |-> int'(disp_channel) < CHANNELS && waiting[int'(disp_channel) % CHANNELS] > 0);
 
   // an idle sequencer gets a waiting dump within the bound while no engine
-  // dumps in two cycles running
+  // dumps in two cycles running and the feed is not held
   int idle;
   always_ff @(posedge clk) begin
-    if (!rst_n || !core_ready || any_waiting == 0 || disp_valid || (dump_valid & dump_before) != '0)
+    if (!rst_n || !core_ready || feed_hold || any_waiting == 0 || disp_valid ||
+        (dump_valid & dump_before) != '0)
       idle <= 0;
     else idle <= idle + 1;
   end
@@ -220,6 +222,7 @@ bind dm_trk dm_trk_checker #(
     .m_evt_data (m_evt_data),
     .m_evt_last (m_evt_last),
     .core_ready (core_ready),
+    .feed_hold  (feed_hold),
     .disp_valid (disp_valid),
     .rec_load   (rec_load),
     .rec_busy   (rec_busy),

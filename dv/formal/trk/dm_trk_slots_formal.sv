@@ -8,7 +8,8 @@ module dm_trk_slots_formal #(
     input       dump_start,
     input       restart_valid,
     input [4:0] restart_channel,
-    input [4:0] run_cycles
+    input [4:0] run_cycles,
+    input       feed_hold
 );
 
   `include "dm_defs.vh"
@@ -39,6 +40,7 @@ module dm_trk_slots_formal #(
       .dump_channel   ({2'b00, dump_channel}),
       .dump_entry     (619'(dump_start) << START_BIT),
       .core_ready     (core_ready),
+      .feed_hold      (feed_hold),
       .restart_valid  (restart_valid),
       .restart_channel(restart_channel),
       .disp_valid     (disp_valid),
@@ -163,10 +165,11 @@ module dm_trk_slots_formal #(
                      waiting[disp_channel[2:0]] != '0));
   end
 
-  // an idle sequencer gets a waiting dump within the bound
+  // an idle sequencer gets a waiting dump within the bound, counted in cycles
+  // in which the feed is not held
   logic [5:0] idle;
   always_ff @(posedge clk) begin
-    if (!rst_n || !core_ready || !any_waiting || disp_valid) idle <= '0;
+    if (!rst_n || !core_ready || feed_hold || !any_waiting || disp_valid) idle <= '0;
     else if (idle != 6'h3f) idle <= idle + 1'b1;
   end
 

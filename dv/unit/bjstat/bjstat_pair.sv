@@ -137,7 +137,8 @@ module bjstat_pair #(
       .feed_epoch       (feed_epoch),
       .feed_second      (feed_second),
       .feed_jumps       (feed_jumps),
-      .feed_slews       (feed_slews)
+      .feed_slews       (feed_slews),
+      .feed_hold        (1'b0)
   );
 
   dm_bj #(

@@ -20,9 +20,14 @@
 #define CN0_TRIALS 10
 #define CN0_LIMIT 60
 #define HALF_CHIP_SAMPLES 27
+#define CLOSE_LEAD 64
+#define RECORD_PATH 16
+#define STOP_MIN_DUMPS 80
+#define STOP_DELAY_MAX 13
+#define RESUME_MIN_CYCLES 2000
 
 enum { TEST_PHASES = 1, TEST_CN0, TEST_NOISE, TEST_SYMBOLS, TEST_HALF, TEST_RESET, TEST_STALL, TEST_JUMP_SLEW,
-       TEST_RESTART_LOSS };
+       TEST_RESTART_LOSS, TEST_STOP, TEST_STOP_FULL, TEST_STOP_RESET };
 
 typedef struct {
   uint64_t state;
@@ -81,6 +86,13 @@ typedef struct {
   int loss_expected;
   int skipped_starts;
   long loss_across_restart;
+
+  int stop_count;
+  int stop_again;
+  int stops;
+  uint64_t resume_at;
+  uint64_t pulse_cycle;
+  int close_ahead;
 } channel_t;
 
 static struct {
@@ -127,6 +139,23 @@ static struct {
   int beat_valid;
   sync_beat_t beat;
   int32_t beat_sums[12];
+
+  int stops;
+  unsigned hold_seen;
+  int pulse_pending;
+  int pulse_channel;
+  uint64_t pulse_at;
+  uint64_t pulse_beat;
+  uint64_t last_pulse;
+  int run_valid;
+  int run_channel;
+  uint64_t record_first_cycle;
+  long closes_seen;
+  long closes_dropped;
+  long close_counts[SYNC_SYMBOLS + 1];
+  long stops_empty;
+  long stops_in_flight;
+  long close_latency_max;
 } bench;
 
 /* random numbers */
@@ -369,6 +398,7 @@ static void skip_dropped(void) {
       bench.model.records[bench.model.record_head].words[0] = bench.record[0];
       return;
     }
+    if (bench.model.records[bench.model.record_head].closed_by_run) bench.closes_dropped++;
     bench.channels[c].skipped++;
     bench.channels[c].skipped_starts = bench.model.records[bench.model.record_head].starts;
     bench.channels[c].loss_expected = 1;
@@ -392,6 +422,21 @@ static void check_record(void) {
     if (expected[w] != bench.record[w])
       fail("record word %d: %016llx, model %016llx (word 0 %016llx)", w, (unsigned long long)bench.record[w],
            (unsigned long long)expected[w], (unsigned long long)expected[0]);
+  if (bench.model.records[bench.model.record_head].closed_by_run) {
+    int c = (int)((bench.record[0] >> 24) & 0xff);
+    channel_t *ch = &bench.channels[c];
+    long latency = (long)(bench.record_first_cycle - ch->pulse_cycle);
+    /* the close is queued within CLOSE_LEAD; each record sent before it and its own writes add at most
+       RECORD_PATH cycles with m_rec_ready held high */
+    long limit = CLOSE_LEAD + RECORD_PATH * (1 + ch->close_ahead);
+    bench.closes_seen++;
+    bench.close_counts[(bench.record[0] >> 16) & 0x1f]++;
+    if (!bench.stall && bench.rec_ready_percent == 100) {
+      if (latency > bench.close_latency_max) bench.close_latency_max = latency;
+      if (latency > limit)
+        fail("channel %d: record closed by the run pulse %ld cycles after it, limit %ld", c, latency, limit);
+    }
+  }
   bench.model.record_head = (bench.model.record_head + 1) % SYNC_QUEUE_LIMIT;
   bench.model.record_count--;
   if ((bench.record[0] & 15) == 5) check_symbols(bench.record);
@@ -489,6 +534,25 @@ static void setup(void) {
       bench.stall_to = bench.stall_from + 150000;
       for (int c = 0; c < CHANNELS; c += 2) bench.channels[c].restart_at = 366 + below(6);
       break;
+    case TEST_STOP:
+    case TEST_STOP_FULL:
+    case TEST_STOP_RESET:
+      /* open records of 1 and 15 symbols, none, and any other count, some channels stopped for good */
+      bench.dumps_per_channel = 260;
+      for (int c = 0; c < CHANNELS; c++) {
+        static const int counts[4] = {1, 15, 0, -1};
+        bench.channels[c].stop_count = counts[c % 4] < 0 ? 2 + below(12) : counts[c % 4];
+        bench.channels[c].stop_again = (c & 4) != 0;
+      }
+      if (bench.test == TEST_STOP_FULL) {
+        /* odd channels run on after the stall, so every dropped record is followed by a received one */
+        bench.dumps_per_channel = 700;
+        for (int c = 1; c < CHANNELS; c += 2) bench.channels[c].stop_count = -1;
+        bench.stall = 1;
+        bench.stall_from = 90000 + (uint64_t)below(5000);
+        bench.stall_to = bench.stall_from + 150000;
+      }
+      break;
     case TEST_RESET:
       bench.dumps_per_channel = 260;
       bench.rec_ready_percent = 60;
@@ -501,9 +565,73 @@ static void setup(void) {
 }
 
 static int all_done(void) {
-  for (int c = 0; c < CHANNELS; c++)
+  int stop_test = bench.test == TEST_STOP || bench.test == TEST_STOP_FULL || bench.test == TEST_STOP_RESET;
+  for (int c = 0; c < CHANNELS; c++) {
     if (bench.channels[c].active && bench.channels[c].dumps < bench.dumps_per_channel) return 0;
-  return 1;
+    /* a channel started again, or reset, runs on until it has synced again */
+    if (stop_test && bench.channels[c].active && !((bench.done_seen >> c) & 1)) return 0;
+  }
+  if (bench.stall && bench.cycle < bench.stall_to) return 0;
+  return !bench.pulse_pending;
+}
+
+/* next channel in turn that is running, or -1 */
+static int next_feed_channel(void) {
+  for (int k = 0; k < CHANNELS; k++) {
+    int c = (bench.next_channel + k) % CHANNELS;
+    if (bench.channels[c].active && bench.cycle >= bench.channels[c].resume_at) return c;
+  }
+  return -1;
+}
+
+/* a channel at its planned open-record count is stopped shortly after the beat, which may still be in the
+   pipeline; the feed beats before the pulse are the only ones of its run */
+static void plan_stop(int c) {
+  channel_t *ch = &bench.channels[c];
+  const sync_channel_model_t *state = &bench.model.channels[c];
+  int window;
+  if (bench.test != TEST_STOP && bench.test != TEST_STOP_FULL && bench.test != TEST_STOP_RESET) return;
+  if (ch->stop_count < 0 || ch->stops > ch->stop_again || bench.pulse_pending || !ch->started) return;
+  if (bench.last_pulse && bench.cycle < bench.last_pulse + CLOSE_LEAD) return;
+  if (ch->dumps < STOP_MIN_DUMPS * (ch->stops + 1)) return;
+  window = bench.test != TEST_STOP_FULL ||
+           (bench.cycle > bench.stall_from + 30000 && bench.cycle + 1000 < bench.stall_to);
+  if (!window && bench.test == TEST_STOP_FULL && bench.cycle < bench.stall_to) return;
+  if (ch->stop_count == 0 ? state->sym_count != 0 || state->state != SYNC_SYNCED
+                          : state->state != SYNC_SYNCED || state->sym_count != ch->stop_count)
+    return;
+  bench.pulse_pending = 1;
+  bench.pulse_channel = c;
+  bench.pulse_beat = bench.cycle;
+  bench.pulse_at = bench.cycle + (uint64_t)below(STOP_DELAY_MAX);
+}
+
+static void fire_pulse(void) {
+  int c = bench.pulse_channel;
+  channel_t *ch = &bench.channels[c];
+  int ahead = bench.model.record_count;
+  long closes = bench.model.closes;
+  bench.pulse_pending = 0;
+  bench.run_valid = 1;
+  bench.run_channel = c;
+  bench.last_pulse = bench.cycle;
+  bench.stops++;
+  if (bench.cycle < bench.pulse_beat + 10) bench.stops_in_flight++;
+  ch->stops++;
+  ch->pulse_cycle = bench.cycle + 1;
+  ch->close_ahead = ahead;
+  sync_model_run(&bench.model, c);
+  if (bench.model.closes == closes) bench.stops_empty++;
+  /* stopped for good, or started again well after the pulse */
+  if (ch->stops > ch->stop_again) {
+    ch->active = 0;
+  } else {
+    ch->started = 0;
+    ch->sync_at = -1;
+    ch->resume_at = bench.cycle + RESUME_MIN_CYCLES + (uint64_t)below(3000);
+  }
+  if (bench.test == TEST_STOP_RESET && bench.resets < 3 && chance(50))
+    bench.reset_at[bench.resets++] = bench.cycle + 2 + (uint64_t)below(24);
 }
 
 static void summary(void) {
@@ -611,6 +739,34 @@ static void summary(void) {
       if (bench.model.gained != CHANNELS) fail("the model gained sync %ld times", bench.model.gained);
       break;
     }
+    case TEST_STOP:
+    case TEST_STOP_FULL:
+    case TEST_STOP_RESET:
+      printf("%s: %d pulses, %ld without an open record, %ld within %d cycles of a beat of the channel, %ld records "
+             "closed by a pulse received (%ld of 1 symbol, %ld of 15), %ld dropped, %d resets, latest close %ld "
+             "cycles\n",
+             bench.test == TEST_STOP ? "sync_stop" : bench.test == TEST_STOP_FULL ? "sync_stop_full" : "sync_stop_reset",
+             bench.stops, bench.stops_empty, bench.stops_in_flight, 10, bench.closes_seen, bench.close_counts[1],
+             bench.close_counts[15], bench.closes_dropped, bench.reset_cycles, bench.close_latency_max);
+      if (bench.stops < CHANNELS / 2) fail("only %d run pulses", bench.stops);
+      if (bench.stops_empty == 0) fail("no pulse found the open record empty");
+      if (bench.test == TEST_STOP && (bench.close_counts[1] == 0 || bench.close_counts[15] == 0))
+        fail("no record of 1 or of 15 symbols was closed by a pulse");
+      if (bench.test == TEST_STOP && bench.closes_seen != bench.model.closes)
+        fail("%ld records closed by a pulse, model %ld", bench.closes_seen, bench.model.closes);
+      if (bench.test == TEST_STOP_FULL) {
+        if (bench.closes_dropped == 0) fail("no record closed by a pulse met the full queue");
+        for (int c = 0; c < CHANNELS; c++) {
+          channel_t *ch = &bench.channels[c];
+          int lost = (bench.status_seen[c] >> 7) & 1;
+          int lost_expected = ch->skipped > 0 && ch->skipped_starts == bench.model.channels[c].starts;
+          if (lost != lost_expected) fail("channel %d: LOST %d with %ld dropped records", c, lost, ch->skipped);
+        }
+      }
+      if (bench.test == TEST_STOP_RESET && bench.reset_cycles == 0) fail("no reset while a pulse was pending");
+      for (int c = 0; c < CHANNELS; c++)
+        if (bench.channels[c].active && !((bench.done_seen >> c) & 1)) fail("channel %d not synced at the end", c);
+      break;
     case TEST_RESET:
       printf("sync_reset: %d resets, %ld records, last sync at full dump %d\n", 3, bench.records, worst);
       for (int c = 0; c < CHANNELS; c++)
@@ -656,6 +812,9 @@ int tb_init(const char *test, int seed) {
   else if (!strcmp(test, "sync_stall")) bench.test = TEST_STALL;
   else if (!strcmp(test, "sync_jump_slew")) bench.test = TEST_JUMP_SLEW;
   else if (!strcmp(test, "sync_restart_loss")) bench.test = TEST_RESTART_LOSS;
+  else if (!strcmp(test, "sync_stop")) bench.test = TEST_STOP;
+  else if (!strcmp(test, "sync_stop_full")) bench.test = TEST_STOP_FULL;
+  else if (!strcmp(test, "sync_stop_reset")) bench.test = TEST_STOP_RESET;
   else return 1;
   bench.rng.state = (uint64_t)seed * 0x9e3779b97f4a7c15ull + 0x632be59bd9b4e019ull;
   sync_model_reset(&bench.model);
@@ -667,7 +826,8 @@ int tb_init(const char *test, int seed) {
 
 void tb_observe(int rst_n, const svBitVecVal *done, const svBitVecVal *polarity, int step_valid, int step_channel,
                 int step_dir, int slew_valid, int slew_channel, int slew_chips, const svBitVecVal *status, int irq,
-                int rec_valid, long long rec_data, int rec_last) {
+                int rec_valid, long long rec_data, int rec_last, int hold) {
+  bench.hold_seen = bench.hold_seen << 1 | (unsigned)(hold & 1);
   if (!rst_n) return;
   bench.done_seen = done[0];
   bench.polarity_seen = polarity[0];
@@ -724,6 +884,7 @@ void tb_observe(int rst_n, const svBitVecVal *done, const svBitVecVal *polarity,
   }
 
   if (rec_valid && bench.rec_ready) {
+    if (bench.record_beats == 0) bench.record_first_cycle = bench.cycle;
     bench.record[bench.record_beats++] = (uint64_t)rec_data;
     if (rec_last != (bench.record_beats == 8)) fail("m_rec_last %d on beat %d", rec_last, bench.record_beats);
     if (bench.record_beats == 8) {
@@ -734,8 +895,10 @@ void tb_observe(int rst_n, const svBitVecVal *done, const svBitVecVal *polarity,
 }
 
 int tb_cycle(long long cycle) {
+  int c;
   bench.cycle = (uint64_t)cycle;
   bench.beat_valid = 0;
+  bench.run_valid = 0;
 
   /* reset in mid-traffic */
   if (bench.reset_cycles < bench.resets && bench.cycle == bench.reset_at[bench.reset_cycles]) {
@@ -753,6 +916,9 @@ int tb_cycle(long long cycle) {
     bench.polarity_seen = 0;
     memset(bench.status_seen, 0, sizeof(bench.status_seen));
     bench.beat_after_reset = 1;
+    bench.hold_seen = 0;
+    bench.pulse_pending = 0;
+    for (int c = 0; c < CHANNELS; c++) bench.channels[c].have_number = 0;
   }
 
   if (bench.failed) return 1;
@@ -765,9 +931,9 @@ int tb_cycle(long long cycle) {
       summary();
       return 1;
     }
-  } else if (bench.cycle >= bench.next_beat || bench.beat_after_reset) {
-    int c = bench.next_channel;
-    for (int k = 0; k < CHANNELS && !bench.channels[c].active; k++) c = (c + 1) % CHANNELS;
+  } else if (((bench.cycle >= bench.next_beat && !(bench.hold_seen & 4)) || bench.beat_after_reset) &&
+             (c = next_feed_channel()) >= 0) {
+    /* a feed beat follows its read in dm_trk by three cycles, and no read starts while feed_hold is high */
     bench.next_channel = (c + 1) % CHANNELS;
     if (bench.test == TEST_CN0) restart_trial(c);
     if (bench.channels[c].restart_at > 0 && bench.channels[c].dumps == bench.channels[c].restart_at) {
@@ -785,6 +951,7 @@ int tb_cycle(long long cycle) {
     bench.beat.pilot_q = bench.beat_sums[5];
     bench.beat.data_i = bench.beat_sums[10];
     sync_model_beat(&bench.model, &bench.beat, &bench.inputs);
+    plan_stop(c);
     bench.beat_valid = 1;
     bench.beat_after_reset = 0;
     bench.next_beat = bench.cycle + BEAT_GAP + (uint64_t)below(6);
@@ -794,6 +961,13 @@ int tb_cycle(long long cycle) {
     }
   }
 
+  if (bench.pulse_pending && bench.cycle >= bench.pulse_at && !bench.draining) fire_pulse();
+  /* channels stopped for good make no beats */
+  if (!bench.draining && bench.stops && all_done()) {
+    bench.draining = 1;
+    bench.drain_until = bench.cycle + DRAIN_CYCLES;
+  }
+
   bench.rec_ready = bench.draining ? 1 : chance(bench.rec_ready_percent);
   if (bench.stall && bench.cycle >= bench.stall_from && bench.cycle < bench.stall_to) bench.rec_ready = 0;
   bench.slew_ready = chance(bench.slew_ready_percent);
@@ -801,6 +975,11 @@ int tb_cycle(long long cycle) {
 }
 
 int tb_reset_request(void) { return bench.reset_hold > 0; }
+
+int tb_run(int *channel) {
+  *channel = bench.run_channel;
+  return bench.run_valid;
+}
 
 int tb_feed(int *channel, int *flags, svBitVecVal *sums, long long *first_index, int *length, int *epoch,
             int *slews) {

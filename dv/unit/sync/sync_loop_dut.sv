@@ -60,6 +60,7 @@ module sync_loop_dut #(
   wire [17:0] feed_length;
   wire [15:0] feed_second;
   wire [7:0] feed_jumps;
+  wire feed_hold;
   wire [ENGINES-1:0] trk_dump_overrun;
   wire [ENGINES-1:0] trk_evt_overrun;
 
@@ -128,7 +129,8 @@ module sync_loop_dut #(
       .feed_epoch       (feed_epoch),
       .feed_second      (feed_second),
       .feed_jumps       (feed_jumps),
-      .feed_slews       (feed_slews)
+      .feed_slews       (feed_slews),
+      .feed_hold        (feed_hold)
   );
 
   dm_sync #(
@@ -150,6 +152,9 @@ module sync_loop_dut #(
       .ch_sec_sel       (ch_sec_sel),
       .sec_code         (sec_code),
       .sync_cfg         (sync_cfg),
+      .run_valid        ({ENGINES{1'b0}}),
+      .run_channel      ({5 * ENGINES{1'b0}}),
+      .feed_hold        (feed_hold),
       .sync_done        (sync_done),
       .sync_polarity    (sync_polarity),
       .sync_step_valid  (sync_step_valid),

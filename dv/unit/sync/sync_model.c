@@ -22,6 +22,7 @@ static void push_record(sync_model_t *model, const uint64_t *words) {
   tail = (model->record_head + model->record_count) % SYNC_QUEUE_LIMIT;
   memcpy(model->records[tail].words, words, sizeof(model->records[tail].words));
   model->records[tail].starts = model->channels[(words[0] >> 24) & 0xff].starts;
+  model->records[tail].closed_by_run = 0;
   model->record_count++;
 }
 
@@ -66,6 +67,16 @@ static void load_slew(sync_model_t *model, int c, int d) {
 }
 
 void sync_model_reset(sync_model_t *model) { memset(model, 0, sizeof(*model)); }
+
+/* an accepted START or STOP closes the open record and leaves the rest of the channel as it is */
+void sync_model_run(sync_model_t *model, int c) {
+  sync_channel_model_t *ch = &model->channels[c];
+  if (ch->sym_count == 0) return;
+  push_symbols(model, c, ch->sym_count, ch->rec_index, ch->rec_number, ch->rec_epoch, ch->rec_pol, ch->syms);
+  model->records[(model->record_head + model->record_count - 1) % SYNC_QUEUE_LIMIT].closed_by_run = 1;
+  ch->sym_count = 0;
+  model->closes++;
+}
 
 void sync_model_slew_fire(sync_model_t *model) {
   if (!model->slew_valid) return;

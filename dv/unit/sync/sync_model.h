@@ -74,6 +74,7 @@ typedef struct {
 typedef struct {
   uint64_t words[SYNC_RECORD_WORDS];
   int starts;
+  int closed_by_run;
 } sync_record_t;
 
 typedef struct {
@@ -104,6 +105,7 @@ typedef struct {
   long gained;
   long lost;
   long candidates;
+  long closes;
 } sync_model_t;
 
 typedef struct {
@@ -115,6 +117,7 @@ typedef struct {
 
 void sync_model_reset(sync_model_t *model);
 void sync_model_beat(sync_model_t *model, const sync_beat_t *beat, const sync_inputs_t *inputs);
+void sync_model_run(sync_model_t *model, int channel);
 void sync_model_slew_fire(sync_model_t *model);
 uint16_t sync_model_status(const sync_model_t *model, int channel);
 

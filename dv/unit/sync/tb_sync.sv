@@ -23,10 +23,12 @@ module tb_sync;
     input int irq,
     input int rec_valid,
     input longint rec_data,
-    input int rec_last
+    input int rec_last,
+    input int hold
   );
   import "DPI-C" function int tb_cycle(input longint cycle);
   import "DPI-C" function int tb_reset_request();
+  import "DPI-C" function int tb_run(output int channel);
   import "DPI-C" function int tb_feed(
     output int channel,
     output int flags,
@@ -49,37 +51,40 @@ module tb_sync;
   import "DPI-C" function int tb_finish();
   import "DPI-C" function string tb_reason();
 
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
-  logic         feed_valid;
-  logic [  4:0] feed_channel;
-  logic [  7:0] feed_flags;
-  logic [383:0] feed_sums;
-  logic [ 63:0] feed_first_index;
-  logic [ 17:0] feed_length;
-  logic [  4:0] feed_epoch;
-  logic [ 15:0] feed_second;
-  logic [  7:0] feed_jumps;
-  logic [  7:0] feed_slews;
-  logic [511:0] trk_status;
-  logic [ 63:0] ch_sec_sel;
-  logic [ 99:0] sec_code;
-  logic [ 31:0] sync_cfg;
-  logic [ 31:0] sync_done;
-  logic [ 31:0] sync_polarity;
-  logic         sync_step_valid;
-  logic [  4:0] sync_step_channel;
-  logic         sync_step_dir;
-  logic         sync_slew_valid;
-  logic         sync_slew_ready;
-  logic [  4:0] sync_slew_channel;
-  logic [ 31:0] sync_slew_chips;
-  logic [511:0] sync_status;
-  logic         sync_irq;
-  logic         m_rec_valid;
-  logic         m_rec_ready;
-  logic [ 63:0] m_rec_data;
-  logic         m_rec_last;
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b0;
+  logic                 feed_valid;
+  logic [          4:0] feed_channel;
+  logic [          7:0] feed_flags;
+  logic [        383:0] feed_sums;
+  logic [         63:0] feed_first_index;
+  logic [         17:0] feed_length;
+  logic [          4:0] feed_epoch;
+  logic [         15:0] feed_second;
+  logic [          7:0] feed_jumps;
+  logic [          7:0] feed_slews;
+  logic [        511:0] trk_status;
+  logic [         63:0] ch_sec_sel;
+  logic [         99:0] sec_code;
+  logic [         31:0] sync_cfg;
+  logic [  ENGINES-1:0] run_valid;
+  logic [5*ENGINES-1:0] run_channel;
+  logic                 feed_hold;
+  logic [         31:0] sync_done;
+  logic [         31:0] sync_polarity;
+  logic                 sync_step_valid;
+  logic [          4:0] sync_step_channel;
+  logic                 sync_step_dir;
+  logic                 sync_slew_valid;
+  logic                 sync_slew_ready;
+  logic [          4:0] sync_slew_channel;
+  logic [         31:0] sync_slew_chips;
+  logic [        511:0] sync_status;
+  logic                 sync_irq;
+  logic                 m_rec_valid;
+  logic                 m_rec_ready;
+  logic [         63:0] m_rec_data;
+  logic                 m_rec_last;
 
   dm_sync #(
       .ENGINES(ENGINES)
@@ -100,6 +105,9 @@ module tb_sync;
       .ch_sec_sel       (ch_sec_sel),
       .sec_code         (sec_code),
       .sync_cfg         (sync_cfg),
+      .run_valid        (run_valid),
+      .run_channel      (run_channel),
+      .feed_hold        (feed_hold),
       .sync_done        (sync_done),
       .sync_polarity    (sync_polarity),
       .sync_step_valid  (sync_step_valid),
@@ -139,6 +147,8 @@ module tb_sync;
     ch_sec_sel = '0;
     sec_code = '0;
     sync_cfg = '0;
+    run_valid = '0;
+    run_channel = '0;
     sync_slew_ready = 1'b0;
     m_rec_ready = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "";
@@ -153,7 +163,7 @@ module tb_sync;
   always @(posedge clk) begin
     if (running) begin
       int result;
-      int channel, flags, length, epoch, slews, cfg, rec_ready, slew_ready;
+      int channel, flags, length, epoch, slews, cfg, rec_ready, slew_ready, run;
       bit [383:0] sums;
       bit [511:0] status_in;
       bit [99:0] code_in;
@@ -164,7 +174,7 @@ module tb_sync;
       tb_observe(int'(rst_n), sync_done, sync_polarity, int'(sync_step_valid),
                  int'(sync_step_channel), int'(sync_step_dir), int'(sync_slew_valid),
                  int'(sync_slew_channel), sync_slew_chips, sync_status, int'(sync_irq),
-                 int'(m_rec_valid && m_rec_ready), m_rec_data, int'(m_rec_last));
+                 int'(m_rec_valid && m_rec_ready), m_rec_data, int'(m_rec_last), int'(feed_hold));
 
       result = tb_cycle(cycle);
       if (result != 0 || cycle >= MAX_CYCLES) begin
@@ -190,6 +200,16 @@ module tb_sync;
         feed_slews <= slews[7:0];
       end else begin
         feed_valid <= 1'b0;
+      end
+
+      // engine run pulse, one channel at a time
+      if (tb_run(run) != 0) begin
+        for (int e = 0; e < ENGINES; e++) begin
+          run_valid[e] <= run / 8 == e;
+          run_channel[5*e+:5] <= run[4:0];
+        end
+      end else begin
+        run_valid <= '0;
       end
 
       tb_inputs(status_in, code_in, sel_in, cfg);

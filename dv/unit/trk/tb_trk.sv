@@ -170,7 +170,8 @@ module tb_trk;
       .feed_epoch       (feed_epoch),
       .feed_second      (feed_second),
       .feed_jumps       (feed_jumps),
-      .feed_slews       (feed_slews)
+      .feed_slews       (feed_slews),
+      .feed_hold        (1'b0)
   );
 
   always #1 clk = ~clk;
