@@ -99,7 +99,7 @@ always accepted. Every unit registers its outputs.
      - ``dump_valid`` and the dump fields with the run tag ``dump_run``, no
        ready
    * - run start
-     - engine to ``dm_trk``
+     - engine to ``dm_trk`` and ``dm_sync``
      - ``run_valid``, ``run_channel[4:0]``, ``run_tag[3:0]``, one pulse per
        accepted START or STOP
    * - update
@@ -115,7 +115,8 @@ always accepted. Every unit registers its outputs.
      - 64-bit beats, ``valid``, ``ready``, ``last``
    * - dump feed
      - ``dm_trk`` to ``dm_bj`` and ``dm_sync``
-     - ``feed_*``, no ready, below
+     - ``feed_*``, no ready, below, and ``feed_hold`` from ``dm_sync``, which
+       stops the reads of ``dm_trk``
    * - jump request, verification
      - ``dm_bj`` to ``dm_trk``
      - ``bj_valid``, ``bj_channel[4:0]``, ``bj_dir[1:0]``,
@@ -144,7 +145,9 @@ sequencer. Consecutive feed beats are at least 16 cycles apart. A dump that
 of a run that an accepted START or STOP has ended (its run tag is not the
 channel's) or one that comes before the new run's START dump (``trk.rst``),
 so the bump-jump and sync units never act on an old run. The feed is a register output and carries the dump as
-it arrived from the engine.
+it arrived from the engine. ``dm_sync`` holds the feed with ``feed_hold``
+after a START or STOP, so that a close beat of its own fits between two feed
+beats (``sync.rst``), and ``dm_trk`` starts no read while it is high.
 
 .. list-table::
    :header-rows: 1

@@ -174,7 +174,8 @@ Environment rules of the wrappers:
   flag) until granted; addresses are free, as the grants do not depend on
   them.
 * ``trk_slots``: the engine dumps at most every other cycle; the sequencer
-  is busy for 1 to 24 cycles after each dispatch.
+  is busy for 1 to 24 cycles after each dispatch. ``feed_hold`` is free, and
+  the idle bound counts only cycles in which it is low.
 
 Results
 -------

@@ -413,7 +413,9 @@ index in the sync events, as ``bj.rst`` and ``sync.rst`` state.
 Symbol record (ring 3, one unit, type 5): E1-B soft symbols of one channel,
 one per code epoch of the data prompt, with the sample index of the first
 symbol's code epoch in word 1. ``sync.rst`` gives the fields. Symbols of a
-channel are numbered, and every symbol is in exactly one record.
+channel are numbered, and every symbol is in exactly one record. An accepted
+START or STOP closes the channel's open record, so the last symbols of a
+channel that is stopped reach the ring without a new START.
 
 Record rings
 ------------

@@ -252,10 +252,13 @@ channel into an open record:
 An accepted START or STOP also closes the record. The engine's run pulse
 (``run_valid`` with ``run_channel``) marks the channel, and once every beat of
 a dump that ``dm_trk`` took before the pulse has been handled, the channel's
-open record, if it holds symbols, is closed and queued. This happens no later
-than ``CLOSE_LEAD`` (64) cycles after the pulse. No beat of the old run comes
-after that, because every dump of the old run taken after the pulse is stale
-(``trk.rst``), so the symbols of a channel stopped for good are delivered
+open record, if it holds symbols, is closed and queued by a close beat
+(below). The record is queued no later than 30 + 16 *m* cycles after the
+pulse, where *m* is the number of close beats of other channels served before
+it. That is within ``CLOSE_LEAD`` (64) cycles while at most two other closes
+wait, and within 526 cycles when all 32 channels are marked at once. No beat
+of the old run comes after that, because every dump of the old run taken
+after the pulse is stale (``trk.rst``), so the symbols of a channel stopped for good are delivered
 without a new START. The close leaves STATE, the history, ``sync_done[c]`` and
 ``sync_polarity[c]`` as they are; the START beat of a new run clears them as
 above. A pulse of a channel that has no open record does nothing, and reset
@@ -263,6 +266,35 @@ clears the marks.
 
 Every symbol of a channel is therefore in exactly one record, and the numbers
 in consecutive records of a channel are consecutive unless a record was lost.
+
+Close beats
+~~~~~~~~~~~
+
+Each channel has a close mark and an open bit outside the state RAM, both
+cleared by reset. The open bit is updated at the end of every beat of the
+channel, to 1 when the open record then holds symbols. A run pulse sets the
+mark of its channel. A START or GPS beat clears the mark of its channel at the
+end of the beat, and in a cycle with no beat in the pipeline every mark whose
+open bit is 0 is cleared.
+
+``feed_hold`` is high from the cycle after a mark is set for as long as any
+mark is set, and ``dm_trk`` starts no read of a dump while it is high
+(``trk.rst``). A feed beat follows
+its read by three cycles, so once ``feed_hold`` has been high for three
+cycles and the last beat started at least 16 cycles before, the lowest channel
+with a mark and an open record gets a close beat. The channel is chosen one
+cycle ahead from a registered priority encoder. The close beat clears the
+mark and runs the pipeline of a feed beat with no flags. It reads the
+channel's state, queues the open record in the slot of the record closed
+before the symbol, with the LOST and LOSS handling of any record, and writes
+the state back with a symbol count of 0. It changes no status word, no
+``sync_done`` or ``sync_polarity`` bit and no request, and does not pulse
+``sync_irq``. ``feed_hold`` stays high until 12 cycles after the close beat,
+so the next feed beat comes at least 16 cycles after it.
+
+A pulse in cycle *P* lets ``dm_trk`` read until cycle *P* + 1, so the last
+feed beat comes by *P* + 4, the close beat starts by *P* + 20 and queues its
+record in cycle *P* + 30. Each close beat served first adds 16 cycles.
 
 Queue and records
 -----------------
@@ -418,41 +450,44 @@ Ports
 ENGINES is 4 or 1, and NCH = 8 x ENGINES. Outputs of channels NCH and up are
 0.
 
-===================== ===== ====== ============================================
-Port                  Dir   Width  Description
-===================== ===== ====== ============================================
-clk                   in    1      core clock
-rst_n                 in    1      synchronous reset, active low
-feed_valid            in    1      one dump on the feed
-feed_channel          in    5      global channel
-feed_flags            in    8      engine dump flags
-feed_sums             in    384    VE, E, P, L, VL, data P, each I then Q
-feed_first_index      in    64     first sample index
-feed_length           in    18     samples
-feed_epoch            in    5      code count at the first sample
-feed_second           in    16     secondary count at the first sample
-feed_jumps            in    8      jump count
-feed_slews            in    8      slew count
-trk_status            in    512    loop status words
-ch_sec_sel            in    64     SEC_SELECT per channel
-sec_code              in    100    SEC_CODE0 to SEC_CODE3
-sync_cfg              in    32     SYNC_CFG
-sync_done             out   32     channel synced
-sync_polarity         out   32     pilot polarity per channel
-sync_step_valid       out   1      carrier step request
-sync_step_channel     out   5      channel
-sync_step_dir         out   1      0 +125 Hz, 1 -125 Hz
-sync_slew_valid       out   1      whole-period slew request
+===================== ===== =========== ============================================
+Port                  Dir   Width       Description
+===================== ===== =========== ============================================
+clk                   in    1           core clock
+rst_n                 in    1           synchronous reset, active low
+feed_valid            in    1           one dump on the feed
+feed_channel          in    5           global channel
+feed_flags            in    8           engine dump flags
+feed_sums             in    384         VE, E, P, L, VL, data P, each I then Q
+feed_first_index      in    64          first sample index
+feed_length           in    18          samples
+feed_epoch            in    5           code count at the first sample
+feed_second           in    16          secondary count at the first sample
+feed_jumps            in    8           jump count
+feed_slews            in    8           slew count
+trk_status            in    512         loop status words
+ch_sec_sel            in    64          SEC_SELECT per channel
+sec_code              in    100         SEC_CODE0 to SEC_CODE3
+sync_cfg              in    32          SYNC_CFG
+run_valid             in    ENGINES     START or STOP accepted (pulse)
+run_channel           in    5 x ENGINES its global channel
+feed_hold             out   1           ``dm_trk`` starts no read while high
+sync_done             out   32          channel synced
+sync_polarity         out   32          pilot polarity per channel
+sync_step_valid       out   1           carrier step request
+sync_step_channel     out   5           channel
+sync_step_dir         out   1           0 +125 Hz, 1 -125 Hz
+sync_slew_valid       out   1           whole-period slew request
 sync_slew_ready       in    1
-sync_slew_channel     out   5      channel
-sync_slew_chips       out   32     signed chips, a multiple of 4,092
-sync_status           out   512    status words
-sync_irq              out   1      sync gained or lost, or carrier stepped
-m_rec_valid           out   1      record beat
+sync_slew_channel     out   5           channel
+sync_slew_chips       out   32          signed chips, a multiple of 4,092
+sync_status           out   512         status words
+sync_irq              out   1           sync gained or lost, or carrier stepped
+m_rec_valid           out   1           record beat
 m_rec_ready           in    1
 m_rec_data            out   64
 m_rec_last            out   1
-===================== ===== ====== ============================================
+===================== ===== =========== ============================================
 
 ``feed_length``, ``feed_second`` and ``feed_jumps`` are not used.
 
@@ -517,7 +552,9 @@ offset. A C reference model written from this document takes every beat with
 the inputs of its cycle, and the testbench compares every record, carrier
 step, slew request, ``sync_done``, ``sync_polarity``, status word and
 ``sync_irq`` count with it. Every test has a feed beat in the first cycle
-after reset. The closed-loop testbench runs dm_trk and dm_sync (one engine)
+after reset. The feed follows ``feed_hold`` as ``dm_trk`` does, with no beat
+in the three cycles after a cycle in which it is high, and the model closes
+the open record of a channel when the testbench sends its run pulse. The closed-loop testbench runs dm_trk and dm_sync (one engine)
 on a dump model that applies the loop's rates and the sync slews, and runs
 the same reference model on the feed that dm_trk produces.
 
@@ -574,6 +611,27 @@ the same reference model on the feed that dm_trk produces.
        left out, LOSS on the next symbol record of a channel after a drop,
        symbol numbers continuous except there, LOST status exactly on the
        channels that lost records
+   * - ``sync_stop``
+     - run pulses on 32 channels at 45 dB-Hz, on synced channels whose open
+       record holds 1, 15 or 2 to 14 symbols and on synced channels with no
+       open record, up to 12 cycles after the channel's last beat so that the
+       beat is often still in the pipeline, half the channels started again
+       and stopped a second time, feed beats held off by ``feed_hold``
+     - every record closed by a pulse as the model predicts, with the symbols
+       of the beats before the pulse, nothing for a pulse with no open record,
+       the first beat of the record on ``m_rec`` within ``CLOSE_LEAD`` + 16
+       cycles of the pulse plus 16 for each record ahead of it, no feed beat
+       within three cycles of ``feed_hold``
+   * - ``sync_stop_full``
+     - as ``sync_stop`` on the even channels, with the pulses during a
+       150,000-cycle stall of ``m_rec_ready`` while the odd channels run on
+     - records closed by a pulse dropped at the full queue, LOST status on
+       exactly the channels that lost records, LOSS on the next symbol record
+       of a restarted channel
+   * - ``sync_stop_reset``
+     - as ``sync_stop``, with a reset 2 to 25 cycles after half the pulses
+     - the model resets with the design, no record from a mark set before the
+       reset, resync after every reset
    * - ``sync_loop_plus``, ``sync_loop_minus``
      - dm_trk and dm_sync closed loop, 8 channels at 45 dB-Hz, handoff error
        +70 Hz and -70 Hz
@@ -595,6 +653,9 @@ Results of ``make test``:
      - 7,572 symbols, no sign error (seed 5)
    * - ``sync_stall``
      - 386 records dropped and flagged, 350 received (seed 10)
+   * - ``sync_stop``
+     - 36 records closed by a pulse, the latest on ``m_rec`` 36 cycles after
+       its pulse (seeds 21, 22)
    * - ``sync_loop_plus``
      - half-rate pattern confirmed by dump 203, sync by dump 296 (4 seeds)
    * - ``sync_loop_minus``

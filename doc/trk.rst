@@ -118,6 +118,12 @@ least 16 cycles apart. A read that would come sooner waits, with the pointer
 held, which only delays back-to-back partial dumps because every full run
 takes longer than that.
 
+While ``feed_hold`` is high no read starts and the pointer is held. ``dm_sync`` raises it after a START or
+STOP to run a close beat of its own between feed beats (``sync.rst``). It is
+high for at most 31 cycles after a pulse, and 16 more for each further close
+beat that waits, and the bound of 32 cycles above counts only cycles in which
+it is low.
+
 The dump feed (``feed_*``) is a register output that carries each entry that
 is read, full or partial, for one cycle, in the cycle after the entry reaches
 the sequencer, unless the dump is stale (see "Channel restarts"). The fields
@@ -911,6 +917,7 @@ feed_epoch              out   5              code count in the secondary period
 feed_second             out   16             secondary-period count
 feed_jumps              out   8              jump count
 feed_slews              out   8              slew count
+feed_hold               in    1              no read while high, from ``dm_sync``
 ======================= ===== ============== ==================================
 
 ``sec_codes`` and ``ch_sec_sel`` come from dm_regs (its ``sec_code`` and
