@@ -616,9 +616,12 @@ the same reference model on the feed that dm_trk produces.
        record holds 1, 15 or 2 to 14 symbols and on synced channels with no
        open record, up to 12 cycles after the channel's last beat so that the
        beat is often still in the pipeline, half the channels started again
-       and stopped a second time, feed beats held off by ``feed_hold``
+       and stopped a second time, four channels given a START dump first and
+       the pulse up to 12 cycles after it, feed beats held off by
+       ``feed_hold``
      - every record closed by a pulse as the model predicts, with the symbols
-       of the beats before the pulse, nothing for a pulse with no open record,
+       of the beats before the pulse, nothing for a pulse with no open record
+       or after a START beat that closed the record,
        the first beat of the record on ``m_rec`` within ``CLOSE_LEAD`` + 16
        cycles of the pulse plus 16 for each record ahead of it, no feed beat
        within three cycles of ``feed_hold``
@@ -654,7 +657,7 @@ Results of ``make test``:
    * - ``sync_stall``
      - 386 records dropped and flagged, 350 received (seed 10)
    * - ``sync_stop``
-     - 36 records closed by a pulse, the latest on ``m_rec`` 36 cycles after
+     - 32 records closed by a pulse, the latest on ``m_rec`` 36 cycles after
        its pulse (seeds 21, 22)
    * - ``sync_loop_plus``
      - half-rate pattern confirmed by dump 203, sync by dump 296 (4 seeds)

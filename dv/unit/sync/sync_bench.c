@@ -89,6 +89,7 @@ typedef struct {
 
   int stop_count;
   int stop_again;
+  int start_then_stop;
   int stops;
   uint64_t resume_at;
   uint64_t pulse_cycle;
@@ -155,6 +156,7 @@ static struct {
   long close_counts[SYNC_SYMBOLS + 1];
   long stops_empty;
   long stops_in_flight;
+  long stops_after_start;
   long close_latency_max;
 } bench;
 
@@ -591,7 +593,8 @@ static void plan_stop(int c) {
   const sync_channel_model_t *state = &bench.model.channels[c];
   int window;
   if (bench.test != TEST_STOP && bench.test != TEST_STOP_FULL && bench.test != TEST_STOP_RESET) return;
-  if (ch->stop_count < 0 || ch->stops > ch->stop_again || bench.pulse_pending || !ch->started) return;
+  if (ch->stop_count < 0 || ch->start_then_stop || ch->stops > ch->stop_again || bench.pulse_pending || !ch->started)
+    return;
   if (bench.last_pulse && bench.cycle < bench.last_pulse + CLOSE_LEAD) return;
   if (ch->dumps < STOP_MIN_DUMPS * (ch->stops + 1)) return;
   window = bench.test != TEST_STOP_FULL ||
@@ -600,6 +603,24 @@ static void plan_stop(int c) {
   if (ch->stop_count == 0 ? state->sym_count != 0 || state->state != SYNC_SYNCED
                           : state->state != SYNC_SYNCED || state->sym_count != ch->stop_count)
     return;
+  /* some channels get a START dump first, which closes the record while the pulse finds none */
+  if (bench.test == TEST_STOP && c % 8 == 3 && ch->stop_count > 0 && !ch->start_then_stop) {
+    ch->start_then_stop = 1;
+    ch->started = 0;
+    return;
+  }
+  bench.pulse_pending = 1;
+  bench.pulse_channel = c;
+  bench.pulse_beat = bench.cycle;
+  bench.pulse_at = bench.cycle + (uint64_t)below(STOP_DELAY_MAX);
+}
+
+/* the pulse of a START or STOP accepted just after the START dump of the channel was taken */
+static void stop_after_start(int c) {
+  channel_t *ch = &bench.channels[c];
+  if (ch->start_then_stop != 1 || !(bench.beat.flags & SYNC_FLAG_START) || bench.pulse_pending) return;
+  ch->start_then_stop = 2;
+  bench.stops_after_start++;
   bench.pulse_pending = 1;
   bench.pulse_channel = c;
   bench.pulse_beat = bench.cycle;
@@ -742,16 +763,17 @@ static void summary(void) {
     case TEST_STOP:
     case TEST_STOP_FULL:
     case TEST_STOP_RESET:
-      printf("%s: %d pulses, %ld without an open record, %ld within %d cycles of a beat of the channel, %ld records "
+      printf("%s: %d pulses (%ld just after a START dump), %ld without an open record, %ld within %d cycles of a beat of the channel, %ld records "
              "closed by a pulse received (%ld of 1 symbol, %ld of 15), %ld dropped, %d resets, latest close %ld "
              "cycles\n",
              bench.test == TEST_STOP ? "sync_stop" : bench.test == TEST_STOP_FULL ? "sync_stop_full" : "sync_stop_reset",
-             bench.stops, bench.stops_empty, bench.stops_in_flight, 10, bench.closes_seen, bench.close_counts[1],
+             bench.stops, bench.stops_after_start, bench.stops_empty, bench.stops_in_flight, 10, bench.closes_seen, bench.close_counts[1],
              bench.close_counts[15], bench.closes_dropped, bench.reset_cycles, bench.close_latency_max);
       if (bench.stops < CHANNELS / 2) fail("only %d run pulses", bench.stops);
       if (bench.stops_empty == 0) fail("no pulse found the open record empty");
       if (bench.test == TEST_STOP && (bench.close_counts[1] == 0 || bench.close_counts[15] == 0))
         fail("no record of 1 or of 15 symbols was closed by a pulse");
+      if (bench.test == TEST_STOP && bench.stops_after_start == 0) fail("no pulse came just after a START dump");
       if (bench.test == TEST_STOP && bench.closes_seen != bench.model.closes)
         fail("%ld records closed by a pulse, model %ld", bench.closes_seen, bench.model.closes);
       if (bench.test == TEST_STOP_FULL) {
@@ -951,6 +973,7 @@ int tb_cycle(long long cycle) {
     bench.beat.pilot_q = bench.beat_sums[5];
     bench.beat.data_i = bench.beat_sums[10];
     sync_model_beat(&bench.model, &bench.beat, &bench.inputs);
+    stop_after_start(c);
     plan_stop(c);
     bench.beat_valid = 1;
     bench.beat_after_reset = 0;
