@@ -43,6 +43,8 @@ module dm_sync #(
   localparam CH_ADDR_W = (ENGINES == 1) ? 3 : 5;
   localparam CHIPS = 25;
   localparam STAGES = 15;
+  localparam FEED_LEAD = 3;
+  localparam HOLD_STAGES = STAGES - FEED_LEAD - 1;
   localparam PHASE_LOCK_BIT = 11;
   localparam DEFAULT_LOSS = 5'd8;
 
@@ -508,19 +510,20 @@ module dm_sync #(
   // been seen for three cycles and the last beat is 16 cycles old, and the
   // hold stays up until a read can no longer land within 16 cycles of it.
   reg hold_reg;
-  reg [1:0] hold_seen_reg;
-  wire close_pending = close_reg && stage_reg[10:0] != 11'd0;
+  reg [FEED_LEAD-2:0] hold_seen_reg;
+  wire close_in_flight = close_reg && stage_reg[HOLD_STAGES-1:0] != {HOLD_STAGES{1'b0}};
   wire pick_live = pick_valid_reg && mark_live[pick_channel_reg[CH_ADDR_W-1:0]];
-  wire close_ready = hold_reg && hold_seen_reg == 2'b11 && stage_reg[13:0] == 14'd0 && !beat_valid;
+  wire close_ready = hold_reg && hold_seen_reg == {FEED_LEAD - 1{1'b1}} &&
+      stage_reg[STAGES-2:0] == {STAGES - 1{1'b0}} && !beat_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_reg      <= 1'b0;
-      hold_seen_reg <= 2'b00;
+      hold_seen_reg <= {FEED_LEAD - 1{1'b0}};
       close_go_reg  <= 1'b0;
     end else begin
-      hold_reg      <= mark_reg != {NCH{1'b0}} || close_go_reg || close_pending;
-      hold_seen_reg <= {hold_seen_reg[0], hold_reg};
+      hold_reg      <= mark_reg != {NCH{1'b0}} || close_go_reg || close_in_flight;
+      hold_seen_reg <= {hold_seen_reg[FEED_LEAD-3:0], hold_reg};
       close_go_reg  <= close_ready && pick_live;
     end
   end
