@@ -635,6 +635,11 @@ the same reference model on the feed that dm_trk produces.
      - as ``sync_stop``, with a reset 2 to 25 cycles after half the pulses
      - the model resets with the design, no record from a mark set before the
        reset, resync after every reset
+   * - ``sync_stop_burst``
+     - run pulses on the 16 even channels in 16 consecutive cycles, in
+       channel order, once all 32 channels are synced
+     - every record closed by the burst as the model predicts, each within
+       the limit of ``sync_stop``, the odd channels still synced at the end
    * - ``sync_loop_plus``, ``sync_loop_minus``
      - dm_trk and dm_sync closed loop, 8 channels at 45 dB-Hz, handoff error
        +70 Hz and -70 Hz
@@ -659,6 +664,9 @@ Results of ``make test``:
    * - ``sync_stop``
      - 32 records closed by a pulse, the latest on ``m_rec`` 36 cycles after
        its pulse (seeds 21, 22)
+   * - ``sync_stop_burst``
+     - 14 records closed by the burst, the latest on ``m_rec`` 229 cycles
+       after its pulse (seeds 26, 27)
    * - ``sync_loop_plus``
      - half-rate pattern confirmed by dump 203, sync by dump 296 (4 seeds)
    * - ``sync_loop_minus``

@@ -211,7 +211,7 @@ count there.
      - *sync_coh* and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus* (unit)
      - ``dm_sync_checker.c_sync_done``, ``dm_sync_checker.c_carrier_step``, ``dm_sync_checker.c_slew_held``, ``dm_sync_checker.c_record_stall``, ``dm_regs_checker.c_sync_slew``, ``dm_regs_checker.c_sync_slew_void``
    * - The open symbol record closed by an accepted START or STOP, and the feed hold of ``dm_trk`` (``a_close_gap``, ``a_close_wait``, ``a_feed_hold``)
-     - ``sync_stop``, ``sync_stop_full``, ``sync_stop_reset`` (unit)
+     - ``sync_stop``, ``sync_stop_full``, ``sync_stop_reset``, ``sync_stop_burst`` (unit)
      -
    * - Acquisition: resampler, snapshot, FFT search and refused commands
      - ``acq_irq``, *acq_e1*, *chan_acq_gps* and ``acq_refuse``, ``acq_map``, *acq_layout*, *acq_cycles*, *acq_spectrum* (unit)

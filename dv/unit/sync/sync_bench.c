@@ -25,9 +25,11 @@
 #define STOP_MIN_DUMPS 80
 #define STOP_DELAY_MAX 13
 #define RESUME_MIN_CYCLES 2000
+#define BURST_CHANNELS 16
+#define BURST_DUMPS 120
 
 enum { TEST_PHASES = 1, TEST_CN0, TEST_NOISE, TEST_SYMBOLS, TEST_HALF, TEST_RESET, TEST_STALL, TEST_JUMP_SLEW,
-       TEST_RESTART_LOSS, TEST_STOP, TEST_STOP_FULL, TEST_STOP_RESET };
+       TEST_RESTART_LOSS, TEST_STOP, TEST_STOP_FULL, TEST_STOP_RESET, TEST_STOP_BURST };
 
 typedef struct {
   uint64_t state;
@@ -157,6 +159,9 @@ static struct {
   long stops_empty;
   long stops_in_flight;
   long stops_after_start;
+  int burst_active;
+  int burst_channel;
+  int burst_done;
   long close_latency_max;
 } bench;
 
@@ -536,6 +541,11 @@ static void setup(void) {
       bench.stall_to = bench.stall_from + 150000;
       for (int c = 0; c < CHANNELS; c += 2) bench.channels[c].restart_at = 366 + below(6);
       break;
+    case TEST_STOP_BURST:
+      /* the even channels are stopped one a cycle, in channel order, once every channel is synced */
+      bench.dumps_per_channel = 200;
+      for (int c = 0; c < CHANNELS; c++) bench.channels[c].stop_count = -1;
+      break;
     case TEST_STOP:
     case TEST_STOP_FULL:
     case TEST_STOP_RESET:
@@ -567,14 +577,16 @@ static void setup(void) {
 }
 
 static int all_done(void) {
-  int stop_test = bench.test == TEST_STOP || bench.test == TEST_STOP_FULL || bench.test == TEST_STOP_RESET;
+  int stop_test = bench.test == TEST_STOP || bench.test == TEST_STOP_FULL || bench.test == TEST_STOP_RESET ||
+                  bench.test == TEST_STOP_BURST;
   for (int c = 0; c < CHANNELS; c++) {
     if (bench.channels[c].active && bench.channels[c].dumps < bench.dumps_per_channel) return 0;
     /* a channel started again, or reset, runs on until it has synced again */
     if (stop_test && bench.channels[c].active && !((bench.done_seen >> c) & 1)) return 0;
   }
   if (bench.stall && bench.cycle < bench.stall_to) return 0;
-  return !bench.pulse_pending;
+  if (bench.test == TEST_STOP_BURST && !bench.burst_done) return 0;
+  return !bench.pulse_pending && !bench.burst_active;
 }
 
 /* next channel in turn that is running, or -1 */
@@ -592,6 +604,15 @@ static void plan_stop(int c) {
   channel_t *ch = &bench.channels[c];
   const sync_channel_model_t *state = &bench.model.channels[c];
   int window;
+  if (bench.test == TEST_STOP_BURST && !bench.burst_done && ch->dumps >= BURST_DUMPS) {
+    int synced = 1;
+    for (int k = 0; k < CHANNELS; k++) synced &= bench.model.channels[k].state == SYNC_SYNCED;
+    if (synced) {
+      bench.burst_done = 1;
+      bench.burst_active = 1;
+      bench.burst_channel = 0;
+    }
+  }
   if (bench.test != TEST_STOP && bench.test != TEST_STOP_FULL && bench.test != TEST_STOP_RESET) return;
   if (ch->stop_count < 0 || ch->start_then_stop || ch->stops > ch->stop_again || bench.pulse_pending || !ch->started)
     return;
@@ -627,8 +648,7 @@ static void stop_after_start(int c) {
   bench.pulse_at = bench.cycle + (uint64_t)below(STOP_DELAY_MAX);
 }
 
-static void fire_pulse(void) {
-  int c = bench.pulse_channel;
+static void fire_pulse(int c) {
   channel_t *ch = &bench.channels[c];
   int ahead = bench.model.record_count;
   long closes = bench.model.closes;
@@ -760,6 +780,15 @@ static void summary(void) {
       if (bench.model.gained != CHANNELS) fail("the model gained sync %ld times", bench.model.gained);
       break;
     }
+    case TEST_STOP_BURST:
+      printf("sync_stop_burst: %d pulses in %d cycles, %ld records closed by them received, the latest %ld cycles "
+             "after its pulse\n", bench.stops, BURST_CHANNELS, bench.closes_seen, bench.close_latency_max);
+      if (bench.stops != BURST_CHANNELS) fail("%d pulses in the burst", bench.stops);
+      if (bench.closes_seen != bench.model.closes || bench.closes_seen < BURST_CHANNELS / 2)
+        fail("%ld records closed by the burst, model %ld", bench.closes_seen, bench.model.closes);
+      for (int c = 0; c < CHANNELS; c++)
+        if (bench.channels[c].active && !((bench.done_seen >> c) & 1)) fail("channel %d not synced at the end", c);
+      break;
     case TEST_STOP:
     case TEST_STOP_FULL:
     case TEST_STOP_RESET:
@@ -837,6 +866,7 @@ int tb_init(const char *test, int seed) {
   else if (!strcmp(test, "sync_stop")) bench.test = TEST_STOP;
   else if (!strcmp(test, "sync_stop_full")) bench.test = TEST_STOP_FULL;
   else if (!strcmp(test, "sync_stop_reset")) bench.test = TEST_STOP_RESET;
+  else if (!strcmp(test, "sync_stop_burst")) bench.test = TEST_STOP_BURST;
   else return 1;
   bench.rng.state = (uint64_t)seed * 0x9e3779b97f4a7c15ull + 0x632be59bd9b4e019ull;
   sync_model_reset(&bench.model);
@@ -984,7 +1014,12 @@ int tb_cycle(long long cycle) {
     }
   }
 
-  if (bench.pulse_pending && bench.cycle >= bench.pulse_at && !bench.draining) fire_pulse();
+  if (bench.pulse_pending && bench.cycle >= bench.pulse_at && !bench.draining) fire_pulse(bench.pulse_channel);
+  if (bench.burst_active) {
+    fire_pulse(bench.burst_channel);
+    bench.burst_channel += 2;
+    bench.burst_active = bench.burst_channel < 2 * BURST_CHANNELS;
+  }
   /* channels stopped for good make no beats */
   if (!bench.draining && bench.stops && all_done()) {
     bench.draining = 1;
