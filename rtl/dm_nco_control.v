@@ -311,7 +311,12 @@ module dm_nco_control #(
   assign start_go = waiting && !stop_cancel && reached(n1_cmp_first);
   assign live = boundary && !stop_run;
 
+  // A STOP that ends the run before a pending START takes effect keeps the MODE and SLEW
+  // written after that START for its run, so it clears only the older ones.
   wire held = n1_start_pend;
+  wire clear_every = stop_cancel || (stop_run && !held);
+  wire clear_older = start_effect || (stop_run && held);
+
   wire mode_usable = n1_mode_pend && (held ? (n1_mode_old && !start_effect) : 1'b1);
   assign slew_usable = n1_slew_pend && (held ? (n1_slew_old && !start_effect) : 1'b1);
   wire mode_due = reached(n1_cmp_mode) && !n1_fresh_mode;
@@ -336,8 +341,8 @@ module dm_nco_control #(
   // pending clears
   assign clear_start = start_effect || stop_cancel;
   assign clear_stop = stop_run || stop_idle || (start_effect && n1_stop_old);
-  assign clear_mode = mode_go || clear_all || (start_effect && n1_mode_old);
-  assign clear_slew = slew_go || clear_all || (start_effect && n1_slew_old);
+  assign clear_mode = mode_go || clear_every || (clear_older && n1_mode_old);
+  assign clear_slew = slew_go || clear_every || (clear_older && n1_slew_old);
   assign clear_upd = upd_go || clear_all || start_effect;
   assign jump_next = (jump_go || clear_all || start_effect) ? `DM_JUMP_NONE :
       (upd_go && (upd_jump_now != `DM_JUMP_NONE)) ? upd_jump_now : jump_pending;

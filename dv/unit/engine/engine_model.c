@@ -356,7 +356,16 @@ void model_sample(int64_t n, int sample_i, int sample_q, int latch) {
         emit_dump(s, c, cap_only);
         c->running = 0;
         c->stop_pend = 0;
-        clear_for_stop(c);
+        if (c->start_pend) {
+          /* the run ends before a pending START takes effect: a MODE or SLEW written after
+           * that START stays pending for its run */
+          if (c->mode_old) c->mode_pend = 0;
+          if (c->slew_old) c->slew_pend = 0;
+          c->upd_pend = 0;
+          c->jump_pend = 0;
+        } else {
+          clear_for_stop(c);
+        }
         if (latch) {
           struct latch_record *r = &latches[latch_tail++ % QUEUE];
           memset(r, 0, sizeof *r);
@@ -534,6 +543,13 @@ int model_run(int *channel, int *tag) {
 }
 
 int model_late_count(int channel) { return ch[channel & 7].late_count; }
+
+/* the status bits of a channel: MODE pending, SLEW pending, START pending or waiting, running */
+int model_status(int channel) {
+  const struct channel *c = &ch[channel & 7];
+  return (c->mode_pend << 3) | (c->slew_pend << 2) | ((c->start_pend || c->waiting) << 1) |
+         c->running;
+}
 
 /* Stimulus aid, read after model_sample(n): the next boundary of a running channel
  * (a crossing at the rate in force, or the length cap) or the start sample of a
