@@ -64,6 +64,7 @@ module tb_engine;
     output longint index
   );
   import "DPI-C" function int model_late_count(input int channel);
+  import "DPI-C" function int model_status(input int channel);
   import "DPI-C" function int model_next_boundary(
     input int channel,
     input longint index,
@@ -965,6 +966,170 @@ module tb_engine;
     end
   endtask
 
+  // Late STOP: a STOP written before a START ends the run at a boundary in the four samples
+  // from the START's write, before the START takes effect. The commands are placed around the
+  // model's next boundary of the channel. A MODE or SLEW written after the START must apply in
+  // the START's run, and the one written before it never.
+  localparam LATE_NEW_MODE = 0;
+  localparam LATE_NEW_SLEW = 1;
+  localparam LATE_NEW_SLOT = 2;
+  int late_variant[8];
+  int late_offset[8];
+  int late_round[8];
+  logic late_held[8];
+  logic late_busy[8];
+  logic late_stopped[8];
+  longint late_boundary[8];
+  int late_done[3];
+  int late_offset_done[4];
+  int late_held_done[3];
+  bit late_used[longint];
+  int expected_status[8];
+  logic status_ready;
+
+  function automatic longint late_mode(int slot_number);
+    return mode_word(
+        $urandom_range(
+            0, 3
+        ),
+        $urandom_range(
+            0, 3
+        ),
+        slot_number,
+        slot_number,
+        $urandom_range(
+            0, 16'h8000
+        ),
+        $urandom_range(
+            0, 16'h8000)
+    );
+  endfunction
+
+  function automatic longint late_slew();
+    int whole = $urandom_range(1, 3);
+    if ($urandom_range(0, 1) == 0) whole = -whole;
+    if ($urandom_range(0, 1) == 0) return longint'(whole) * 1023 <<< 32;
+    return {32'(whole), $urandom};
+  endfunction
+
+  task automatic late_plan(input longint index, input int op, input int s,
+                           input longint start_index, input longint slew, input longint mode);
+    planned_t p;
+    p.index = index;
+    p.op = op;
+    p.channel = s;
+    p.start_index = start_index;
+    p.second = $urandom_range(0, 65535);
+    p.epoch = 19;
+    p.chip = 1022 - $urandom_range(0, 2);
+    p.frac = $urandom;
+    p.code_rate = int'(RATE_MAX) - $urandom_range(0, 4095);
+    p.slew = slew;
+    p.mode = mode;
+    planned.push_back(p);
+    late_used[index] = 1'b1;
+  endtask
+
+  task automatic late_stop_stimulus(input longint n);
+    longint rel = n - first_index;
+    if (rel >= 10 && rel < 18) begin
+      int s = int'(rel - 10);
+      command(1, s, start_at + 13 * s, $urandom_range(0, 65535), 19, 1022 - $urandom_range(0, 2),
+              $urandom, $urandom, int'(RATE_MAX) - $urandom_range(0, 4095),
+              $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0, late_mode(100 + s));
+      return;
+    end
+    for (int s = 0; s < 8; s++) begin
+      longint boundary;
+      longint stop_at;
+      longint start_write;
+      longint older_at;
+      longint newer_at;
+      int full;
+      int variant;
+      int offset;
+      int after;
+      if (late_busy[s] || model_next_boundary(s, n - 1, boundary, full) != 1) continue;
+      if (boundary < n + 24) continue;
+
+      // The newer command is pending at the STOP's boundary when it is written before that
+      // sample, which needs the boundary two or three samples after the START's write.
+      offset = (s + late_round[s]) % 4;
+      variant = (s + late_round[s]) % 3;
+      after = 1 + (s + 2 * late_round[s]) % (offset < 2 ? 3 : offset);
+      start_write = boundary - offset;
+      stop_at = boundary - 4 - $urandom_range(0, 2);
+      older_at = stop_at - 2 - $urandom_range(0, 8);
+      newer_at = start_write + after;
+
+      // one planned command per sample, so that every command keeps its planned index
+      if (late_used.exists(older_at) || late_used.exists(stop_at) ||
+          late_used.exists(start_write) || late_used.exists(newer_at))
+        continue;
+
+      if (variant == LATE_NEW_SLEW) late_plan(older_at, 4, s, 0, 0, late_mode(100 + s));
+      else late_plan(older_at, 3, s, 0, late_slew(), 0);
+      late_plan(stop_at, 2, s, 0, 0, 0);
+      late_plan(start_write, 1, s, start_write + START_LEAD + $urandom_range(0, 100), 0, late_mode(
+                100 + s));
+      case (variant)
+        LATE_NEW_MODE: late_plan(newer_at, 4, s, 0, 0, late_mode(100 + s));
+        LATE_NEW_SLEW: late_plan(newer_at, 3, s, 0, late_slew(), 0);
+        default: late_plan(newer_at, 4, s, 0, 0, late_mode(110 + s));
+      endcase
+      late_busy[s] = 1'b1;
+      late_stopped[s] = 1'b0;
+      late_variant[s] = variant;
+      late_offset[s] = offset;
+      late_held[s] = after < offset;
+      late_boundary[s] = boundary;
+      late_round[s]++;
+    end
+  endtask
+
+  // The dump that ends at the STOP's boundary comes next after those of earlier boundaries,
+  // which can still be on their way when the plan is made. Later dumps belong to the START's
+  // run, where only the newer command may apply.
+  always @(posedge clk) begin
+    if (rst_n && dump_valid && test_mode == "late_stop") begin
+      int s;
+      longint ending;
+      logic done;
+      s = int'(dump_channel[2:0]);
+      ending = longint'(dump_first_index) + longint'(dump_length);
+      done = 1'b0;
+      if (late_busy[s] && !late_stopped[s]) begin
+        if (ending > late_boundary[s])
+          fail($sformatf("channel %0d: dump ending at %0d, expected the STOP at %0d", s, ending,
+                         late_boundary[s]));
+        late_stopped[s] = ending >= late_boundary[s];
+      end else if (late_busy[s]) begin
+        if (dump_flags[5] && late_variant[s] != LATE_NEW_SLEW)
+          fail($sformatf("channel %0d: the SLEW written before the START applied at %0d", s,
+                         dump_first_index));
+        if (dump_flags[2] && late_variant[s] == LATE_NEW_SLEW)
+          fail($sformatf("channel %0d: the MODE written before the START applied at %0d", s,
+                         dump_first_index));
+        case (late_variant[s])
+          LATE_NEW_MODE: begin
+            if (dump_flags[1] && !dump_flags[2])
+              fail($sformatf("channel %0d: the MODE written after the START did not apply at %0d",
+                             s, dump_first_index));
+            done = dump_flags[1] && dump_flags[2];
+          end
+          LATE_NEW_SLEW: done = dump_flags[5];
+          default: done = dump_flags[2] && !dump_flags[1];
+        endcase
+      end
+      if (done) begin
+        late_busy[s] = 1'b0;
+        late_done[late_variant[s]]++;
+        late_offset_done[late_offset[s]]++;
+        if (late_held[s]) late_held_done[late_variant[s]]++;
+      end
+    end
+  end
+
   // planned commands leave one per cycle, in index order, within the cycles of their sample
   task automatic issue_planned();
     int pick = -1;
@@ -1007,6 +1172,7 @@ module tb_engine;
       "r2": r2_stimulus(n);
       "wrap": wrap_stimulus(n);
       "cluster": cluster_stimulus(n);
+      "late_stop": late_stop_stimulus(n);
       default: random_stimulus(n);
     endcase
   endtask
@@ -1078,7 +1244,21 @@ module tb_engine;
       pending_not_before[s] = 0;
       channel_rate[s] = RATE_MAX;
       cluster_until[s] = 0;
+      late_variant[s] = 0;
+      late_offset[s] = 0;
+      late_round[s] = 0;
+      late_held[s] = 1'b0;
+      late_busy[s] = 1'b0;
+      late_stopped[s] = 1'b0;
+      late_boundary[s] = 0;
+      expected_status[s] = 0;
     end
+    for (int k = 0; k < 3; k++) begin
+      late_done[k] = 0;
+      late_held_done[k] = 0;
+    end
+    for (int k = 0; k < 4; k++) late_offset_done[k] = 0;
+    status_ready = 1'b0;
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1109,6 +1289,10 @@ module tb_engine;
         end_index   = start_at + 2 + E1_EPOCH + 300 - first_index;
         loop_enable = 1'b0;
         wrap_plan();
+      end
+      "late_stop": begin
+        end_index   = 600000;
+        loop_enable = 1'b0;
       end
       default: end_index = 120000;
     endcase
@@ -1151,10 +1335,24 @@ module tb_engine;
         model_reset();
       end
 
+      // The status read in cycle t0(n) + 2 holds the decisions of sample n - 1 and the commit
+      // of its commands, which is the model's state when sample n is presented.
+      if (test_mode == "late_stop" && slot == 3'd2 && status_ready) begin
+        for (int s = 0; s < 8; s++) begin
+          if (ch_state[s*4+:4] != 4'(expected_status[s]))
+            fail($sformatf("status of channel %0d before sample %0d: seen %b expected %b", s,
+                           current_index, ch_state[s*4+:4], 4'(expected_status[s])));
+        end
+      end
+
       if (slot == 3'd7) begin
         logic [5:0] i_value;
         logic [5:0] q_value;
         int latch;
+        if (reset_cycles == 0 && stepping) begin
+          for (int s = 0; s < 8; s++) expected_status[s] = model_status(s);
+          status_ready = 1'b1;
+        end
         i_value = 6'($urandom);
         q_value = 6'($urandom);
         latch = (next_index % 1777) == 0 ||
@@ -1243,6 +1441,22 @@ module tb_engine;
       end
       "cluster": begin
         if (clusters < 8 * epochs || dumps_seen < 8 * epochs) fail("too little traffic");
+      end
+      "late_stop": begin
+        $display(
+            "late STOP rounds: newer MODE %0d (%0d pending at the STOP), newer SLEW %0d (%0d), newer slot change %0d (%0d)",
+            late_done[LATE_NEW_MODE], late_held_done[LATE_NEW_MODE], late_done[LATE_NEW_SLEW],
+            late_held_done[LATE_NEW_SLEW], late_done[LATE_NEW_SLOT], late_held_done[LATE_NEW_SLOT]);
+        for (int k = 0; k < 3; k++) begin
+          if (late_done[k] < 3 || late_held_done[k] < 2)
+            fail($sformatf("%0d late STOP rounds of kind %0d, %0d of them pending at the STOP",
+                           late_done[k], k, late_held_done[k]));
+        end
+        for (int k = 0; k < 4; k++) begin
+          if (late_offset_done[k] < 2)
+            fail($sformatf("%0d late STOP rounds with the boundary at START + %0d",
+                           late_offset_done[k], k));
+        end
       end
       default: begin
         if (dumps_seen < 8 + 4 * epochs || full_dumps < 2 * epochs - 1 ||
