@@ -287,10 +287,6 @@ series rules of ``time.rst``.
      - No change to the tags. Firmware must not have more than 15 START and
        STOP commands of one channel accepted from the first sample of an
        integration to the take of its dump (``engine.rst``, ``trk.rst``).
-       A pending STOP whose boundary comes in the three samples before a
-       START takes effect still ends the run there with its dump, and
-       clears a MODE or SLEW written after the START, which is listed in
-       the README.
      - none (firmware rule, text)
    * - F2
      - A running channel has a MODE pending after CH_MODE and APPLY, and a
@@ -318,6 +314,23 @@ series rules of ``time.rst``.
        README. Closing the record at the STOP's run report would need a
        beat without a dump in the sync unit's pipeline.
      - none (text)
+   * - F4
+     - A STOP is pending on a running channel when a START is accepted at
+       *c*, and the STOP's boundary comes in samples *c* to *c* + 3, before
+       the START takes effect. A MODE written by APPLY in samples *c* + 1 to
+       *c* + 3 was cleared with the old run's pending registers at that
+       boundary, so the START's run never applied it and
+       CH_STATUS.APPLY_PENDING stayed set. A SLEW written there was lost
+       the same way.
+     - medium
+     - The STOP still ends the run at its boundary with the old run's tag,
+       and clears the update, the jump and the MODE and SLEW marked older
+       than the START. A MODE or SLEW written after the START stays pending
+       for the START's run (``engine.rst``).
+     - ``engine_late_stop`` (boundary at *c* to *c* + 3, a MODE, a
+       slot-change MODE or a SLEW written at *c* + 1 to *c* + 3 over an
+       older SLEW or MODE, and the channel status against the model in
+       every sample)
    * - P1
      - A series 2^32 edges in the past, at the shortest period, with the
        event port held, fills the skip-report backlog, and the next check

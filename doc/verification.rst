@@ -347,6 +347,10 @@ cover them.
      - stale text and the sync loss flag at a restart (text)
      - none
      - none
+   * - F4
+     - a late STOP with a MODE or SLEW written after a START
+     - *engine_late_stop* (unit)
+     - none
 
 Not covered
 -----------
