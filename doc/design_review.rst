@@ -310,10 +310,9 @@ series rules of ``time.rst``.
        for good. The STOP dump is stale and not fed, so the symbols are held
        until a START or GPS beat.
      - low
-     - Not built. The rule is stated (``sync.rst``) and listed in the
-       README. Closing the record at the STOP's run report would need a
-       beat without a dump in the sync unit's pipeline.
-     - none (text)
+     - Built later. An accepted START or STOP marks the channel, and a close
+       beat closes and queues its open record (``sync.rst``, Close beats).
+     - ``sync_stop`` (unit)
    * - F4
      - A STOP is pending on a running channel when a START is accepted at
        *c*, and the STOP's boundary comes in samples *c* to *c* + 3, before
@@ -476,7 +475,7 @@ whose boundary comes before the START takes effect (``engine.rst``, STOP),
 and an accepted START or STOP closes the channel's open symbol record within
 ``CLOSE_LEAD`` cycles of the run pulse (``sync.rst``). The S numbers go on
 from the first set. S9 and S13 to S15 are gaps of the text that the tests
-need settled, and no test covers any row yet.
+need settled.
 
 .. list-table::
    :header-rows: 1
@@ -503,12 +502,12 @@ need settled, and no test covers any row yet.
        new run's START beat, which is 480 cycles after its pulse at the
        earliest.
      - medium
-     - Drop the fixed bound. Serve marked channels one at a time, lowest
-       first, in state port cycles that no beat uses, and give the cycle in
-       which such a close takes its queue place. A START or GPS beat of a
-       marked channel clears the mark, because its own step 1 closes the
-       record. Any bound that stays is computed from this schedule.
-     - open
+     - Close beats are served one at a time, lowest channel first, while
+       ``feed_hold`` stops the reads of ``dm_trk``. The bound is 30 + 16 *m*
+       cycles, with *m* the closes served first, which meets ``CLOSE_LEAD``
+       only for *m* of 2 or less. The bound is stated in ``sync.rst`` and
+       listed in the README.
+     - ``sync_stop_burst`` (unit)
    * - S8
      - ``dm_sync`` has no input for the run pulse. Its port table lists no
        ``run_valid`` or ``run_channel``, and the design's run start
@@ -518,12 +517,10 @@ need settled, and no test covers any row yet.
        so whether that beat counts as taken before the pulse depends on a
        timing the text does not give.
      - medium
-     - Add ``run_valid`` (ENGINES bits) and ``run_channel`` (5 x ENGINES
-       bits) to the ports of ``dm_sync`` and to the connection table, driven
-       by the engines in the same cycle as the restart inputs of ``dm_trk``,
-       and state that a feed beat in the cycle of the pulse belongs to the
-       old run.
-     - open
+     - ``run_valid`` and ``run_channel`` are inputs of ``dm_sync``, driven
+       as for ``dm_trk``, and ``feed_hold`` is an output. A beat in the
+       cycle of the pulse is one of the old run's.
+     - ``sync_stop`` (unit)
    * - S9
      - A channel's check dump has just made it synced, so its record is
        empty. Its next full dump is taken before a STOP and fed in the
@@ -532,10 +529,10 @@ need settled, and no test covers any row yet.
        channel that has no open record does nothing" that symbol stays held
        in a stopped channel.
      - low
-     - Say that nothing is queued when the record is empty once the beats
-       taken before the pulse are handled. The mirror case, a 16th symbol
-       in that beat closing the record, then queues nothing more.
-     - open
+     - A mark is dropped for an empty record only in a cycle with no beat in
+       the pipeline, after the open bit of the last beat is written, so the
+       symbol of that beat is closed by the close beat.
+     - ``sync_stop`` (unit)
    * - S10
      - The queue is full when a synced channel is restarted, so the close at
        the START's pulse is dropped and sets LOST. The START beat comes at
@@ -545,11 +542,11 @@ need settled, and no test covers any row yet.
        ``sync_restart_loss`` for LOSS on "the record that the START beat
        closes" cannot fail.
      - low
-     - Make the close at a pulse clear LOST before it queues its record, and
-       let the START or GPS beat leave LOST as it is. Name the record closed
-       at the pulse in the LOSS text, and restart channels with the queue
-       full in ``sync_restart_loss``.
-     - open
+     - Not changed. The START beat still clears LOST, so the loss of a
+       record closed for that START shows as LOSS on the channel's next
+       accepted symbol record and in the drop count, not in LOST. Stated in
+       ``sync.rst``.
+     - ``sync_stop_full`` (unit)
    * - S11
      - A channel runs a 4,092-chip code. A START into a 1,023-chip slot is
        written in sample *c*, a SLEW of +3,000 chips in *c* + 1, and a
@@ -570,8 +567,9 @@ need settled, and no test covers any row yet.
        a late STOP clears a MODE or SLEW written after the START and that a
        STOP leaves the record open until a START or GPS beat.
      - low
-     - Update F1, F3 and the README's known issues with the rules.
-     - open
+     - F1, F3 and the README's known issues were updated with the new
+       rules.
+     - none (text)
    * - S13
      - The queue has one free place. Channel A's pulse comes in cycle *p* and
        a beat of channel B queues a symbol record in *p* + 20. The close may
@@ -580,9 +578,11 @@ need settled, and no test covers any row yet.
        reference model takes each beat with the inputs of its cycle and
        cannot choose, while the sync tests compare every record in order.
      - medium
-     - State the cycle in which a close takes its queue place (S7), and have
-       the model take the run pulses as inputs.
-     - open
+     - The close beat's cycles are stated (``sync.rst``, Close beats), and
+       the unit bench's model takes the run pulses as inputs. The order of a
+       close against another channel's record at a full queue is stated as
+       not fixed.
+     - ``sync_stop_full`` (unit)
    * - S14
      - A MODE pending from before a START in sample *c* is marked older. An
        APPLY in *c* + 1 sends a MODE that replaces it, and a pending STOP
