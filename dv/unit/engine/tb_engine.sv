@@ -1130,6 +1130,263 @@ module tb_engine;
     end
   end
 
+  // Command order: directed rounds on what a START does to the commands around it. Each round
+  // is planned from the model's next boundary of the channel, and the model and the status check
+  // judge every dump and every sample. A round that needs an old run of the other code length
+  // begins with a START into that code.
+  localparam ORDER_SLEW_LATE = 0;
+  localparam ORDER_SLEW_HELD = 1;
+  localparam ORDER_SLEW_E1 = 2;
+  localparam ORDER_MODE_REPLACED = 3;
+  localparam ORDER_SLEW_REPLACED = 4;
+  localparam ORDER_SAME_BEFORE = 5;
+  localparam ORDER_SAME_AFTER = 6;
+  localparam ORDER_REPLACE_WAIT = 7;
+  localparam ORDER_REPLACE_EDGE = 8;
+  localparam ORDER_STOP_BEFORE = 9;
+  localparam ORDER_STOP_AFTER = 10;
+  localparam ORDER_KINDS = 11;
+  localparam ORDER_PER_SAMPLE = 3;
+  int order_kind[8];
+  int order_round[8];
+  // round phase: 0 free, 1 old run starting, 2 planned
+  int order_phase[8];
+  logic order_gps[8];
+  longint order_first[8];
+  logic order_edge_late[8];
+  int order_done[ORDER_KINDS];
+  int order_edge_done[2];
+  int order_waiting_slews;
+  int order_used[longint];
+
+  function automatic longint order_mode(int s, logic gps);
+    int pilot = gps ? 100 + s : 2 * s;
+    return mode_word(
+        $urandom_range(
+            0, 3
+        ),
+        $urandom_range(
+            0, 3
+        ),
+        pilot,
+        gps ? pilot : pilot + 1,
+        $urandom_range(
+            0, 16'h8000
+        ),
+        $urandom_range(
+            0, 16'h8000)
+    );
+  endfunction
+
+  function automatic string order_counts();
+    string text = "";
+    for (int k = 0; k < ORDER_KINDS; k++) text = {text, $sformatf(" %0d", order_done[k])};
+    return text;
+  endfunction
+
+  function automatic logic order_free(longint index, int count);
+    return !order_used.exists(index) || order_used[index] + count <= ORDER_PER_SAMPLE;
+  endfunction
+
+  task automatic order_plan(input longint index, input int op, input int s,
+                            input longint start_index, input logic gps, input longint slew,
+                            input longint mode);
+    planned_t p;
+    p.index = index;
+    p.op = op;
+    p.channel = s;
+    p.start_index = start_index;
+    p.second = $urandom_range(0, 65535);
+    p.epoch = gps ? 19 : 24;
+    p.chip = (gps ? 1022 : 4091) - $urandom_range(0, 2);
+    p.frac = $urandom;
+    p.code_rate = int'(RATE_MAX) - $urandom_range(0, 4095);
+    p.slew = slew;
+    p.mode = mode;
+    planned.push_back(p);
+    if (order_used.exists(index)) order_used[index]++;
+    else order_used[index] = 1;
+    if (op == 1) begin
+      order_gps[s]   = gps;
+      order_first[s] = start_index;
+    end
+  endtask
+
+  task automatic order_start(input longint index, input int s, input logic gps,
+                             input longint start_index);
+    order_plan(index, 1, s, start_index, gps, 0, order_mode(s, gps));
+  endtask
+
+  task automatic order_stimulus(input longint n);
+    for (int s = 0; s < 8; s++) begin
+      longint boundary;
+      longint w;
+      longint first;
+      longint slew;
+      int full;
+      int state;
+      int kind;
+      logic old_gps;
+      // a START cancelled by the STOP after it leaves nothing to wait for
+      if (order_phase[s] == 2 && order_kind[s] == ORDER_STOP_AFTER && n > order_first[s] + 8) begin
+        order_done[ORDER_STOP_AFTER]++;
+        order_round[s]++;
+        order_phase[s] = 0;
+      end
+      if (order_phase[s] == 2 || n <= order_first[s] + 1) continue;
+      kind = (s + order_round[s]) % ORDER_KINDS;
+      old_gps = !(kind == ORDER_SLEW_LATE || kind == ORDER_SLEW_HELD);
+      state = model_next_boundary(s, n - 1, boundary, full);
+
+      // a run of the old code first
+      if (state != 1 || order_gps[s] != old_gps) begin
+        if (order_phase[s] == 0 && order_free(n + 1, 1)) begin
+          order_start(n + 1, s, old_gps, n + 1 + START_LEAD + $urandom_range(0, 40));
+          order_phase[s] = 1;
+        end
+        continue;
+      end
+      if (boundary < n + 24) continue;
+
+      w = n + 2;
+      first = w + START_LEAD + $urandom_range(0, 40);
+      case (kind)
+        // the review's case: the late STOP ends the old run in the sample after the SLEW
+        ORDER_SLEW_LATE: begin
+          w = boundary - 2;
+          first = w + START_LEAD + $urandom_range(0, 40);
+          if (!order_free(w - 3, 1) || !order_free(w, 1) || !order_free(w + 1, 1)) continue;
+          slew = $urandom_range(0, 1) ? 64'sd3000 <<< 32 : {32'sd3000, $urandom};
+          order_plan(w - 3, 2, s, 0, 1'b1, 0, 0);
+          order_start(w, s, 1'b1, first);
+          order_plan(w + 1, 3, s, 0, 1'b1, slew, 0);
+        end
+        ORDER_SLEW_HELD: begin
+          if (!order_free(w, 2)) continue;
+          slew = {-32'sd3000 - 32'($urandom_range(0, 2046)), $urandom};
+          order_start(w, s, 1'b1, first);
+          order_plan(w, 3, s, 0, 1'b1, slew, 0);
+        end
+        // into a 4,092-chip code from a 1,023-chip run, with a slew just short of two periods,
+        // written while the START is pending or while it waits for its S0
+        ORDER_SLEW_E1: begin
+          longint slew_at = $urandom_range(0, 1) ? w + 1 : w + 5 + $urandom_range(0, 20);
+          if (!order_free(w, 1) || !order_free(slew_at, 1)) continue;
+          slew = $urandom_range(0, 1) ? 64'sd8183 <<< 32 : {-32'sd8185, $urandom};
+          order_start(w, s, 1'b0, first);
+          order_plan(slew_at, 3, s, 0, 1'b0, slew, 0);
+          if (slew_at > w + 4) order_waiting_slews++;
+        end
+        ORDER_MODE_REPLACED, ORDER_SLEW_REPLACED: begin
+          w = boundary - 2;
+          first = w + START_LEAD + $urandom_range(0, 40);
+          if (!order_free(w - 7, 1) || !order_free(w - 3, 1) || !order_free(w, 1) ||
+              !order_free(w + 1, 1))
+            continue;
+          if (kind == ORDER_MODE_REPLACED) order_plan(w - 7, 4, s, 0, 1'b1, 0, order_mode(s, 1'b1));
+          else order_plan(w - 7, 3, s, 0, 1'b1, late_slew(), 0);
+          order_plan(w - 3, 2, s, 0, 1'b1, 0, 0);
+          order_start(w, s, 1'b1, first);
+          if (kind == ORDER_MODE_REPLACED) order_plan(w + 1, 4, s, 0, 1'b1, 0, order_mode(s, 1'b1));
+          else order_plan(w + 1, 3, s, 0, 1'b1, late_slew(), 0);
+        end
+        // a STOP before the START in its sample is older and only cleared, one after it
+        // cancels the START
+        ORDER_STOP_BEFORE: begin
+          if (!order_free(w, 2)) continue;
+          order_plan(w, 2, s, 0, 1'b1, 0, 0);
+          order_start(w, s, 1'b1, first);
+        end
+        ORDER_STOP_AFTER: begin
+          if (!order_free(w, 2)) continue;
+          order_start(w, s, 1'b1, first);
+          order_plan(w, 2, s, 0, 1'b1, 0, 0);
+        end
+        ORDER_SAME_BEFORE: begin
+          if (!order_free(w, 2)) continue;
+          order_plan(w, 4, s, 0, 1'b1, 0, order_mode(s, 1'b1));
+          order_start(w, s, 1'b1, first);
+        end
+        ORDER_SAME_AFTER: begin
+          if (!order_free(w, 3)) continue;
+          order_plan(w, 4, s, 0, 1'b1, 0, order_mode(s, 1'b1));
+          order_start(w, s, 1'b1, first);
+          order_plan(w, 4, s, 0, 1'b1, 0, order_mode(s, 1'b1));
+        end
+        // START B replaces START A that waits for its S0, and the STOP between them is older
+        // than B and due at A's S0
+        ORDER_REPLACE_WAIT: begin
+          longint replace_at = first - 2;
+          if (!order_free(w, 1) || !order_free(first - 4, 1) || !order_free(replace_at, 1))
+            continue;
+          order_start(w, s, 1'b1, first);
+          order_plan(first - 4, 2, s, 0, 1'b1, 0, 0);
+          order_start(replace_at, s, 1'b1, replace_at + START_LEAD + $urandom_range(0, 40));
+        end
+        // START B written in the sample before A's S0, so A never begins, or in A's S0, where
+        // A begins and B stops it without a dump
+        default: begin
+          longint replace_at;
+          first = w + START_LEAD;
+          replace_at = order_edge_late[s] ? first : first - 1;
+          if (!order_free(w, 1) || !order_free(replace_at, 1)) continue;
+          order_start(w, s, 1'b1, first);
+          order_start(replace_at, s, 1'b1, replace_at + START_LEAD + $urandom_range(0, 40));
+        end
+      endcase
+      order_kind[s]  = kind;
+      order_phase[s] = 2;
+    end
+  endtask
+
+  // A round ends with the dump that shows its result, the slewed dump of the new run or its
+  // START dump.
+  always @(posedge clk) begin
+    if (rst_n && dump_valid && test_mode == "order") begin
+      int s;
+      int kind;
+      logic done;
+      s = int'(dump_channel[2:0]);
+      kind = order_kind[s];
+      done = 1'b0;
+      if (order_phase[s] == 2 && longint'(dump_first_index) >= order_first[s]) begin
+        if (dump_flags[6] != order_gps[s])
+          fail($sformatf("channel %0d: dump at %0d of the wrong code length", s, dump_first_index));
+        case (kind)
+          ORDER_SLEW_LATE, ORDER_SLEW_HELD, ORDER_SLEW_E1, ORDER_SLEW_REPLACED:
+          done = dump_flags[5];
+          ORDER_STOP_AFTER:
+          fail($sformatf("channel %0d: dump at %0d of a START that the STOP after it cancels", s,
+                         dump_first_index));
+          ORDER_MODE_REPLACED, ORDER_SAME_AFTER, ORDER_SAME_BEFORE: begin
+            if (!dump_flags[1])
+              fail($sformatf("channel %0d: first dump at %0d is no START dump", s,
+                             dump_first_index));
+            if (dump_flags[2] != (kind != ORDER_SAME_BEFORE))
+              fail($sformatf("channel %0d: MODE_APPLIED %0d at the START dump at %0d, kind %0d", s,
+                             dump_flags[2], dump_first_index, kind));
+            done = 1'b1;
+          end
+          default: begin
+            if (!dump_flags[1] || longint'(dump_first_index) != order_first[s])
+              fail($sformatf("channel %0d: dump at %0d, expected the replacing START's at %0d", s,
+                             dump_first_index, order_first[s]));
+            done = 1'b1;
+          end
+        endcase
+      end
+      if (done) begin
+        order_done[kind]++;
+        if (kind == ORDER_REPLACE_EDGE) begin
+          order_edge_done[order_edge_late[s]]++;
+          order_edge_late[s] = !order_edge_late[s];
+        end
+        order_round[s]++;
+        order_phase[s] = 0;
+      end
+    end
+  end
+
   // planned commands leave one per cycle, in index order, within the cycles of their sample
   task automatic issue_planned();
     int pick = -1;
@@ -1173,6 +1430,7 @@ module tb_engine;
       "wrap": wrap_stimulus(n);
       "cluster": cluster_stimulus(n);
       "late_stop": late_stop_stimulus(n);
+      "order": order_stimulus(n);
       default: random_stimulus(n);
     endcase
   endtask
@@ -1258,6 +1516,17 @@ module tb_engine;
       late_held_done[k] = 0;
     end
     for (int k = 0; k < 4; k++) late_offset_done[k] = 0;
+    for (int s = 0; s < 8; s++) begin
+      order_kind[s] = 0;
+      order_round[s] = 0;
+      order_phase[s] = 0;
+      order_gps[s] = 1'b0;
+      order_first[s] = 0;
+      order_edge_late[s] = s[0];
+    end
+    for (int k = 0; k < ORDER_KINDS; k++) order_done[k] = 0;
+    for (int k = 0; k < 2; k++) order_edge_done[k] = 0;
+    order_waiting_slews = 0;
     status_ready = 1'b0;
 
     trace = $test$plusargs("trace");
@@ -1292,6 +1561,10 @@ module tb_engine;
       end
       "late_stop": begin
         end_index   = 600000;
+        loop_enable = 1'b0;
+      end
+      "order": begin
+        end_index   = 1000000;
         loop_enable = 1'b0;
       end
       default: end_index = 120000;
@@ -1337,7 +1610,7 @@ module tb_engine;
 
       // The status read in cycle t0(n) + 2 holds the decisions of sample n - 1 and the commit
       // of its commands, which is the model's state when sample n is presented.
-      if (test_mode == "late_stop" && slot == 3'd2 && status_ready) begin
+      if ((test_mode == "late_stop" || test_mode == "order") && slot == 3'd2 && status_ready) begin
         for (int s = 0; s < 8; s++) begin
           if (ch_state[s*4+:4] != 4'(expected_status[s]))
             fail($sformatf("status of channel %0d before sample %0d: seen %b expected %b", s,
@@ -1457,6 +1730,18 @@ module tb_engine;
             fail($sformatf("%0d late STOP rounds with the boundary at START + %0d",
                            late_offset_done[k], k));
         end
+      end
+      "order": begin
+        $display("command order rounds by kind:%s", order_counts());
+        $display("START B before and in A's S0: %0d %0d, SLEW while waiting: %0d",
+                 order_edge_done[0], order_edge_done[1], order_waiting_slews);
+        for (int k = 0; k < ORDER_KINDS; k++) begin
+          if (order_done[k] < 4)
+            fail($sformatf("%0d command order rounds of kind %0d", order_done[k], k));
+        end
+        if (order_edge_done[0] < 2 || order_edge_done[1] < 2)
+          fail("too few START replacements at A's S0");
+        if (order_waiting_slews < 2) fail("too few SLEW commands written while a START waits");
       end
       default: begin
         if (dumps_seen < 8 + 4 * epochs || full_dumps < 2 * epochs - 1 ||
