@@ -476,7 +476,7 @@ whose boundary comes before the START takes effect (``engine.rst``, STOP),
 and an accepted START or STOP closes the channel's open symbol record within
 ``CLOSE_LEAD`` cycles of the run pulse (``sync.rst``). The S numbers go on
 from the first set. S9 and S13 to S15 are gaps of the text that the tests
-need settled, and no test covers any row yet.
+need settled, and a row that no test covers says open.
 
 .. list-table::
    :header-rows: 1
@@ -562,9 +562,17 @@ need settled, and no test covers any row yet.
        *qK* = 2. The same SLEW held by a START without a late STOP has the
        gap too.
      - medium
-     - A SLEW that arrives after a pending START is normalized, and its
-       swap-set target formed, with *L* and *S* of the START's pilot slot.
-     - open
+     - The START text now states that a SLEW that arrives after a START
+       that is pending or waiting for its *S0* is normalized with *L* and
+       *S* of that START's pilot slot. The engine already does so, because
+       its slew divider takes the code of the pending or waiting START for a
+       SLEW that is not marked older, so the RTL is unchanged. The swap set
+       of such a slew is formed once the run has begun, with the run's *L*,
+       which is the START's.
+     - ``engine_cmd_order`` (the case above with and without the late STOP,
+       a START and a backward SLEW of 3,000 to 5,046 chips in one sample,
+       and a SLEW of about two periods into a 4,092-chip code written while
+       the START is pending or waiting)
    * - S12
      - Rows F1 and F3 above, and the README lines they cite, still say that
        a late STOP clears a MODE or SLEW written after the START and that a
@@ -593,9 +601,16 @@ need settled, and no test covers any row yet.
        a MODE that arrives in sample *c* before the START and is still
        staged when the START arrives.
      - low
-     - State that a MODE or SLEW that replaces a marked one is not marked,
-       and that the commands of one sample are marked in arrival order.
-     - open
+     - The START text now states that commands take their order from their
+       arrival, also within one sample, and that a MODE or SLEW that
+       replaces a marked one after the START arrived is not marked. The
+       engine stages the commands of a sample in arrival order and gives a
+       replacing MODE or SLEW the mark of its own arrival, so the RTL is
+       unchanged.
+     - ``engine_cmd_order`` (a MODE and a SLEW that replace marked ones
+       before a late STOP, a MODE before a START in one sample, a MODE, a
+       START and a MODE in one sample, and a STOP before or after a START
+       in one sample)
    * - S15
      - START A in sample 0 with *S0* = 64, STOP P in sample 60 and START B
        in sample 62. P is older than B and due in sample 64, the first
@@ -606,6 +621,10 @@ need settled, and no test covers any row yet.
        ``ch_state`` and a ``mode_applied`` for a MODE written after A differ
        between the readings.
      - low
-     - State that a START replaces a START that is pending or waiting, so A
-       never begins and P is only cleared.
-     - open
+     - The START text now states that a START replaces a START that is
+       pending or waiting for its *S0*, so A never begins and P is only
+       cleared. The engine ends the wait of A when B commits, so the RTL is
+       unchanged.
+     - ``engine_cmd_order`` (the case above, and B written in the sample
+       before A's *S0* and in that sample, with the channel status compared
+       in every sample)

@@ -256,8 +256,8 @@ START
    SLEW and STOP commands pending at its arrival are marked older than it.
    Commands take their order from their arrival, also within one sample, and
    a MODE or SLEW that replaces a marked one after the START arrived is not
-   marked. A SLEW that arrives after a pending START is normalized with *L*
-   and *S* of the START's pilot code slot.
+   marked. A SLEW that arrives after a START that is pending or waiting for
+   its *S0* is normalized with *L* and *S* of that START's pilot code slot.
    At the first sample *n* >= *c* + ``CMD_LEAD`` (4) the START takes effect:
    a running channel stops without a dump (its integration is discarded), and
    the older commands, the pending update and the pending jump are cleared.

@@ -354,6 +354,18 @@ cover them.
      - a late STOP with a MODE or SLEW written after a START
      - *engine_late_stop* (unit)
      - none
+   * - S11
+     - a SLEW after a START that changes the code length
+     - *engine_cmd_order* (unit)
+     - none
+   * - S14
+     - a MODE or SLEW that replaces a marked one, and the order in one sample
+     - *engine_cmd_order* (unit)
+     - none
+   * - S15
+     - a START that replaces a waiting START
+     - *engine_cmd_order* (unit)
+     - none
 
 Not covered
 -----------
