@@ -73,6 +73,8 @@ int model_word_ok(int ring, int record, int word, long long value);
 long long model_next_boundary(int channel);
 long long model_boundary_after(int channel, int count);
 int model_channel_running(int channel);
+int model_channel_state(int channel);
+int model_apply_pending(int channel);
 int model_meas_running(void);
 int model_meas_epoch(void);
 int model_meas_dropped(void);
@@ -97,6 +99,8 @@ int model_bj_status(int channel);
 int model_bj_failures(void);
 int model_sync_status(int channel);
 int model_sync_slews(void);
+int model_sync_open_symbols(int channel);
+long long model_sync_next_number(int channel);
 int model_chan_faults(void);
 const char *model_chan_fault_reason(void);
 

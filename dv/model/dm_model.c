@@ -17,6 +17,7 @@ extern void chan_dump_record(record_t *record) __attribute__((weak));
 extern void chan_update(update_t *update) __attribute__((weak));
 extern void chan_event(int channel, int code, uint64_t *words) __attribute__((weak));
 extern void chan_mode_applied(int channel) __attribute__((weak));
+extern void chan_run(int channel) __attribute__((weak));
 
 static record_list_t expected[MODEL_RINGS];
 static latch_t *latches;
@@ -79,6 +80,12 @@ void model_emit_latch(const latch_t *latch) {
   }
   latches[latch_count++] = *latch;
   time_latch(latch);
+}
+
+/* the run pulse of an accepted START or STOP */
+void model_emit_run(int channel, uint32_t tag) {
+  trk_restart(channel, tag);
+  if (chan_run) chan_run(channel);
 }
 
 void model_emit_mode_applied(int channel) {

@@ -131,6 +131,7 @@ void model_emit_event_record(const record_t *record);
 void model_emit_update(const update_t *update);
 void model_emit_latch(const latch_t *latch);
 void model_emit_mode_applied(int channel);
+void model_emit_run(int channel, uint32_t tag);
 
 /* measurement epochs */
 void time_reset(int channels);
@@ -166,6 +167,9 @@ uint32_t bj_status(int channel);
 void sync_reset(void);
 void sync_feed(const dump_t *dump, uint32_t trk_word);
 void sync_queue_drain(void);
+void sync_run(int channel);
+int sync_open_symbols(int channel);
+uint32_t sync_next_number(int channel);
 uint32_t sync_status(int channel);
 int sync_slews_sent(void);
 int chan_secondary_select(int channel);

@@ -345,6 +345,10 @@ void chan_dump_record(record_t *record) {
   if (trk_set_verified) trk_set_verified(channel, bj_verified(channel));
 }
 
+void chan_run(int channel) {
+  if (channel >= 0 && channel < MODEL_CHANNELS) sync_run(channel);
+}
+
 void chan_update(update_t *update) {
   if (update->channel >= 0 && update->channel < MODEL_CHANNELS && run_jump[update->channel])
     update->jump = run_jump[update->channel];
@@ -384,6 +388,16 @@ int model_sync_status(int channel) {
 }
 
 int model_sync_slews(void) { return sync_slews_sent(); }
+
+int model_sync_open_symbols(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return sync_open_symbols(channel);
+}
+
+long long model_sync_next_number(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return (long long)sync_next_number(channel);
+}
 
 int model_chan_faults(void) { return chan_fault_count(); }
 

@@ -185,6 +185,14 @@ static void clear_pending_after_stop(channel_t *ch) {
   ch->pending_jump = 0;
 }
 
+/* a STOP that ends the run just before a pending START takes effect keeps a MODE or SLEW written after the START */
+static void clear_older_than_start(channel_t *ch) {
+  if (ch->mode_cmd.older) ch->mode_cmd.valid = 0;
+  if (ch->slew.older) ch->slew.valid = 0;
+  ch->update_valid = 0;
+  ch->pending_jump = 0;
+}
+
 static void emit_idle_latch(int channel, uint64_t index) {
   latch_t latch;
   memset(&latch, 0, sizeof(latch));
@@ -344,7 +352,11 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
       ch->running = 0;
       ch->integrating = 0;
       ch->stop.valid = 0;
-      clear_pending_after_stop(ch);
+      if (ch->start.valid && !ch->start.effective) {
+        clear_older_than_start(ch);
+      } else {
+        clear_pending_after_stop(ch);
+      }
       trk_dump(&finished);
       if (latch_now) emit_idle_latch(channel, n);
       return;
@@ -426,9 +438,9 @@ void engine_reset(void) {
 
 /*
  * A command with the sample index of its write. Every accepted START and STOP
- * takes the channel's next run tag and restarts the channel in the loop
- * processor; a START refused as late changes nothing. Returns 0 for a refused
- * START.
+ * takes the channel's next run tag and sends the run pulse, which restarts the
+ * channel in the loop processor and closes its open symbol record; a START
+ * refused as late changes nothing. Returns 0 for a refused START.
  */
 int engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
                    uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew) {
@@ -444,7 +456,7 @@ int engine_command(int op, int channel, uint64_t index, uint64_t start_index, co
         return 0;
       }
       ch->issued = (ch->issued + 1) % RUN_TAGS;
-      trk_restart(channel, ch->issued);
+      model_emit_run(channel, ch->issued);
       ch->start.run = ch->issued;
       ch->start.valid = 1;
       ch->start.effective = 0;
@@ -462,7 +474,7 @@ int engine_command(int op, int channel, uint64_t index, uint64_t start_index, co
 
     case OP_STOP:
       ch->issued = (ch->issued + 1) % RUN_TAGS;
-      trk_restart(channel, ch->issued);
+      model_emit_run(channel, ch->issued);
       ch->stop.valid = 1;
       ch->stop.older = 0;
       ch->stop.index = index;
@@ -544,6 +556,14 @@ int model_channel_running(int channel) {
 }
 
 int engine_running(int channel) { return channels[channel].running; }
+
+/* CH_STATUS bits 0 to 3: RUNNING, START_PENDING, SLEW_PENDING, MODE_PENDING */
+int model_channel_state(int channel) {
+  const channel_t *ch;
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  ch = &channels[channel];
+  return ch->running | ch->start.valid << 1 | ch->slew.valid << 2 | ch->mode_cmd.valid << 3;
+}
 
 void engine_channel_state(int channel, code_phase_t *phase, uint64_t *carrier, uint32_t *code_rate,
                           int32_t *carr_rate) {

@@ -462,6 +462,12 @@ void regs_mode_applied(int channel) {
   pending_valid[channel] = 0;
 }
 
+/* CH_STATUS.APPLY_PENDING */
+int model_apply_pending(int channel) {
+  if (channel < 0 || channel >= CHANNELS) return 0;
+  return pending_valid[channel];
+}
+
 static void channel_command(int channel, uint32_t command, uint64_t index) {
   uint32_t base = 0x11000 + 0x80 * (uint32_t)channel;
   code_phase_t phase;

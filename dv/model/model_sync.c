@@ -194,6 +194,18 @@ static void close_symbols(int channel) {
   memset(&ch->open, 0, sizeof(ch->open));
 }
 
+/*
+ * The run pulse of an accepted START or STOP closes the open record. Every
+ * dump that the loop processor took before the pulse has been fed by then,
+ * and every later dump of the old run is stale, so no symbol follows. STATE,
+ * the history and the loop processor's sync inputs stay as they are.
+ */
+void sync_run(int channel) { close_symbols(channel); }
+
+int sync_open_symbols(int channel) { return state[channel].open.count; }
+
+uint32_t sync_next_number(int channel) { return state[channel].number; }
+
 static void add_symbol(int channel, const dump_t *dump, int cont, int shift) {
   sync_channel_t *ch = &state[channel];
   int64_t value = ch->data_polarity ? -(int64_t)dump->sums[10] : (int64_t)dump->sums[10];
