@@ -147,6 +147,7 @@ void model_emit_meas_record(const record_t *record);
 void regs_mode_applied(int channel);
 void regs_meas_event(int late, int epoch, int dropped);
 void regs_start_late(int channel);
+int regs_start_refused(int channel);
 uint32_t regs_value(uint32_t address);
 void regs_pps_fired(uint32_t qerr);
 void regs_pps_skipped(void);

@@ -367,11 +367,12 @@ void chan_mode_applied(int channel) {
   if (trk_set_verified) trk_set_verified(channel, bj_verified(channel));
 }
 
-/* firmware's START (1) and APPLY (8) of a channel, taken with the page as the command saw it */
+/* firmware's START (1) and APPLY (8) of a channel, taken with the page as the command saw it; a START refused
+   as late changes nothing */
 void model_chan_command(int channel, int command) {
   uint32_t base = 0x11000 + 0x80 * (uint32_t)channel;
   if (channel < 0 || channel >= MODEL_CHANNELS) return;
-  if (command == 1) bj_config_start(channel, regs_value(base + 0x10), regs_value(base + 0x08));
+  if (command == 1 && !regs_start_refused(channel)) bj_config_start(channel, regs_value(base + 0x10), regs_value(base + 0x08));
   if (command == 8) bj_config_apply(channel, regs_value(base + 0x10), regs_value(base + 0x08));
 }
 

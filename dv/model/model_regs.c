@@ -57,6 +57,7 @@ static int reg_count;
 static int reg_capacity;
 static uint32_t pending_loop[CHANNELS][10];
 static int pending_valid[CHANNELS];
+static int start_refused[CHANNELS];
 static int engines = 4;
 static uint32_t code_window[CODE_WORDS];
 
@@ -229,6 +230,7 @@ static uint32_t command_bits(uint32_t address) {
 void model_regs_reset(int build_engines) {
   engines = build_engines;
   memset(pending_valid, 0, sizeof(pending_valid));
+  memset(start_refused, 0, sizeof(start_refused));
   memset(status_history, 0, sizeof(status_history));
   memset(status_changes, 0, sizeof(status_changes));
   memset(irq_settled, 0, sizeof(irq_settled));
@@ -462,6 +464,9 @@ void regs_mode_applied(int channel) {
   pending_valid[channel] = 0;
 }
 
+/* the last START of a channel was refused as late */
+int regs_start_refused(int channel) { return channel >= 0 && channel < CHANNELS && start_refused[channel]; }
+
 /* CH_STATUS.APPLY_PENDING */
 int model_apply_pending(int channel) {
   if (channel < 0 || channel >= CHANNELS) return 0;
@@ -507,6 +512,7 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
                             (int32_t)value_at(base + 0x58), mode, slew);
 
   /* only a START that the engine accepts makes the shadow loop fields active */
+  if (op == OP_START) start_refused[channel] = !accepted;
   if (op == OP_START && accepted) {
     load_loop_words(channel, base);
     pending_valid[channel] = 0;
