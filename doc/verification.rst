@@ -199,7 +199,7 @@ count there.
      - ``reg_access``, ``acq_irq`` and ``codemem_unit``, ``codemem_layout`` (unit)
      - ``dm_codemem_checker.c_engines_together``, ``dm_codemem_checker.c_acq_behind_engines``, ``dm_codemem_checker.c_firmware_behind_engines``, ``dm_regs_checker.c_code_write``, ``dm_engine_checker.c_fetch_stall``
    * - Replicas, tap spacing and mode changes at the next code epoch
-     - *meas_epochs*, *chan_replicas*, *chan_mode_regs*, *chan_gps_track* and ``engine_unit``, ``engine_cluster`` (unit)
+     - *meas_epochs*, *chan_replicas*, *chan_mode_regs*, *chan_gps_track*, *chan_stop_mode* and ``engine_unit``, ``engine_cluster`` (unit)
      - ``dm_engine_checker.c_epoch_latch_apply``
    * - Loop processor: DLL, FLL-assisted PLL, C/N0 and lock, coherent integration and restarts
      - *track_e1* and ``trk_exact``, ``trk_restart``, *trk_worst*, *trk_pullin*, *trk_cn0*, *trk_s4* (unit)
@@ -208,7 +208,7 @@ count there.
      - *bj_top_early*, *bj_top_late*, *bj_top_fail*, *bj_top_meet* and ``bj_random``, ``bj_r3``, ``bj_meet``, ``bj_bpsk``, ``bj_restart``, ``bj_verify``, ``bj_timeout``, ``bj_reset``, ``bj_stall``, *bj_layout* (unit)
      - ``dm_bj_checker.c_request``, ``dm_bj_checker.c_fail``, ``dm_bj_checker.c_evt_stall``, ``dm_bj_evt_checker.c_full``
    * - Secondary-code sync, the 125 Hz carrier step, polarity and E1-B symbols
-     - *sync_coh* and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus* (unit)
+     - *sync_coh*, *sync_stop_close* and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus* (unit)
      - ``dm_sync_checker.c_sync_done``, ``dm_sync_checker.c_carrier_step``, ``dm_sync_checker.c_slew_held``, ``dm_sync_checker.c_record_stall``, ``dm_regs_checker.c_sync_slew``, ``dm_regs_checker.c_sync_slew_void``
    * - Acquisition: resampler, snapshot, FFT search and refused commands
      - ``acq_irq``, *acq_e1*, *chan_acq_gps* and ``acq_refuse``, ``acq_map``, *acq_layout*, *acq_cycles*, *acq_spectrum* (unit)

@@ -4,6 +4,10 @@
   import "DPI-C" function int model_bj_failures();
   import "DPI-C" function int model_sync_status(input int channel);
   import "DPI-C" function int model_sync_slews();
+  import "DPI-C" function int model_sync_open_symbols(input int channel);
+  import "DPI-C" function longint model_sync_next_number(input int channel);
+  import "DPI-C" function int model_channel_state(input int channel);
+  import "DPI-C" function int model_apply_pending(input int channel);
   import "DPI-C" function int model_chan_faults();
   import "DPI-C" function string model_chan_fault_reason();
 

@@ -81,6 +81,15 @@
   // start a channel on a satellite's code phase plus an offset in chips, with the shadow set already written
   task automatic chan_start(input int channel, input int sat, input bit gps, input real offset, input real doppler,
                             input longint start);
+    longint index;
+    chan_start_page(channel, sat, gps, offset, doppler, start);
+    if (sample_now() + 70 > start) fail("testbench: channel set-up took longer than its start lead");
+    chan_command(channel, CMD_START, index);
+  endtask
+
+  // the start registers of a channel for a satellite's code phase plus an offset in chips at a start index
+  task automatic chan_start_page(input int channel, input int sat, input bit gps, input real offset, input real doppler,
+                                 input longint start);
     longint fe_sample = fe_sample_of(start);
     real period = gps ? 1023.0 * real'(GPS_PERIODS) : real'(E1_CHIPS * E1_PERIODS);
     real phase = fe_code_phase(sat, fe_sample) + offset;
@@ -88,7 +97,6 @@
     int chips = gps ? 1023 : E1_CHIPS;
     int periods = gps ? GPS_PERIODS : E1_PERIODS;
     longint whole;
-    longint index;
     phase = phase - period * $floor(phase / period);
     whole = longint'($floor(phase));
     channel_write(channel, CH_START_LO, 32'(start));
@@ -99,8 +107,6 @@
     channel_write(channel, CH_START_CARR, 32'(longint'((carrier - $floor(carrier)) * TWO_POW_32)));
     channel_write(channel, CH_CODE_RATE, 32'(longint'((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE * TWO_POW_32 + 0.5)));
     channel_write(channel, CH_CARR_RATE, 32'(longint'(doppler / SAMPLE_RATE * TWO_POW_32)));
-    if (sample_now() + 70 > start) fail("testbench: channel set-up took longer than its start lead");
-    chan_command(channel, CMD_START, index);
   endtask
 
   task automatic chan_run_until(input longint index);
@@ -943,6 +949,264 @@
              first, second, boundary[0], boundary[1], boundary[2], ring_compared[1]);
   endtask
 
+  localparam int CH_START_PENDING = 'h2;
+  localparam int CH_MODE_PENDING = 'h8;
+  localparam int CH_STATE_BITS = 'h4f;
+  localparam int SYNC_STATE_SYNCED = 3;
+
+  // CH_STATUS bits 0 to 3 and APPLY_PENDING as the model holds them
+  function automatic logic [31:0] chan_status_model(input int channel);
+    return 32'(model_channel_state(channel)) | (model_apply_pending(channel) != 0 ? 32'(CH_APPLY_PENDING) : 32'd0);
+  endfunction
+
+  task automatic expect_chan_status(input int channel, input logic [31:0] expected, input string what);
+    if ((chan_status_model(channel) & CH_STATE_BITS) != (expected & CH_STATE_BITS)) begin
+      fail($sformatf("%s: the model holds CH_STATUS %h, expected %h", what, chan_status_model(channel) & CH_STATE_BITS,
+                     expected & CH_STATE_BITS));
+    end
+    expect_register(channel_register(channel, CH_STATUS), expected, CH_STATE_BITS, what);
+  endtask
+
+  // A running GPS channel has a STOP pending whose boundary falls two or three samples after a START's write. The
+  // first channel gets an APPLY between the START and the boundary, with a new replica when a sample is free for
+  // the shadow write, and the second an APPLY between the STOP and the START and a SLEW between the START and the
+  // boundary. The run ends at that boundary, the older MODE is cleared, and the MODE or SLEW written after the START
+  // stays pending and takes effect in the START's run.
+  task automatic test_chan_stop_mode();
+    int channels[2];
+    int slot = GPS_BASE + urandom_range_int(0, 31);
+    real doppler = real'(urandom_range_int(-3000, 3000));
+    logic [31:0] words[10];
+    logic [31:0] mode = chan_mode(REPLICA_BPSK, REPLICA_BPSK, slot, slot, 0);
+    logic [31:0] waiting;
+    longint start;
+    longint boundary[2];
+    longint restart[2];
+    longint command[2];
+    int lead[2];
+    int gap[2];
+    int sat;
+
+    chan_bring_up(8);
+    channels[0] = urandom_range_int(0, 31);
+    channels[1] = (channels[0] + urandom_range_int(1, 31)) % 32;
+    start = sample_now() + 3000;
+    sat = add_gps_before_epoch(slot, 45.0, doppler, start, 20.0 + real'(urandom_range_int(0, 200)));
+    chan_loop(1, 1, doppler, words);
+    foreach (channels[k]) begin
+      chan_shadow(channels[k], mode, 32'h8000_4000, 32'd0, words);
+      chan_start(channels[k], sat, 1, 0.0, doppler, start);
+    end
+    wait_sample(start + 1);
+    foreach (channels[k]) if (model_channel_running(channels[k]) != 1) fail("testbench: the model channels do not run");
+
+    foreach (channels[k]) begin
+      int channel = channels[k];
+      longint index;
+      lead[k] = urandom_range_int(2, 3);
+      gap[k] = urandom_range_int(1, lead[k] - 1);
+
+      // the START page and slew operands, clear of the loop run of the last boundary
+      chan_run_until(model_next_boundary(channel) + 2000);
+      boundary[k] = model_next_boundary(channel);
+      command[k] = boundary[k] - longint'(lead[k]);
+      restart[k] = command[k] + longint'(urandom_range_int(100, 3000));
+      chan_start_page(channel, sat, 1, 0.0, doppler, restart[k]);
+      if (k == 1) begin
+        channel_write(channel, CH_SLEW_FRAC, $urandom);
+        channel_write(channel, CH_SLEW_CHIPS, 32'(urandom_range_int(-400, 400)));
+      end
+      chan_run_until(boundary[k] - 1000);
+
+      // STOP, START and the command after it; a new replica goes into the shadow set between the two when there is
+      // a free sample for the write
+      host.set_delays(0, 0);
+      write_in_sample(channel_register(channel, CH_CMD), CMD_STOP, boundary[k] - 300);
+      if (k == 1) chan_command_in_sample(channel, CMD_APPLY, boundary[k] - 200);
+      if (model_next_boundary(channel) != boundary[k]) fail("testbench: the STOP does not end the run at the boundary");
+      chan_command_in_sample(channel, CMD_START, command[k]);
+      if (k == 0) begin
+        if (gap[k] > 1) begin
+          mode = chan_mode(REPLICA_BOC, REPLICA_BOC, slot, slot, 0);
+          channel_write(channel, CH_MODE, mode);
+        end
+        chan_command_in_sample(channel, CMD_APPLY, command[k] + longint'(gap[k]));
+      end else begin
+        chan_command_in_sample(channel, CMD_SLEW, command[k] + longint'(gap[k]));
+      end
+      host.set_delays(1, 1);
+
+      // stopped at the boundary, the START waiting with the later command pending
+      wait_sample(command[k] + 40);
+      waiting = k == 0 ? 32'(CH_START_PENDING | CH_MODE_PENDING | CH_APPLY_PENDING) : 32'(CH_START_PENDING | CH_SLEW_PENDING);
+      expect_chan_status(channel, waiting, "CH_STATUS while the START waits");
+      chan_run_until(restart[k] + 20);
+      // a slew moves the end of the dump that starts at the third boundary by up to 400 chips
+      index = model_boundary_after(channel, 3);
+      chan_run_until(index + 30000);
+      expect_chan_status(channel, CH_RUNNING, "CH_STATUS in the START's run");
+    end
+
+    // the old runs end at their boundaries, and the new runs start with the MODE or take the SLEW
+    foreach (channels[k]) begin
+      int slewed = 0;
+      int applied = 0;
+      int starts = 0;
+      bit ended = 0;
+      foreach (chan_dumps[d]) begin
+        if (chan_dumps[d].channel != channels[k]) continue;
+        if (chan_dumps[d].first + chan_dumps[d].length == longint'(boundary[k])) ended = 1;
+        if (chan_dumps[d].first >= longint'(boundary[k]) && chan_dumps[d].first < longint'(restart[k])) begin
+          fail($sformatf("channel %0d dumped at %0d between its stop and its restart", channels[k], chan_dumps[d].first));
+        end
+        if (chan_dumps[d].first < longint'(restart[k])) continue;
+        starts += int'(chan_dumps[d].first == longint'(restart[k]));
+        if (chan_dumps[d].first == longint'(restart[k]) && (chan_dumps[d].header & 64'(DUMP_START)) == 64'd0) begin
+          fail($sformatf("channel %0d: the dump at its restart %0d has header %h", channels[k], restart[k],
+                         chan_dumps[d].header));
+        end
+        slewed += int'(chan_dumps[d].header[14]);
+        applied += int'(chan_dumps[d].header[11]);
+        if (chan_dumps[d].header[11] && chan_dumps[d].first != longint'(restart[k])) begin
+          fail($sformatf("channel %0d applied a MODE at %0d, after its START dump", channels[k], chan_dumps[d].first));
+        end
+      end
+      if (!ended) begin
+        chan_print_dumps(channels[k]);
+        fail($sformatf("channel %0d has no dump ending at its stop boundary %0d", channels[k], boundary[k]));
+      end
+      if (starts != 1 || applied != (k == 0 ? 1 : 0) || slewed != (k == 0 ? 0 : 1)) begin
+        chan_print_dumps(channels[k]);
+        fail($sformatf("channel %0d: %0d START dumps, %0d MODE and %0d SLEW applied in the new run", channels[k], starts,
+                       applied, slewed));
+      end
+    end
+    chan_finish(8000);
+    $display("test_chan_stop_mode: channel %0d MODE %0d samples after a START %0d before its stop boundary %0d, channel %0d SLEW %0d after a START %0d before %0d",
+             channels[0], gap[0], lead[0], boundary[0], channels[1], gap[1], lead[1], boundary[1]);
+  endtask
+
+  // a symbol record of a channel that ends just before a symbol number, or -1
+  function automatic int sync_record_before(input int channel, input longint number);
+    foreach (chan_records[k]) begin
+      if (chan_records[k].kind == REC_SYMBOL && chan_records[k].channel == channel &&
+          longint'(chan_records[k].words[2][31:0]) + longint'(chan_records[k].words[0][20:16]) == number) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Two channels on one E1 satellite reach secondary-code sync. With symbols in their open records, one is stopped
+  // for good and the other started again. The run pulse of each command closes the open record, so the stopped
+  // channel's last symbols arrive without a new START, and the restarted channel's before its START dump. The stopped
+  // channel keeps its sync state.
+  task automatic test_sync_stop_close();
+    int channels[2];
+    int offsets[2];
+    int held[2];
+    longint numbers[2];
+    longint commands[2];
+    real doppler = real'(urandom_range_int(-2000, 2000));
+    int pilot_slot = urandom_range_int(0, 99);
+    int data_slot = (pilot_slot + urandom_range_int(1, 99)) % 100;
+    logic [31:0] words[10];
+    logic [31:0] status;
+    longint start;
+    longint restart;
+    int sat;
+    int synced;
+    int symbols;
+    int agree;
+    int found;
+
+    chan_bring_up(10);
+    reg_write(ADDR_SYNC_CFG, 32'h0000_0104);
+    start = sample_now() + 3000;
+    sat = add_e1_before_epoch(data_slot, pilot_slot, 48.0, doppler, start, 40.0);
+    chan_loop(0, 1, doppler, words);
+    words[0] = (words[0] & ~32'h0f00_000c) | 32'h4 | (32'd1 << 24);
+    words[7] = 32'd120 | (32'd1 << 8) | (32'd8 << 12) | (32'd154 << 16) | (32'd1 << 24) | (32'd8 << 28);
+    channels[0] = urandom_range_int(0, 31);
+    channels[1] = (channels[0] + urandom_range_int(1, 31)) % 32;
+    offsets[0] = urandom_range_int(1, 24);
+    offsets[1] = 1 + (offsets[0] - 1 + urandom_range_int(1, 23)) % 24;
+    foreach (channels[k]) begin
+      chan_shadow(channels[k], chan_mode(REPLICA_CBOC_MINUS, REPLICA_CBOC_PLUS, pilot_slot, data_slot, 0), SPACING_BJ,
+                  32'd0, words);
+      chan_start(channels[k], sat, 0, real'(offsets[k] * E1_CHIPS), doppler, start);
+    end
+
+    do begin
+      chan_run_until(sample_now() + longint'(5.0 * EPOCH_SAMPLES));
+      synced = 0;
+      foreach (channels[k]) synced += int'(chan_event_index(channels[k], EVT_SYNC_GAINED) >= 0);
+      $display("sync_stop_close: %0d of 2 channels synced by sample %0d", synced, sample_now());
+    end while (synced < 2 && sample_now() < start + longint'(90.0 * EPOCH_SAMPLES));
+    if (synced < 2) begin
+      foreach (channels[k]) $display("channel %0d: CH_SYNC_STATUS %h in the model", channels[k],
+                                     16'(model_sync_status(channels[k])));
+      fail($sformatf("only %0d of 2 channels synced within 90 dumps", synced));
+    end
+
+    // the commands in mid-dump, each once its channel's open record holds symbols
+    repeat (urandom_range_int(0, 3)) chan_run_until(model_next_boundary(channels[0]) + longint'(EPOCH_SAMPLES / 2.0));
+    foreach (channels[k]) begin
+      while (model_sync_open_symbols(channels[k]) == 0 || model_sync_status(channels[k]) % 8 != SYNC_STATE_SYNCED) begin
+        chan_run_until(model_next_boundary(channels[k]) + longint'(EPOCH_SAMPLES / 2.0));
+        if (sample_now() > start + longint'(120.0 * EPOCH_SAMPLES)) fail("testbench: no open symbol record to close");
+      end
+      held[k] = model_sync_open_symbols(channels[k]);
+      numbers[k] = model_sync_next_number(channels[k]);
+      if (k == 0) begin
+        chan_command(channels[k], CMD_STOP, commands[k]);
+      end else begin
+        restart = sample_now() + 3000;
+        chan_start(channels[k], sat, 0, real'(offsets[k] * E1_CHIPS), doppler, restart);
+        commands[k] = restart;
+      end
+      if (model_sync_open_symbols(channels[k]) != 0) fail("reference model: the run pulse left the record open");
+    end
+
+    // the restarted channel's record comes before its START dump, the stopped channel's soon after the STOP
+    chan_run_until(restart - 200);
+    drain_all();
+    chan_scan();
+    found = sync_record_before(channels[1], numbers[1]);
+    if (found < 0 || int'(chan_records[found].words[0][20:16]) != held[1]) begin
+      fail($sformatf("channel %0d: no record of its %0d open symbols before the START dump at %0d", channels[1],
+                     held[1], restart));
+    end
+    found = sync_record_before(channels[0], numbers[0]);
+    if (found < 0 || int'(chan_records[found].words[0][20:16]) != held[0]) begin
+      fail($sformatf("channel %0d: no record of its %0d open symbols after the STOP at %0d", channels[0], held[0],
+                     commands[0]));
+    end
+
+    // the stopped channel stays synced with nothing more to send
+    chan_run_until(sample_now() + longint'(2.0 * EPOCH_SAMPLES));
+    host.read32(17'(channel_register(channels[0], CH_SYNC_STATUS)), status);
+    if (status[15:0] !== 16'(model_sync_status(channels[0])) || int'(status[2:0]) != SYNC_STATE_SYNCED || !status[3]) begin
+      fail($sformatf("channel %0d: CH_SYNC_STATUS %h after the STOP, model %h", channels[0], status[15:0],
+                     16'(model_sync_status(channels[0]))));
+    end
+    if (sync_record_before(channels[0], numbers[0]) != found) fail("the stopped channel sent its symbols twice");
+    foreach (chan_records[k]) begin
+      if (chan_records[k].kind == REC_SYMBOL && chan_records[k].channel == channels[0] &&
+          longint'(chan_records[k].words[2][31:0]) >= numbers[0]) begin
+        fail($sformatf("channel %0d sent symbol %0d after its STOP", channels[0], chan_records[k].words[2][31:0]));
+      end
+    end
+    foreach (channels[k]) begin
+      sync_check_symbols(channels[k], sat, symbols, agree);
+      if (symbols < held[k] || agree != symbols) fail($sformatf("channel %0d: %0d of %0d symbols agree with the data bits",
+                                                                channels[k], agree, symbols));
+    end
+    chan_finish(300000);
+    $display("test_sync_stop_close: channel %0d stopped at %0d with %0d open symbols, channel %0d restarted for %0d with %0d",
+             channels[0], commands[0], held[0], channels[1], restart, held[1]);
+  endtask
+
   task automatic run_chan_test(input string name);
     case (name)
       "chan_gps_track": test_chan_gps_track();
@@ -957,6 +1221,8 @@
       "sync_coh": test_sync_coh();
       "chan_late_start": test_chan_late_start();
       "chan_restarts": test_chan_restarts();
+      "chan_stop_mode": test_chan_stop_mode();
+      "sync_stop_close": test_sync_stop_close();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
