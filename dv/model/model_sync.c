@@ -12,6 +12,7 @@
 #define REC_SYMBOL 5
 #define QUEUE_RECORDS 64
 #define SYMBOL_LOSS (1ull << 10)
+#define CHECK_SHORT 65536u
 
 /* a sync slew reaches the command bus a few samples after the dump's end; any
    point before SLEW_LEAD expires gives the same boundary */
@@ -274,6 +275,7 @@ void sync_feed(const dump_t *dump, uint32_t trk_word) {
   int sign;
   int cont;
   int slewed;
+  int partial;
   int lost_reason = 0;
   int lost_errors = 0;
   int gained = 0;
@@ -302,11 +304,13 @@ void sync_feed(const dump_t *dump, uint32_t trk_word) {
     return;
   }
   ch->gps = 0;
-  if (dump->flags & DUMP_PARTIAL) return;
-
   sign = dump->sums[4] < 0;
   cont = ch->last_valid && epoch == (ch->last_epoch + 1) % SECONDARY_CHIPS;
   slewed = ch->last_valid && (dump->slews & 0xff) != ch->last_slews;
+  partial = (dump->flags & DUMP_PARTIAL) != 0;
+
+  /* a partial dump counts only as the check dump of a slew */
+  if (partial && !(ch->state == SYNC_SLEW && ch->slew_sent && slewed)) return;
 
   steps_before = ch->steps;
   switch (ch->state) {
@@ -355,9 +359,15 @@ void sync_feed(const dump_t *dump, uint32_t trk_word) {
       if (!ch->slew_sent) {
         send_slew(channel, dump);
       } else if (slewed) {
-        if (epoch == (ch->last_epoch + 1 + (uint32_t)ch->offset) % SECONDARY_CHIPS) {
-          ch->history = (ch->history >> 1) | (uint32_t)sign << 24;
-          ch->fill = 1;
+        /* a -0.5 chip jump in the check dump takes its phase back into the previous code period */
+        uint32_t back = (dump->flags & DUMP_JUMPED) && dump->length < CHECK_SHORT ? SECONDARY_CHIPS - 1 : 0;
+        if (epoch == (ch->last_epoch + 1 + (uint32_t)ch->offset + back) % SECONDARY_CHIPS) {
+          if (!partial) {
+            ch->history = (ch->history >> 1) | (uint32_t)sign << 24;
+            ch->fill = 1;
+          } else {
+            ch->fill = 0;
+          }
           ch->data_polarity = ch->polarity ^ data_invert;
           ch->state = SYNC_SYNCED;
           gained = 1;
