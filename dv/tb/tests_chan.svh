@@ -1119,6 +1119,7 @@
     int symbols;
     int agree;
     int found;
+    int closed;
 
     chan_bring_up(10);
     reg_write(ADDR_SYNC_CFG, 32'h0000_0104);
@@ -1150,7 +1151,7 @@
     end
 
     // the commands in mid-dump, each once its channel's open record holds symbols
-    repeat (urandom_range_int(0, 3)) chan_run_until(model_next_boundary(channels[0]) + longint'(EPOCH_SAMPLES / 2.0));
+    repeat (urandom_range_int(1, 3)) chan_run_until(model_next_boundary(channels[0]) + longint'(EPOCH_SAMPLES / 2.0));
     foreach (channels[k]) begin
       while (model_sync_open_symbols(channels[k]) == 0 || model_sync_status(channels[k]) % 8 != SYNC_STATE_SYNCED) begin
         chan_run_until(model_next_boundary(channels[k]) + longint'(EPOCH_SAMPLES / 2.0));
@@ -1168,19 +1169,19 @@
       if (model_sync_open_symbols(channels[k]) != 0) fail("reference model: the run pulse left the record open");
     end
 
-    // the restarted channel's record comes before its START dump, the stopped channel's soon after the STOP
+    // the stopped channel's record comes soon after the STOP, the restarted channel's before its START dump
     chan_run_until(restart - 200);
     drain_all();
     chan_scan();
+    closed = sync_record_before(channels[0], numbers[0]);
+    if (closed < 0 || int'(chan_records[closed].words[0][20:16]) != held[0]) begin
+      fail($sformatf("channel %0d: no record of its %0d open symbols after the STOP at %0d", channels[0], held[0],
+                     commands[0]));
+    end
     found = sync_record_before(channels[1], numbers[1]);
     if (found < 0 || int'(chan_records[found].words[0][20:16]) != held[1]) begin
       fail($sformatf("channel %0d: no record of its %0d open symbols before the START dump at %0d", channels[1],
                      held[1], restart));
-    end
-    found = sync_record_before(channels[0], numbers[0]);
-    if (found < 0 || int'(chan_records[found].words[0][20:16]) != held[0]) begin
-      fail($sformatf("channel %0d: no record of its %0d open symbols after the STOP at %0d", channels[0], held[0],
-                     commands[0]));
     end
 
     // the stopped channel stays synced with nothing more to send
@@ -1190,7 +1191,7 @@
       fail($sformatf("channel %0d: CH_SYNC_STATUS %h after the STOP, model %h", channels[0], status[15:0],
                      16'(model_sync_status(channels[0]))));
     end
-    if (sync_record_before(channels[0], numbers[0]) != found) fail("the stopped channel sent its symbols twice");
+    if (sync_record_before(channels[0], numbers[0]) != closed) fail("the stopped channel sent its symbols twice");
     foreach (chan_records[k]) begin
       if (chan_records[k].kind == REC_SYMBOL && chan_records[k].channel == channels[0] &&
           longint'(chan_records[k].words[2][31:0]) >= numbers[0]) begin
