@@ -345,6 +345,10 @@ void chan_dump_record(record_t *record) {
   if (trk_set_verified) trk_set_verified(channel, bj_verified(channel));
 }
 
+void chan_run(int channel) {
+  if (channel >= 0 && channel < MODEL_CHANNELS) sync_run(channel);
+}
+
 void chan_update(update_t *update) {
   if (update->channel >= 0 && update->channel < MODEL_CHANNELS && run_jump[update->channel])
     update->jump = run_jump[update->channel];
@@ -363,11 +367,12 @@ void chan_mode_applied(int channel) {
   if (trk_set_verified) trk_set_verified(channel, bj_verified(channel));
 }
 
-/* firmware's START (1) and APPLY (8) of a channel, taken with the page as the command saw it */
+/* firmware's START (1) and APPLY (8) of a channel, taken with the page as the command saw it; a START refused
+   as late changes nothing */
 void model_chan_command(int channel, int command) {
   uint32_t base = 0x11000 + 0x80 * (uint32_t)channel;
   if (channel < 0 || channel >= MODEL_CHANNELS) return;
-  if (command == 1) bj_config_start(channel, regs_value(base + 0x10), regs_value(base + 0x08));
+  if (command == 1 && !regs_start_refused(channel)) bj_config_start(channel, regs_value(base + 0x10), regs_value(base + 0x08));
   if (command == 8) bj_config_apply(channel, regs_value(base + 0x10), regs_value(base + 0x08));
 }
 
@@ -384,6 +389,16 @@ int model_sync_status(int channel) {
 }
 
 int model_sync_slews(void) { return sync_slews_sent(); }
+
+int model_sync_open_symbols(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return sync_open_symbols(channel);
+}
+
+long long model_sync_next_number(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return (long long)sync_next_number(channel);
+}
 
 int model_chan_faults(void) { return chan_fault_count(); }
 
