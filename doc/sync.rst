@@ -230,7 +230,7 @@ The step states ignore the phase-lock bit and the history, so a PLL that
 drops out after a step in the wrong direction does not stop the sequence.
 
 The power of a dump is ``(|P_I| >> 4) + (|P_Q| >> 4)``, with ``|x|`` taken
-as a 32-bit unsigned value (|-2^31| = 2^31). Eight of them fit 32 bits.
+as a 32-bit unsigned value (``|-2^31|`` = 2^31). Eight of them fit 32 bits.
 
 Soft symbols
 ~~~~~~~~~~~~
