@@ -918,10 +918,10 @@ specification of FLIP are still to be added.
      - ``acq_cycles`` (``make test``)
    * - peak within one sample and 125 Hz in 95 of 100 snapshots at 38 dB-Hz,
        without FLIP
-     - not yet measured on the two-lane engine
+     - 94 of 100, target missed
      - ``acq_accuracy`` (``make stats``)
    * - the same with FLIP
-     - not yet measured
+     - 100 of 100
      - ``acq_accuracy_flip`` (``make stats``)
 
 Of the six misses of ``acq_accuracy`` without FLIP, four have the right delay
