@@ -84,11 +84,9 @@ coverage file, a stale exclusion, an unhit cover point or a figure under 90%.
 It writes the merged data, an lcov file, annotated sources and the list of
 misses into ``build/coverage``.
 
-The figures below come from one ``make coverage`` of the current selection,
-which took 26 minutes with JOBS=4 at a load average between 15 and 52 on eight
-cores. In that run ``regs_sync_random`` seed 1 failed the checker assertions
-``a_sync_slew_void`` and ``a_sync_slew_absent`` (see below), so the target
-failed and the figures lack that run. The 50 lines and 28 branches not
+The figures below come from the ``make coverage`` step of one CI run
+(``bash .ci/run``, JOBS=8), which passed with every cover point hit
+(``tools/README.rst``, CI run). The 44 lines and 25 branches not
 covered are listed in ``build/coverage/misses.txt``. They are arms of the
 generated twiddle and sine tables, constant functions that are evaluated at
 elaboration, default arms of state machines, and paths that no test of the
@@ -315,8 +313,8 @@ cover them.
      - ``trk_restart`` (unit)
      - ``dm_trk_checker.c_stale_dump``
    * - N4
-     - a jump at the sync slew's boundary (fix not built)
-     - none
+     - a jump at the sync slew's boundary
+     - *sync_jump_slew* (unit)
      - none
    * - N5
      - a sync slew behind a firmware slew
@@ -336,7 +334,7 @@ cover them.
      - none
    * - N9
      - the command window stated from the bus index (text)
-     - none
+     - ``engine_cluster`` (unit), engine checker assertion ``a_command_window``
      - none
    * - N10
      - the bump-jump gate on a locked channel
@@ -347,8 +345,8 @@ cover them.
      - ``bj_random``, ``sync_symbols`` (unit)
      - none
    * - N12
-     - stale text and the sync loss flag at a restart (text)
-     - none
+     - stale text and the sync loss flag at a restart
+     - *sync_restart_loss* (unit)
      - none
    * - F4
      - a late STOP with a MODE or SLEW written after a START
@@ -394,6 +392,5 @@ nothing is sent for it, but ``a_sync_slew_void`` and ``a_sync_slew_absent``
 require ``cmd_valid`` low in that cycle. The simulator's random sequence of
 the same seed does not reach the case.
 
-These rows are not covered at all: N4, whose fix is not built, N8, which is
-a firmware rule, and N9 and N12, which concern the text. A time mark inside a
-flop's setup window cannot be simulated.
+These rows are not covered at all: N8, which is a firmware rule. A time mark
+inside a flop's setup window cannot be simulated.
