@@ -308,17 +308,18 @@ unit per record, with ``m_rec_last`` on the eighth beat. A record that finds
 the queue full is dropped, the channel's LOST status bit is set, and the next
 symbol record of the channel carries the LOSS flag.
 
-A START or GPS beat clears LOST before it queues the record that it closes, so
-LOST shows a loss of the new run only, or the loss of that closing record. A
-close beat leaves LOST as it is and sets it when its record is dropped, so the
+A START or GPS beat clears LOST, and then queues a record only if one is
+still open, as on a GPS beat or a START beat whose close mark was not yet
+served. LOST therefore shows a loss of the new run only, or the loss of that
+record. A close beat leaves LOST as it is and sets it when its record is dropped, so the
 loss of a record closed for a START is cleared from LOST by the START beat and
 shows as LOSS on the channel's next accepted symbol record. The order of a
 close beat's record against the records of other channels' beats depends on
 the cycle of the pulse, so a test that fills the queue must not rely on which
 of them is dropped.
 The pending LOSS flag is kept across the restart. The first symbol record of
-the channel accepted after the loss carries LOSS, whether it is the record
-that the START beat closes or the first one of the new run, because symbol
+the channel accepted after the loss carries LOSS, whether it is a record closed
+by a close beat or the first one of the new run, because symbol
 numbers run on across restarts and the gap in them must be flagged. Only an
 accepted symbol record and reset clear the pending flag. dm_dma counts records
 lost at a full ring on its own. ``m_rec`` follows the valid/ready rules:
@@ -561,9 +562,11 @@ step, slew request, ``sync_done``, ``sync_polarity``, status word and
 ``sync_irq`` count with it. Every test has a feed beat in the first cycle
 after reset. The feed follows ``feed_hold`` as ``dm_trk`` does, with no beat
 in the three cycles after a cycle in which it is high, and the model closes
-the open record of a channel when the testbench sends its run pulse. The closed-loop testbench runs dm_trk and dm_sync (one engine)
-on a dump model that applies the loop's rates and the sync slews, and runs
-the same reference model on the feed that dm_trk produces.
+the open record of a channel when the testbench sends its run pulse.
+
+The closed-loop testbench runs dm_trk and dm_sync (one engine) on a dump
+model that applies the loop's rates and the sync slews, and runs the same
+reference model on the feed that dm_trk produces.
 
 .. list-table::
    :header-rows: 1
@@ -606,11 +609,14 @@ the same reference model on the feed that dm_trk produces.
        corrected, every record and output as the model predicts
    * - ``sync_restart_loss``
      - as ``sync_stall``, with 16 channels restarted just after the stall,
-       while their pending LOSS flag waits
-     - LOSS on the first symbol record accepted after a drop, also when it is
-       the record that the START beat closes, LOST cleared by the restart and
-       set only by a later drop, at least one loss flagged in the run after
-       the drop
+       while their pending LOSS flag waits, by a START dump with no run
+       pulse, so the START beat closes the open record as if its close mark
+       had not been served
+     - LOSS exactly on the first symbol record of a channel accepted after a
+       drop, LOST cleared by the restart and set only by a later drop, at
+       least one LOSS on a record queued at or after the restart. The test
+       does not count the records closed by a START beat, so it also passes
+       when none of them is the first record accepted after a drop
    * - ``sync_stall``
      - ``m_rec_ready`` held low for 150,000 cycles while 32 channels emit
        symbols
