@@ -491,7 +491,10 @@ or without FLIP, when no engine fetch delays the code reads. This is below the
 the 128 code reads by a few hundred cycles at most. A two-code search over
 +/-500 Hz (S = 4) with four dwells has F = 2 + 4 + 72 = 78 and
 ``T = 1,277,952 + 16,460 + 16,384 + 256 + 3 + 55 = 1,311,110`` cycles. These
-figures are computed from the formula, not measured.
+figures are computed from the formula. ``acq_cycles`` (``make test``) measures
+the target search, and its 6,471,942 cycles are given with the results
+below. The two-code search and the layout build's search below are not
+measured.
 
 In the layout build (N = 4,096, one dwell, so G = 2) a one-code search over
 +/-1.5 kHz (S = 3) has F = 1 + 1 + 2 + 7 = 11 and
@@ -852,8 +855,12 @@ Verification status
 -------------------
 
 Two self-checks of sub-blocks live in ``dv/unit/acq_fft/``. They build their
-testbench with Verilator and compare with NumPy, and they are not part of
-``make test``.
+testbench with Verilator and compare with NumPy, and each exits with status
+1 on a frame outside its tolerance. No make target runs them. The figures
+below are computed by these scripts outside the make targets, at both sizes
+(``python3 dv/unit/acq_fft/check_fft.py --points 16384`` and
+``--points 4096``, the default, and the same options of
+``check_replica.py``).
 
 * ``check_fft.py`` streams six frames (noise, a tone between bins, an
   impulse, an inverse frame of noise, a +/-3584 sequence and an inverse
@@ -901,11 +908,32 @@ while the snapshot is read and after its release. ``acq_cycles`` measures the
 (``make stats``) measure the accuracy target without and with FLIP, on the
 same 100 snapshots.
 
-The code spectrum model checks lane 0's half of the code spectrum only, and
-no unit test yet searches with FLIP apart from the refused search above and
-``acq_accuracy_flip``. Lane 1's model, FLIP searches against the map of
-``dv/scripts/acq_map.py --flip`` and the sign-change cases listed under the
-specification of FLIP are still to be added.
+The code spectrum model gives both lanes bit-exactly, and the testbench
+compares every output of both. The unit tests' FLIP searches are compared
+with the map of ``dv/scripts/acq_map.py`` with the sign-change hypothesis:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checked
+   * - ``acq_flip``
+     - full build, sign changes at the code wrap and at the last sample of
+       a dwell, one or two codes, a peak on the span's edge, code reads and
+       records stalled, and the same snapshot searched without FLIP
+   * - ``acq_flip_layout``
+     - layout build, sign changes at the first, middle, quarter and last
+       sample of the dwell, one or two codes, both span edges, a refused
+       FLIP search during a capture
+   * - ``acq_refused_dwells``
+     - a FLIP search refused during a capture that follows a complete
+       snapshot, its record with FLIP set, 0 dwells and the settings word
+   * - ``acq_e1_flip`` (top level)
+     - one dwell of an E1 satellite whose pilot changes sign at a code epoch
+       near mid-dwell, searched with FLIP, every word of the record and
+       the cycle count checked
+
+The targets of the specification were measured as follows.
 
 .. list-table::
    :header-rows: 1
