@@ -795,6 +795,16 @@ stimulus:
      - backward slews of whole code periods across the secondary-code wrap
        (and the wrap of *N*) and fractional backward slews at the 4,092-chip
        and 1,023-chip wraps, each applied at the end of a full integration
+   * - ``late_stop``
+     - a STOP pending on a running channel whose boundary comes zero to
+       three samples after a START's write, with a MODE, a slot-change MODE
+       or a SLEW written after the START over an older SLEW or MODE, and
+       ``ch_state`` compared with the model in every sample
+   * - ``order``
+     - commands in one sample and in the samples around a late STOP: a SLEW
+       after a START that changes the code length, a MODE or SLEW that
+       replaces a marked one, and a START that replaces a START waiting for
+       its *S0*, with ``ch_state`` compared in every sample
 
 ``fetch=slow`` replaces the code memory's random latency of 2 to 40 cycles by
 the bound of the code windows: every fetch is answered 70 cycles after the

@@ -294,6 +294,8 @@ Not proved
 * ``time_latch`` does not prove which epochs find a bank free, nor the epoch
   schedule itself; the first epoch lies at least 512 cycles after a start.
 * ``trk_slots`` proves the scheduler at 8 channels with runs of up to 24
-  cycles; the 13,248-cycle budget of 32 full runs is measured by
-  ``trk_worst`` (make test).
+  cycles. The 13,248-cycle budget of 32 full runs is a bound computed in
+  ``trk.rst``, and ``trk_worst`` (make test) checks the design against it
+  with 32 channels dumping in one sample, where it measures 8,515 cycles
+  (8,703 with a partial dump per channel).
 * The channel shadow set of ``dm_regs_chan`` is not in the proof.
