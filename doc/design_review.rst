@@ -231,7 +231,7 @@ not built says so, and the README lists it as a known issue.
      - Stale text on units not built, and a sync loss flag whose fate at a
        restart is not stated.
      - low
-     - A restart clears LOST before it queues the record it closes, and the
+     - A restart clears LOST before it queues a record still open, and the
        pending LOSS flag is kept until an accepted symbol record carries it
        (``sync.rst``).
      - ``sync_restart_loss``
@@ -404,10 +404,12 @@ that loses or corrupts a result. Rows H9 and H10 are ambiguities of the text.
    * - H2
      - With FLIP a noise cell's frame power is ``max(|y|^2, |z|^2)``, whose
        mean is ``1 + 0.5 sqrt(1 - rho^2)`` times the power without FLIP, rho
-       being the correlation of the two lanes' noise at the cell (the review
-       put it at 1.16 near tau = 0 to 1.51 at tau = N/2 with one dwell, and
-       1.33 to 1.43 with four staggered dwells), so the mean cell power and
-       the peak to mean ratio change scale.
+       being the correlation of the two lanes' noise at the cell, so the
+       mean cell power and the peak to mean ratio change scale. The review
+       estimated the factor at 1.16 near tau = 0 to 1.51 at tau = N/2 with
+       one dwell, and 1.33 to 1.43 with four staggered dwells. No script or
+       test of the project computes or measures these figures, and 1.51
+       lies above the expression's limit of 1.5.
      - low
      - Stated in ``acq.rst`` and in the ACQ_SEARCH description.
      - none (a documented property)
@@ -538,9 +540,10 @@ need settled.
        the START's pulse is dropped and sets LOST. The START beat comes at
        least 480 cycles later, finds no open record and clears LOST, so LOST
        no longer shows the loss of the closing record as the queue section
-       says. The START beat never closes a record now, so the check of
-       ``sync_restart_loss`` for LOSS on "the record that the START beat
-       closes" cannot fail.
+       says. Where every START has its run pulse, the START beat no longer
+       closes a record. ``sync_restart_loss`` restarts its channels with no
+       run pulse, so there the START beat still closes the open record, but
+       the test does not count how many of those records carry LOSS.
      - low
      - Not changed. The START beat still clears LOST, so the loss of a
        record closed for that START shows as LOSS on the channel's next
