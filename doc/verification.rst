@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified against one transaction-level reference model in C,
+The block is tested against one transaction-level reference model in C,
 called over DPI-C from the SystemVerilog testbenches. The top-level testbench
 ``tb_top`` drives ``dm_top`` with a front end of up to 12 satellites, a host
 that plays firmware over AXI4-Lite, an AXI4 memory with random backpressure
@@ -116,9 +116,11 @@ Each row names the tests that cover a feature or a rule and the cover points
 that show that its case happened. A cover point is named by its checker
 module. Tests marked (unit) run in a unit testbench only. Tests in
 ``code`` run in ``make coverage`` as well as in ``make test``. Tests in
-*italics* run in ``make test`` or ``make stats`` only, because they are too
-long for the coverage run in Verilator, so their lines and cover points do not
-count there.
+*italics* run in ``make test`` or ``make stats`` only, so their lines and
+cover points do not count in the coverage figures. Most of them are too long
+for the coverage run in Verilator. A test listed in ``dv/known_issues.list``
+is marked (known issue). A phrase in parentheses after a test says what it
+checks.
 
 .. list-table::
    :header-rows: 1
@@ -140,7 +142,7 @@ count there.
      - *meas_epochs*, *track_e1* and ``engine_unit``, ``engine_cap``, ``engine_cluster``, *engine_slew_wrap* (unit)
      - ``dm_engine_checker.c_epoch_latch_apply``
    * - No record is lost or duplicated, and a full ring is counted and flagged
-     - ``ring_full``, *ring_full_32*, ``ring_error``, ``ring_disable``, ``reset_burst`` and ``dma_random``, ``dma_stall``, ``dma_overflow``, ``recmux_random``, ``recmux_full`` (unit)
+     - ``ring_full``, *ring_full_32*, ``ring_error``, ``ring_disable``, ``reset_burst`` and ``dma_random``, ``dma_stall``, ``dma_overflow``, ``recmux_random``, ``recmux_full``, *recmux_all* (every source waiting behind a stalling output), *recmux5_random*, *recmux5_full*, *recmux5_all* (the same with five sources) (unit)
      - ``dm_dma_checker.c_ring_full``, ``dm_dma_checker.c_meas_ring_full``, ``dm_dma_checker.c_queue_drop``, ``dm_rec_mux_checker.c_back_to_back``, ``dm_bj_evt_checker.c_full``
    * - PPS fires on the core cycle nearest its commanded time, and a late command is skipped and flagged
      - ``pps_steered``, ``pps_free``, *pps_mode_epoch* and ``pps_unit`` (unit)
@@ -176,16 +178,16 @@ count there.
      -
      -
    * - PPS edges and measurement records bit-exact against the model
-     - ``pps_steered``, ``pps_free``, *meas_epochs*, ``r2_top`` and ``pps_unit`` (unit)
+     - ``pps_steered``, ``pps_free``, *meas_epochs*, ``r2_top``, *model_twelve* (twelve satellites on the four engines, every dump and measurement record) and ``pps_unit`` (unit)
      - none
    * - Bump-jump pull-out of at least 98% and at most one false jump in 400 trials
-     - *bjstat_pullout*, *bjstat_falsejump* (unit)
+     - *bjstat_pullout*, *bjstat_falsejump*, *bjstat_model* (the statistical dump model's own checks of correlation, noise, level, NCO and side-tap wins) (unit)
      - none
    * - DLL code jitter within 1.5 dB of theory
      - *trk_jitter*, *trk_coh*, *trk_coh_gps* (unit)
      - none
    * - A +/-6 kHz four-dwell search within 7.2 million cycles, and the acquisition accuracy
-     - *acq_cycles*, *acq_accuracy* (unit)
+     - *acq_cycles*, *acq_accuracy* (known issue), *acq_accuracy_flip* (the accuracy with FLIP on the same snapshots) (unit)
      - none
    * - **Features**
      -
@@ -194,40 +196,46 @@ count there.
      - *agc_dc*, ``reg_reset`` and ``fe_unit``, *fe_carry* (unit)
      - ``dm_fe_checker.c_realign``, ``dm_fe_checker.c_gain_step``
    * - Code memory: firmware loads, four engines and the acquisition engine on one port, fetches within 70 cycles
-     - ``reg_access``, ``acq_irq`` and ``codemem_unit``, ``codemem_layout`` (unit)
+     - ``reg_access``, ``acq_irq`` and ``codemem_unit``, ``codemem_layout``, *engine_fetch_slow* (every engine fetch answered at the 70-cycle bound) (unit)
      - ``dm_codemem_checker.c_engines_together``, ``dm_codemem_checker.c_acq_behind_engines``, ``dm_codemem_checker.c_firmware_behind_engines``, ``dm_regs_checker.c_code_write``, ``dm_engine_checker.c_fetch_stall``
    * - Replicas, tap spacing and mode changes at the next code epoch
-     - *meas_epochs*, *chan_replicas*, *chan_mode_regs*, *chan_gps_track*, *chan_stop_mode* and ``engine_unit``, ``engine_cluster`` (unit)
+     - *meas_epochs*, *chan_replicas*, *chan_mode_regs*, *chan_gps_track* and ``engine_unit``, ``engine_cluster`` (unit)
      - ``dm_engine_checker.c_epoch_latch_apply``
    * - Loop processor: DLL, FLL-assisted PLL, C/N0 and lock, coherent integration and restarts
-     - *track_e1* and ``trk_exact``, ``trk_restart``, *trk_worst*, *trk_pullin*, *trk_cn0*, *trk_s4* (unit)
+     - *track_e1* and ``trk_exact``, ``trk_restart``, *trk_worst*, *trk_pullin*, *trk_cn0*, *trk_cn0_gps* (the C/N0 estimate on GPS BPSK), *trk_s4* (unit)
      - ``dm_trk_checker.c_rec_stall``, ``dm_trk_checker.c_lock_event``, ``dm_trk_checker.c_feed_gap``, ``dm_trk_checker.c_stale_dump``
    * - Bump-jumping and the handoff verification
-     - *bj_top_early*, *bj_top_late*, *bj_top_fail*, *bj_top_meet* and ``bj_random``, ``bj_r3``, ``bj_meet``, ``bj_bpsk``, ``bj_restart``, ``bj_verify``, ``bj_timeout``, ``bj_reset``, ``bj_stall``, *bj_layout* (unit)
+     - *bj_top_early*, *bj_top_late*, *bj_top_fail*, *bj_top_meet*, *model_status* (status words and IRQ_STATUS read right after the boundaries of bump-jump channels) and ``bj_random``, ``bj_r3``, ``bj_meet``, ``bj_bpsk``, ``bj_restart``, ``bj_verify``, ``bj_timeout``, ``bj_reset``, ``bj_stall``, *bj_layout* (unit)
      - ``dm_bj_checker.c_request``, ``dm_bj_checker.c_fail``, ``dm_bj_checker.c_evt_stall``, ``dm_bj_evt_checker.c_full``
    * - Secondary-code sync, the 125 Hz carrier step, polarity and E1-B symbols
-     - *sync_coh*, *sync_stop_close* and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus* (unit)
+     - *sync_coh* (known issue), *model_sync_stall* (bump-jump and sync records of one beat with the memory stalled) and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus*, *sync_jump_slew* (a +/-0.5 chip jump at the sync slew's boundary), *sync_restart_loss* (LOSS and LOST across a restart) (unit)
      - ``dm_sync_checker.c_sync_done``, ``dm_sync_checker.c_carrier_step``, ``dm_sync_checker.c_slew_held``, ``dm_sync_checker.c_record_stall``, ``dm_regs_checker.c_sync_slew``, ``dm_regs_checker.c_sync_slew_void``
    * - The open symbol record closed by an accepted START or STOP, and the feed hold of ``dm_trk`` (``a_close_gap``, ``a_close_wait``, ``a_feed_hold``)
-     - ``sync_stop``, ``sync_stop_full``, ``sync_stop_reset``, ``sync_stop_burst`` (unit)
-     -
+     - *sync_stop_close* (a STOP and a START close the open records at their pulses, known issue) and ``sync_stop``, ``sync_stop_full`` (closes dropped at a full queue), ``sync_stop_reset`` (resets after the pulses), ``sync_stop_burst`` (16 pulses in consecutive cycles) (unit)
+     - none
    * - Acquisition: resampler, snapshot, FFT search and refused commands
-     - ``acq_irq``, *acq_e1*, *chan_acq_gps* and ``acq_refuse``, ``acq_map``, *acq_layout*, *acq_cycles*, *acq_spectrum* (unit)
+     - ``acq_irq``, *acq_e1*, *acq_e1_flip* (a FLIP search over a pilot sign change at mid-dwell), *chan_acq_gps* and ``acq_refuse``, ``acq_map``, *acq_layout*, *acq_cycles*, *acq_spectrum*, *acq_spectrum_layout* (the same in the layout build), *acq_flip*, *acq_flip_layout* (FLIP searches against the map), *acq_refused_dwells* (a FLIP search refused after a complete snapshot) (unit)
      - ``dm_acq_checker.c_search_refused``, ``dm_acq_checker.c_capture_refused``, ``dm_acq_checker.c_command_hold``, ``dm_regs_checker.c_acq_cmd_held``
    * - Time marks: capture to one-eighth of a sample and the missed count
      - ``pps_time_mark`` and ``time_unit``, ``pps_unit`` (unit)
      - ``dm_time_checker.c_time_mark``, ``dm_time_checker.c_mark_missed``
    * - Event queues of ``dm_time``: the loss count, the LOST flag and dropped epochs
-     - ``time_unit``, ``pps_unit`` (unit)
+     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *pps_past* (series far in the past, their reports lost to a new command and a mode change) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit`` (unit)
      - ``dm_time_checker.c_event_lost``, ``dm_time_checker.c_epoch_dropped``
    * - DMA: eight bursts outstanding, backpressure, error responses and halted rings
-     - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall`` (unit)
+     - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall``, ``dma_smooth`` (no record dropped under moderate backpressure) (unit)
      - ``dm_dma_checker.c_outstanding_full``, ``dm_dma_checker.c_aw_stall``, ``dm_dma_checker.c_w_stall``, ``dm_dma_checker.c_slverr``, ``dm_dma_checker.c_ring_halted``
    * - Registers: reset values, access types, SLVERR on unmapped addresses and interrupts
-     - ``reg_reset``, ``reg_access``, ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
+     - ``reg_reset``, ``reg_access``, *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
+   * - Run tags, refused STARTs, restarts and the order of a channel's commands
+     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP, known issue) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
+     - none
    * - RAM wrapper tiles of the macro build
      - ``ram_tiles`` (unit)
+     - none
+   * - The front-end driver and the C models' own checks
+     - *models* (``tb_models``)
      - none
 
 Design review cases
@@ -348,13 +356,117 @@ cover them.
      - stale text and the sync loss flag at a restart
      - *sync_restart_loss* (unit)
      - none
+   * - N13
+     - a START refused as late marks its channel stale
+     - *chan_late_start* and ``engine_unit``, ``regs_sync_restart`` (unit)
+     - none
+   * - N14
+     - an old START dump after a later START or STOP
+     - *chan_restarts* and ``trk_restart`` (unit)
+     - none
+   * - F1
+     - run tags that wrap within one integration
+     - none (a firmware rule, text)
+     - none
+   * - F2
+     - a refused START with a pending MODE
+     - *regs_start_refused*, ``regs_sync_random``, ``regs_sync_busy`` (unit), checker assertions ``a_active_source``, ``a_start_report``
+     - none
+   * - F3
+     - symbols held in the open record of a stopped channel
+     - ``sync_stop`` (unit)
+     - none
    * - F4
      - a late STOP with a MODE or SLEW written after a START
      - *engine_late_stop* (unit)
      - none
+   * - P1
+     - the skip-report backlog full at the shortest period
+     - none (text)
+     - none
+   * - P2
+     - one skipped record per edge of a series far behind
+     - none (not built)
+     - none
+   * - P3
+     - the late rule given twice
+     - ``pps_unit`` (unit), proof ``time_pps_any`` (make formal)
+     - none
+   * - P4
+     - a re-arm or mode change in the cycle of a decision
+     - none (not stated)
+     - none
+   * - P5
+     - a late decision just after the last backlog report
+     - none (not stated)
+     - none
+   * - H1
+     - the accuracy target measured with FLIP
+     - *acq_accuracy*, *acq_accuracy_flip* (unit, make stats)
+     - none
+   * - H2
+     - the noise power of a cell with FLIP
+     - none (a documented property)
+     - none
+   * - H3
+     - FLIP in a refused search record
+     - ``acq_refuse`` (unit)
+     - ``dm_acq_checker.c_search_refused``
+   * - H4
+     - the flags of a refused capture record
+     - ``acq_refuse`` (unit)
+     - ``dm_acq_checker.c_capture_refused``
+   * - H5
+     - FLIP in the record summary
+     - none (text)
+     - none
+   * - H6
+     - one pair of twiddle RAMs for both lanes
+     - ``acq_map``, *acq_spectrum* (unit)
+     - none
+   * - H7
+     - the snapshot's release point
+     - ``acq_refuse`` (unit), checker ``snapshot_release_point``
+     - none
+   * - H8
+     - the width of the second butterflies' delay lines
+     - none (text)
+     - none
+   * - H9
+     - the dwells that a stagger spoils
+     - none (text)
+     - none
+   * - H10
+     - the folded profile's word layout
+     - ``acq_map`` (unit)
+     - none
+   * - S7
+     - 32 closes in a burst of STOPs
+     - ``sync_stop_burst`` (unit)
+     - none
+   * - S8
+     - the run pulse as an input of ``dm_sync``
+     - ``sync_stop`` (unit)
+     - none
+   * - S9
+     - a symbol added in the cycle of the pulse
+     - ``sync_stop`` (unit)
+     - none
+   * - S10
+     - a close dropped at a full queue before a START
+     - ``sync_stop_full`` (unit)
+     - none
    * - S11
      - a SLEW after a START that changes the code length
      - *engine_cmd_order* (unit)
+     - none
+   * - S12
+     - stale text on the late STOP and the close
+     - none (text)
+     - none
+   * - S13
+     - a close and another channel's record at a full queue
+     - ``sync_stop_full`` (unit)
      - none
    * - S14
      - a MODE or SLEW that replaces a marked one, and the order in one sample
@@ -370,27 +482,35 @@ Not covered
 
 These rows are covered in unit testbenches only:
 
-* the loss counts, LOST flags and dropped-epoch events of ``dm_time``,
-  because the top-level model writes neither, and no top-level test drops
-  an epoch;
+* an epoch dropped other than under a hold of the record port that the test
+  declares to the top-level model, because the model predicts a dropped
+  epoch only there. The model writes the loss counts, LOST flags and
+  dropped-epoch events of ``dm_time``, and ``epoch_dropped`` and ``pps_past``
+  check them at the top level, the dropped epoch under such a hold;
 * the acquisition peak at the code wrap and at the edges of the Doppler span
   (``acq_map``);
-* secondary-code sync, its carrier step and its record queue, and the
-  bump-jump unit's event queue filling up, which the top-level model does not
-  model;
+* a jump at the sync slew's boundary (N4), a full sync record queue and a
+  full bump-jump event queue, which no top-level test makes. The top-level
+  model holds sync, its carrier step, its check dump and its record queue
+  (``dv/model/model_sync.c``), and ``model_sync_stall`` compares the sync
+  records with it while the memory stalls, with no record dropped;
 * the loop processor's restart rules (N2, N3, N7) and the sync-slew paths of
   ``dm_regs`` (N1, N5);
 * carries of the low 32 bits of the sample count (``pps_unit``,
   ``engine_carry``, ``fe_carry``), because the time base restarts at
   alignment in the top-level testbench.
 
-In the Verilator build of ``tb_regs_sync``, seed 1 of ``regs_sync_random``
-takes a void request for the absent channel 26 in the cycle in which a
-firmware MODE of channel 10 is on the command bus. The specification allows
-this, because a void request is taken with or without a firmware command and
-nothing is sent for it, but ``a_sync_slew_void`` and ``a_sync_slew_absent``
-require ``cmd_valid`` low in that cycle. The simulator's random sequence of
-the same seed does not reach the case.
+An earlier Verilator build of ``tb_regs_sync`` failed seed 1 of
+``regs_sync_random``, where a void request for the absent channel 26 was
+taken in the cycle in which a firmware MODE of channel 10 was on the command
+bus. The specification allows this, because a void request is taken with or
+without a firmware command and nothing is sent for it. ``a_sync_slew_void``
+then required ``cmd_valid`` low in that cycle and now allows a command
+written by firmware in the cycle before, while ``a_sync_slew_absent`` still
+requires it low. The failure was not seen in the last coverage run, which
+runs that seed and passed, but no run has shown that ``a_sync_slew_absent``
+cannot fire in that case. The simulator's random sequence of the same seed
+does not reach it.
 
 These rows are not covered at all: N8, which is a firmware rule. A time mark
 inside a flop's setup window cannot be simulated.
