@@ -310,10 +310,13 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
     ch->waiting = 1;
   }
 
+  /* a STOP older than the pending START cancels nothing */
   if (!ch->running && ch->stop.valid && n >= ch->stop.index + CMD_LEAD) {
-    ch->start.valid = 0;
-    ch->waiting = 0;
-    clear_pending_after_stop(ch);
+    if (!(ch->stop.older && ch->start.valid)) {
+      ch->start.valid = 0;
+      ch->waiting = 0;
+      clear_pending_after_stop(ch);
+    }
     ch->stop.valid = 0;
   }
 
