@@ -352,7 +352,7 @@ cover them.
      - none
    * - F4
      - a late STOP with a MODE or SLEW written after a START
-     - *engine_late_stop* (unit)
+     - *chan_stop_mode* and *engine_late_stop* (unit)
      - none
    * - S11
      - a SLEW after a START that changes the code length
@@ -364,7 +364,7 @@ cover them.
      - none
    * - S15
      - a START that replaces a waiting START
-     - *engine_cmd_order* (unit)
+     - *chan_start_replace* and *engine_cmd_order* (unit)
      - none
 
 Not covered

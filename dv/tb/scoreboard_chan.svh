@@ -37,6 +37,7 @@
     longint unsigned first;
     longint unsigned length;
     logic [63:0] position;
+    logic [63:0] chip;
     logic [63:0] loop_word;
     logic [63:0] prompt;
     logic [63:0] statistics;
@@ -67,6 +68,7 @@
       dump.first = words[1];
       dump.length = longint'(words[2][17:0]);
       dump.position = words[2];
+      dump.chip = words[4];
       dump.loop_word = words[14];
       dump.prompt = words[7];
       dump.statistics = words[13];

@@ -1086,6 +1086,146 @@
              channels[0], gap[0], lead[0], boundary[0], channels[1], gap[1], lead[1], boundary[1]);
   endtask
 
+  // the start registers of a GPS channel for an exact code phase {N, K, C, F} at a start index
+  task automatic replace_page(input int channel, input longint start, input int second, input int code_count,
+                              input int chip, input logic [31:0] fraction, input logic [31:0] code_rate);
+    channel_write(channel, CH_START_LO, 32'(start));
+    channel_write(channel, CH_START_HI, 32'(start >> 32));
+    channel_write(channel, CH_START_FRAC, fraction);
+    channel_write(channel, CH_START_POS, 32'(chip) | (32'(code_count) << 12));
+    channel_write(channel, CH_START_SEC, 32'(second));
+    channel_write(channel, CH_START_CARR, $urandom);
+    channel_write(channel, CH_CODE_RATE, code_rate);
+    channel_write(channel, CH_CARR_RATE, 32'(urandom_range_int(-200000, 200000)));
+  endtask
+
+  // START A is written in sample t with its start index at t + 64, a STOP P in sample t + 60 or t + 61 and START B,
+  // which replaces A, in sample t + 62, t + 63 (the sample before A's start index) or t + 64 (A's start index). One
+  // channel takes each case:
+  //   0: B at t + 62, P older than B, so P cancels nothing and A never begins
+  //   1: B at t + 63, A replaced before its start index, P older than B
+  //   2: B at t + 64, A waiting with P due at its start index, so P cancels A
+  //   3: B at t + 64 with P at t + 61: A's run begins at t + 64, P is older than B and ends A's run at its first
+  //      crossing, t + 66, before B takes effect at t + 68
+  // B's run begins at its own start index with its commanded phase in every case.
+  task automatic test_chan_start_replace();
+    int channels[4];
+    int offsets[4] = '{62, 63, 64, 64};
+    int stop_offsets[4] = '{60, 60, 60, 61};
+    logic [31:0] code_rate = 32'(longint'(CHIP_RATE / SAMPLE_RATE * TWO_POW_32 + 0.5)) + 32'(urandom_range_int(-3000, 3000));
+    logic [31:0] words[10];
+    longint base[4];
+    longint restart[4];
+    int second[4];
+    int code_count[4];
+    int chip[4];
+    logic [31:0] fraction[4];
+    longint last = 0;
+
+    chan_bring_up(8);
+    channels[0] = urandom_range_int(0, 31);
+    for (int k = 1; k < 4; k++) begin
+      bit taken;
+      do begin
+        channels[k] = urandom_range_int(0, 31);
+        taken = 0;
+        for (int j = 0; j < k; j++) taken |= channels[j] == channels[k];
+      end while (taken);
+    end
+    chan_loop(1, 1, 0.0, words);
+    words[8] = code_rate;
+
+    foreach (channels[k]) begin
+      int channel = channels[k];
+      int slot_a = GPS_BASE + urandom_range_int(0, 31);
+      int slot_b = GPS_BASE + (slot_a - GPS_BASE + urandom_range_int(1, 31)) % 32;
+      int chip_a = urandom_range_int(0, GPS_CHIPS - 1);
+      logic [31:0] fraction_a = $urandom;
+
+      // case 3 starts A two samples before the end of its code period
+      if (k == 3) begin
+        chip_a = GPS_CHIPS - 1;
+        fraction_a = 32'(64'h1_0000_0000 - 64'(code_rate) - 64'(code_rate / 2));
+      end
+      second[k] = urandom_range_int(0, 65535);
+      code_count[k] = urandom_range_int(0, GPS_PERIODS - 1);
+      chip[k] = GPS_CHIPS - urandom_range_int(5, 40);
+      fraction[k] = $urandom;
+
+      // A's shadow set and start page, then the commands in their planned samples
+      chan_shadow(channel, chan_mode(REPLICA_BPSK, REPLICA_BPSK, slot_a, slot_a, 0), 32'h8000_4000, 32'd0, words);
+      base[k] = sample_now() + 200;
+      restart[k] = base[k] + 64 + longint'(offsets[k]) + longint'(urandom_range_int(0, 100));
+      replace_page(channel, base[k] + 64, urandom_range_int(0, 65535), urandom_range_int(0, GPS_PERIODS - 1), chip_a,
+                   fraction_a, code_rate);
+      host.set_delays(0, 0);
+      chan_command_in_sample(channel, CMD_START, base[k]);
+
+      // B's mode and start page while A waits
+      channel_write(channel, CH_MODE, chan_mode(REPLICA_BPSK, REPLICA_BPSK, slot_b, slot_b, 0));
+      replace_page(channel, restart[k], second[k], code_count[k], chip[k], fraction[k], code_rate);
+      wait_sample(base[k] + 20);
+      expect_chan_status(channel, CH_START_PENDING, "CH_STATUS while A waits");
+      chan_command_in_sample(channel, CMD_STOP, base[k] + longint'(stop_offsets[k]));
+      chan_command_in_sample(channel, CMD_START, base[k] + longint'(offsets[k]));
+
+      // A's start index has passed; in case 3 A runs until P ends it at t + 66
+      wait_sample(base[k] + 65);
+      if (model_channel_running(channel) != (k == 3 ? 1 : 0)) begin
+        fail($sformatf("reference model: channel %0d case %0d running %0d in sample %0d", channel, k,
+                       model_channel_running(channel), base[k] + 65));
+      end
+      if (k == 3) wait_sample(base[k] + 67);
+      expect_chan_status(channel, CH_START_PENDING, "CH_STATUS after A's start index with B pending");
+      host.set_delays(1, 1);
+      chan_run_until(restart[k] + 20);
+      expect_chan_status(channel, CH_RUNNING, "CH_STATUS in B's run");
+      if (model_boundary_after(channel, 2) > last) last = model_boundary_after(channel, 2);
+    end
+
+    // B's START dump and a full dump after it on every channel, and nothing of A but case 3's two samples
+    chan_run_until(last + 3000);
+    foreach (channels[k]) begin
+      int starts = 0;
+      int after = 0;
+      int dumps_of_a = 0;
+      foreach (chan_dumps[d]) begin
+        if (chan_dumps[d].channel != channels[k] || chan_dumps[d].first < longint'(base[k])) continue;
+        if (chan_dumps[d].first < longint'(restart[k])) begin
+          dumps_of_a++;
+          if (k != 3 || chan_dumps[d].first != longint'(base[k] + 64) || chan_dumps[d].length != 2 ||
+              (chan_dumps[d].header & 64'(DUMP_START)) == 64'd0) begin
+            chan_print_dumps(channels[k]);
+            fail($sformatf("channel %0d case %0d: dump at %0d of %0d samples before B's start index %0d", channels[k],
+                           k, chan_dumps[d].first, chan_dumps[d].length, restart[k]));
+          end
+          continue;
+        end
+        if (chan_dumps[d].first > longint'(restart[k])) begin
+          after++;
+          continue;
+        end
+        starts++;
+        if ((chan_dumps[d].header & 64'(DUMP_START)) == 64'd0 || int'(chan_dumps[d].chip[43:32]) != chip[k] ||
+            chan_dumps[d].chip[31:0] != fraction[k] || int'(chan_dumps[d].position[44:40]) != code_count[k] ||
+            int'(chan_dumps[d].position[63:48]) != second[k]) begin
+          fail($sformatf("channel %0d case %0d: B's first dump has header %h, words 2 and 4 %h %h, commanded N %0d K %0d C %0d F %h",
+                         channels[k], k, chan_dumps[d].header, chan_dumps[d].position, chan_dumps[d].chip, second[k],
+                         code_count[k], chip[k], fraction[k]));
+        end
+      end
+      if (starts != 1 || after < 1 || dumps_of_a != (k == 3 ? 1 : 0)) begin
+        chan_print_dumps(channels[k]);
+        fail($sformatf("channel %0d case %0d: %0d dumps of A, %0d at B's start index %0d, %0d after", channels[k], k,
+                       dumps_of_a, starts, restart[k], after));
+      end
+    end
+    chan_finish(8000);
+    $display("test_chan_start_replace: channels %0d, %0d, %0d and %0d, A written at %0d, %0d, %0d and %0d, B started at %0d, %0d, %0d and %0d",
+             channels[0], channels[1], channels[2], channels[3], base[0], base[1], base[2], base[3], restart[0],
+             restart[1], restart[2], restart[3]);
+  endtask
+
   // a symbol record of a channel that ends just before a symbol number, or -1
   function automatic int sync_record_before(input int channel, input longint number);
     foreach (chan_records[k]) begin
@@ -1223,6 +1363,7 @@
       "chan_late_start": test_chan_late_start();
       "chan_restarts": test_chan_restarts();
       "chan_stop_mode": test_chan_stop_mode();
+      "chan_start_replace": test_chan_start_replace();
       "sync_stop_close": test_sync_stop_close();
       default: fail($sformatf("unknown test %s", name));
     endcase
