@@ -970,26 +970,31 @@
   // A running GPS channel has a STOP pending whose boundary falls two or three samples after a START's write. The
   // first channel gets an APPLY between the START and the boundary, with a new replica when a sample is free for
   // the shadow write, and the second an APPLY between the STOP and the START and a SLEW between the START and the
-  // boundary. The run ends at that boundary, the older MODE is cleared, and the MODE or SLEW written after the START
-  // stays pending and takes effect in the START's run.
+  // boundary. The third gets new code slots in its shadow set and an APPLY between the START and a boundary three
+  // samples after it, a slot change against the START's mode. The run ends at that boundary, the older MODE is
+  // cleared, and the MODE or SLEW written after the START stays pending and takes effect in the START's run, the
+  // slot change at the first boundary that ends a full integration.
   task automatic test_chan_stop_mode();
-    int channels[2];
+    int channels[3];
     int slot = GPS_BASE + urandom_range_int(0, 31);
+    int new_slot = GPS_BASE + (slot - GPS_BASE + urandom_range_int(1, 31)) % 32;
     real doppler = real'(urandom_range_int(-3000, 3000));
     logic [31:0] words[10];
     logic [31:0] mode = chan_mode(REPLICA_BPSK, REPLICA_BPSK, slot, slot, 0);
     logic [31:0] waiting;
     longint start;
-    longint boundary[2];
-    longint restart[2];
-    longint command[2];
-    int lead[2];
-    int gap[2];
+    longint boundary[3];
+    longint restart[3];
+    longint command[3];
+    int lead[3];
+    int gap[3];
     int sat;
 
     chan_bring_up(8);
     channels[0] = urandom_range_int(0, 31);
     channels[1] = (channels[0] + urandom_range_int(1, 31)) % 32;
+    do channels[2] = (channels[0] + urandom_range_int(1, 31)) % 32;
+    while (channels[2] == channels[1]);
     start = sample_now() + 3000;
     sat = add_gps_before_epoch(slot, 45.0, doppler, start, 20.0 + real'(urandom_range_int(0, 200)));
     chan_loop(1, 1, doppler, words);
@@ -1003,8 +1008,8 @@
     foreach (channels[k]) begin
       int channel = channels[k];
       longint index;
-      lead[k] = urandom_range_int(2, 3);
-      gap[k] = urandom_range_int(1, lead[k] - 1);
+      lead[k] = k == 2 ? 3 : urandom_range_int(2, 3);
+      gap[k] = k == 2 ? 2 : urandom_range_int(1, lead[k] - 1);
 
       // the START page and slew operands, clear of the loop run of the last boundary
       chan_run_until(model_next_boundary(channel) + 2000);
@@ -1031,14 +1036,17 @@
           channel_write(channel, CH_MODE, mode);
         end
         chan_command_in_sample(channel, CMD_APPLY, command[k] + longint'(gap[k]));
-      end else begin
+      end else if (k == 1) begin
         chan_command_in_sample(channel, CMD_SLEW, command[k] + longint'(gap[k]));
+      end else begin
+        channel_write(channel, CH_MODE, chan_mode(REPLICA_BPSK, REPLICA_BPSK, new_slot, new_slot, 0));
+        chan_command_in_sample(channel, CMD_APPLY, command[k] + longint'(gap[k]));
       end
       host.set_delays(1, 1);
 
       // stopped at the boundary, the START waiting with the later command pending
       wait_sample(command[k] + 40);
-      waiting = k == 0 ? 32'(CH_START_PENDING | CH_MODE_PENDING | CH_APPLY_PENDING) : 32'(CH_START_PENDING | CH_SLEW_PENDING);
+      waiting = k == 1 ? 32'(CH_START_PENDING | CH_SLEW_PENDING) : 32'(CH_START_PENDING | CH_MODE_PENDING | CH_APPLY_PENDING);
       expect_chan_status(channel, waiting, "CH_STATUS while the START waits");
       chan_run_until(restart[k] + 20);
       // a slew moves the end of the dump that starts at the third boundary by up to 400 chips
@@ -1047,11 +1055,13 @@
       expect_chan_status(channel, CH_RUNNING, "CH_STATUS in the START's run");
     end
 
-    // the old runs end at their boundaries, and the new runs start with the MODE or take the SLEW
+    // the old runs end at their boundaries, and the new runs start with the MODE, take the SLEW or change slots at
+    // their second boundary
     foreach (channels[k]) begin
       int slewed = 0;
       int applied = 0;
       int starts = 0;
+      int run_dumps = 0;
       bit ended = 0;
       foreach (chan_dumps[d]) begin
         if (chan_dumps[d].channel != channels[k]) continue;
@@ -1067,23 +1077,27 @@
         end
         slewed += int'(chan_dumps[d].header[14]);
         applied += int'(chan_dumps[d].header[11]);
-        if (chan_dumps[d].header[11] && chan_dumps[d].first != longint'(restart[k])) begin
-          fail($sformatf("channel %0d applied a MODE at %0d, after its START dump", channels[k], chan_dumps[d].first));
+        if (chan_dumps[d].header[11] && run_dumps != (k == 2 ? 2 : 0)) begin
+          chan_print_dumps(channels[k]);
+          fail($sformatf("channel %0d applied a MODE at %0d, dump %0d of its new run", channels[k], chan_dumps[d].first,
+                         run_dumps));
         end
+        run_dumps++;
       end
       if (!ended) begin
         chan_print_dumps(channels[k]);
         fail($sformatf("channel %0d has no dump ending at its stop boundary %0d", channels[k], boundary[k]));
       end
-      if (starts != 1 || applied != (k == 0 ? 1 : 0) || slewed != (k == 0 ? 0 : 1)) begin
+      if (starts != 1 || applied != (k == 1 ? 0 : 1) || slewed != (k == 1 ? 1 : 0)) begin
         chan_print_dumps(channels[k]);
         fail($sformatf("channel %0d: %0d START dumps, %0d MODE and %0d SLEW applied in the new run", channels[k], starts,
                        applied, slewed));
       end
     end
     chan_finish(8000);
-    $display("test_chan_stop_mode: channel %0d MODE %0d samples after a START %0d before its stop boundary %0d, channel %0d SLEW %0d after a START %0d before %0d",
-             channels[0], gap[0], lead[0], boundary[0], channels[1], gap[1], lead[1], boundary[1]);
+    $display("test_chan_stop_mode: channel %0d MODE %0d samples after a START %0d before its stop boundary %0d, channel %0d SLEW %0d after a START %0d before %0d, channel %0d slot change %0d after a START %0d before %0d",
+             channels[0], gap[0], lead[0], boundary[0], channels[1], gap[1], lead[1], boundary[1], channels[2], gap[2],
+             lead[2], boundary[2]);
   endtask
 
   // the start registers of a GPS channel for an exact code phase {N, K, C, F} at a start index
