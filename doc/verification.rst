@@ -378,7 +378,7 @@ cover them.
      - none
    * - F4
      - a late STOP with a MODE or SLEW written after a START
-     - *engine_late_stop* (unit)
+     - *chan_stop_mode* and *engine_late_stop* (unit)
      - none
    * - P1
      - the skip-report backlog full at the shortest period
@@ -474,7 +474,7 @@ cover them.
      - none
    * - S15
      - a START that replaces a waiting START
-     - *engine_cmd_order* (unit)
+     - *chan_start_replace* and *engine_cmd_order* (unit)
      - none
 
 Not covered
