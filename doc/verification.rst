@@ -211,7 +211,7 @@ checks.
      - *sync_coh* (known issue), *model_sync_stall* (bump-jump and sync records of one beat with the memory stalled) and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus*, *sync_jump_slew* (a +/-0.5 chip jump at the sync slew's boundary), *sync_restart_loss* (LOSS and LOST across a restart) (unit)
      - ``dm_sync_checker.c_sync_done``, ``dm_sync_checker.c_carrier_step``, ``dm_sync_checker.c_slew_held``, ``dm_sync_checker.c_record_stall``, ``dm_regs_checker.c_sync_slew``, ``dm_regs_checker.c_sync_slew_void``
    * - The open symbol record closed by an accepted START or STOP, and the feed hold of ``dm_trk`` (``a_close_gap``, ``a_close_wait``, ``a_feed_hold``)
-     - *sync_stop_close* (a STOP and a START close the open records at their pulses, known issue) and ``sync_stop``, ``sync_stop_full`` (closes dropped at a full queue), ``sync_stop_reset`` (resets after the pulses), ``sync_stop_burst`` (16 pulses in consecutive cycles) (unit)
+     - *sync_stop_close* (a STOP and a START close the open records at their pulses, make stats) and ``sync_stop``, ``sync_stop_full`` (closes dropped at a full queue), ``sync_stop_reset`` (resets after the pulses), ``sync_stop_burst`` (16 pulses in consecutive cycles) (unit)
      - none
    * - Acquisition: resampler, snapshot, FFT search and refused commands
      - ``acq_irq``, *acq_e1*, *acq_e1_flip* (a FLIP search over a pilot sign change at mid-dwell), *chan_acq_gps* and ``acq_refuse``, ``acq_map``, *acq_layout*, *acq_cycles*, *acq_spectrum*, *acq_spectrum_layout* (the same in the layout build), *acq_flip*, *acq_flip_layout* (FLIP searches against the map), *acq_refused_dwells* (a FLIP search refused after a complete snapshot) (unit)
@@ -229,7 +229,7 @@ checks.
      - ``reg_reset``, ``reg_access``, *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
    * - Run tags, refused STARTs, restarts and the order of a channel's commands
-     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP, known issue) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
+     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
      - none
    * - RAM wrapper tiles of the macro build
      - ``ram_tiles`` (unit)
