@@ -5,10 +5,10 @@ set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set groups {
-  {u_acq.u_ncoh.y_re_reg* u_acq.u_ncoh.re_upper_reg*}
-  {u_acq.u_ncoh.y_im_reg* u_acq.u_ncoh.im_upper_reg*}
-  {u_acq.u_ncoh.y_im_reg* u_acq.u_mul.g_code*u_macro}
-  {u_acq.u_ncoh.y_re_reg* u_acq.u_mul.g_code*u_macro}
+  {u_acq.u_ncoh.g_lane*.y_re_reg* u_acq.u_ncoh.g_lane*.re_upper_reg*}
+  {u_acq.u_ncoh.g_lane*.y_im_reg* u_acq.u_ncoh.g_lane*.im_upper_reg*}
+  {u_acq.u_ncoh.g_lane*.y_im_reg* u_acq.u_mul.g_code*u_macro}
+  {u_acq.u_ncoh.g_lane*.y_re_reg* u_acq.u_mul.g_code*u_macro}
 }
 
 set handle [open [file join $::env(REPORTS_DIR) 6_paths.rpt] w]
