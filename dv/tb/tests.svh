@@ -405,6 +405,16 @@
     return (model_fe_input_cycle(index) - front_end.first_cycle) / 8;
   endfunction
 
+  // START_POS and START_FRAC of a code phase in chips. The phase is rounded to 2^-32 chip as one number, because a
+  // fraction rounded on its own can reach a whole chip and leave the start one chip early.
+  function automatic void start_position(input real phase, input int chips, input int periods,
+                                         output logic [31:0] position, output logic [31:0] fraction);
+    longint fixed = longint'(phase * TWO_POW_32);
+    longint whole = fixed >>> 32;
+    fraction = fixed[31:0];
+    position = 32'(whole % chips) | (32'((whole / chips) % periods) << 12);
+  endfunction
+
   // an E1 satellite whose code epoch falls a given number of chips after the sample index
   function automatic int add_e1_before_epoch(input int data_slot, input int pilot_slot, input real cn0,
                                              input real doppler, input longint index, input real chips);
@@ -422,7 +432,8 @@
     longint fe_sample = fe_sample_of(start);
     real phase = fe_code_phase(sat, fe_sample);
     real carrier = fe_carrier_phase(sat, fe_sample);
-    longint whole = longint'($floor(phase));
+    logic [31:0] position;
+    logic [31:0] fraction;
     real w0 = 10.0 / 0.53;
     real c = TWO_POW_32 / SAMPLE_RATE;
     logic [31:0] loop_words[10];
@@ -444,8 +455,9 @@
     for (int word = 0; word < 10; word++) channel_write(channel, CH_LOOP_CTRL + 4 * word, loop_words[word]);
     channel_write(channel, CH_START_LO, 32'(start));
     channel_write(channel, CH_START_HI, 32'(start >> 32));
-    channel_write(channel, CH_START_FRAC, 32'(longint'((phase - real'(whole)) * TWO_POW_32)));
-    channel_write(channel, CH_START_POS, 32'(whole % 4092) | (32'((whole / 4092) % 25) << 12));
+    start_position(phase, 4092, 25, position, fraction);
+    channel_write(channel, CH_START_FRAC, fraction);
+    channel_write(channel, CH_START_POS, position);
     channel_write(channel, CH_START_SEC, 32'd0);
     channel_write(channel, CH_START_CARR, 32'(longint'((carrier - $floor(carrier)) * TWO_POW_32)));
     channel_write(channel, CH_CODE_RATE, 32'(longint'((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE * TWO_POW_32 + 0.5)));
@@ -808,13 +820,15 @@
     longint index;
     longint fe_sample = fe_sample_of(planned + longint'(lead));
     real phase = fe_code_phase(sat, fe_sample);
-    longint whole = longint'($floor(phase));
+    logic [31:0] position;
+    logic [31:0] fraction;
 
+    start_position(phase, 4092, 25, position, fraction);
     host.set_delays(0, 0);
     channel_write(channel, CH_START_LO, 32'(planned + longint'(lead)));
     channel_write(channel, CH_START_HI, 32'((planned + longint'(lead)) >> 32));
-    channel_write(channel, CH_START_FRAC, 32'(longint'((phase - real'(whole)) * TWO_POW_32)));
-    channel_write(channel, CH_START_POS, 32'(whole % 4092) | (32'((whole / 4092) % 25) << 12));
+    channel_write(channel, CH_START_FRAC, fraction);
+    channel_write(channel, CH_START_POS, position);
     channel_write(channel, CH_CODE_RATE, 32'(longint'((CHIP_RATE + doppler / 1540.0) / SAMPLE_RATE * TWO_POW_32 + 0.5)));
     channel_write(channel, CH_CARR_RATE, 32'(longint'(doppler / SAMPLE_RATE * TWO_POW_32)));
 
