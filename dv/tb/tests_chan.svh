@@ -793,7 +793,7 @@
     foreach (chan_dumps[k]) begin
       if (chan_dumps[k].channel != channel || chan_dumps[k].first <= longint'(planned)) continue;
       after++;
-      if (chan_dumps[k].header[DUMP_START] || chan_dumps[k].header[9]) begin
+      if ((chan_dumps[k].header & 64'(DUMP_START | DUMP_PARTIAL)) != 0) begin
         fail($sformatf("dump at %0d after the refused start has header %h", chan_dumps[k].first, chan_dumps[k].header));
       end
     end
