@@ -202,7 +202,7 @@ count there.
      - *meas_epochs*, *chan_replicas*, *chan_mode_regs*, *chan_gps_track* and ``engine_unit``, ``engine_cluster`` (unit)
      - ``dm_engine_checker.c_epoch_latch_apply``
    * - Loop processor: DLL, FLL-assisted PLL, C/N0 and lock, coherent integration and restarts
-     - *track_e1* and ``trk_exact``, ``trk_restart``, *trk_worst*, *trk_pullin*, *trk_cn0*, *trk_s4* (unit)
+     - *track_e1*, *chan_closed_loop* and ``trk_exact``, ``trk_restart``, *trk_worst*, *trk_pullin*, *trk_cn0*, *trk_s4* (unit)
      - ``dm_trk_checker.c_rec_stall``, ``dm_trk_checker.c_lock_event``, ``dm_trk_checker.c_feed_gap``, ``dm_trk_checker.c_stale_dump``
    * - Bump-jumping and the handoff verification
      - *bj_top_early*, *bj_top_late*, *bj_top_fail*, *bj_top_meet* and ``bj_random``, ``bj_r3``, ``bj_meet``, ``bj_bpsk``, ``bj_restart``, ``bj_verify``, ``bj_timeout``, ``bj_reset``, ``bj_stall``, *bj_layout* (unit)

@@ -725,7 +725,85 @@
   localparam int EVT_START_LATE = 'h14;
   localparam int EVT_CODE_LOCK = 'h10;
   localparam int EVT_CODE_UNLOCK = 'h11;
+  localparam int EVT_PHASE_LOCK = 'h12;
+  localparam int EVT_PHASE_UNLOCK = 'h13;
+  localparam int CH_CODE_LOCK = 'h10;
+  localparam int CH_PHASE_LOCK = 'h20;
   localparam int DUMP_START = 1 << 10;
+
+  // an E1 channel with its loops closed, started off the signal by a refined acquisition's error in code and
+  // Doppler, gains code and phase lock and holds both, with a C/N0 near the front end's
+  task automatic test_chan_closed_loop();
+    int channel = urandom_range_int(0, 31);
+    real doppler = real'(urandom_range_int(-3000, 3000));
+    real doppler_error = real'(urandom_range_int(-20, 20));
+    real code_error = real'(urandom_range_int(-30, 30)) / 1000.0;
+    int pilot_slot = urandom_range_int(0, 99);
+    int data_slot = (pilot_slot + urandom_range_int(1, 99)) % 100;
+    logic [31:0] words[10];
+    longint start;
+    longint code_lock;
+    longint phase_lock;
+    longint locked;
+    longint fll_left = -1;
+    int sat;
+    int runs = 0;
+    int cn0_sum = 0;
+    real cn0_mean;
+
+    chan_bring_up(8);
+    start = sample_now() + 3000;
+    sat = add_e1_before_epoch(data_slot, pilot_slot, 45.0, doppler, start, 30.0 + real'(urandom_range_int(0, 200)));
+    chan_loop(0, 0, doppler + doppler_error, words);
+    chan_shadow(channel, chan_mode(REPLICA_CBOC_MINUS, REPLICA_CBOC_PLUS, pilot_slot, data_slot, 0), SPACING_BJ,
+                32'd0, words);
+    chan_start(channel, sat, 0, code_error, doppler + doppler_error, start);
+
+    // both locks within 60 dumps, then eight more dumps to show that they hold
+    do begin
+      chan_run_until(sample_now() + longint'(2.0 * EPOCH_SAMPLES));
+      code_lock = chan_event_index(channel, EVT_CODE_LOCK);
+      phase_lock = chan_event_index(channel, EVT_PHASE_LOCK);
+    end while ((code_lock < 0 || phase_lock < 0) && sample_now() < start + longint'(60.0 * EPOCH_SAMPLES));
+    if (code_lock < 0 || phase_lock < 0) begin
+      chan_print_dumps(channel);
+      fail($sformatf("no lock within 60 dumps: code lock at %0d, phase lock at %0d", code_lock, phase_lock));
+    end
+    locked = code_lock > phase_lock ? code_lock : phase_lock;
+    chan_run_until(locked + longint'(8.0 * EPOCH_SAMPLES));
+
+    if (chan_event_count(channel, EVT_CODE_UNLOCK) != 0 || chan_event_count(channel, EVT_PHASE_UNLOCK) != 0) begin
+      fail($sformatf("lock lost: %0d code and %0d phase losses", chan_event_count(channel, EVT_CODE_UNLOCK),
+                     chan_event_count(channel, EVT_PHASE_UNLOCK)));
+    end
+    expect_register(channel_register(channel, CH_STATUS), CH_CODE_LOCK | CH_PHASE_LOCK, CH_CODE_LOCK | CH_PHASE_LOCK,
+                    "CH_STATUS lock bits");
+
+    // C/N0 of the full runs from code lock on
+    foreach (chan_dumps[k]) begin
+      if (chan_dumps[k].channel == channel && fll_left < 0 && chan_dumps[k].loop_word[13:12] != 2'd0) begin
+        fll_left = chan_dumps[k].first;
+      end
+      if (chan_dumps[k].channel != channel || chan_dumps[k].first < longint'(code_lock) || chan_dumps[k].length < 200000) begin
+        continue;
+      end
+      if (chan_dumps[k].loop_word[14] !== 1'b0) fail("a closed-loop dump reports override rates");
+      cn0_sum += int'(chan_dumps[k].loop_word[9:0]);
+      runs++;
+    end
+    if (runs < 8) fail($sformatf("only %0d full runs after code lock", runs));
+    cn0_mean = real'(cn0_sum) / real'(runs > 0 ? runs : 1) / 16.0;
+    if (cn0_mean < 42.0 || cn0_mean > 48.0) begin
+      fail($sformatf("mean C/N0 %0.2f dB-Hz after code lock for a 45 dB-Hz signal", cn0_mean));
+    end
+    chan_finish(60000);
+    $display("test_chan_closed_loop: channel %0d at %0.0f Hz, started %0.0f Hz and %0.3f chip off", channel, doppler,
+             doppler_error, code_error);
+    $display("test_chan_closed_loop: code lock at %0d, FLL left in the dump from %0d, phase lock at %0d", code_lock,
+             fll_left, phase_lock);
+    $display("test_chan_closed_loop: C/N0 %0.2f dB-Hz over %0d runs, %0d dump records", cn0_mean, runs,
+             ring_compared[1]);
+  endtask
 
   // a CH_CMD write whose handshake falls in a planned sample, which the bump-jump and sync models also see
   task automatic chan_command_in_sample(input int channel, input int command, input longint planned);
@@ -956,6 +1034,7 @@
       "bj_top_fail": test_bj_fail();
       "bj_top_meet": test_bj_meet();
       "sync_coh": test_sync_coh();
+      "chan_closed_loop": test_chan_closed_loop();
       "chan_late_start": test_chan_late_start();
       "chan_restarts": test_chan_restarts();
       default: fail($sformatf("unknown test %s", name));
