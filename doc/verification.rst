@@ -101,10 +101,10 @@ in the loop processor.
      - Measured (make coverage)
    * - lines of ``rtl/full.f``
      - 90%
-     - 99.3% (6,584 of 6,628)
+     - 99.3% (6,629 of 6,673)
    * - branches of ``rtl/full.f``
      - 90%
-     - 99.2% (3,188 of 3,213)
+     - 99.2% (3,209 of 3,234)
    * - cover points
      - all hit
      - 62 of 62 hit
