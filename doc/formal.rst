@@ -183,7 +183,8 @@ Results
 One run of ``make formal FORMAL_JOBS=4`` on a machine of 8 cores, which other
 runs kept at a load average of 37 when it started and 25 when it ended, took
 83 s of wall time and 194 s of user CPU time. Every proof passed and is
-unbounded. Wall times are those of that run. CPU times are those that
+unbounded. The formal step of the release's CI run (``bash .ci/run``)
+proved all 16 again, the longest in 23 s. Wall times are those of that run. CPU times are those that
 SymbiYosys reported for the proof and are the better guide to an unshared
 machine.
 
