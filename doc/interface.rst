@@ -158,11 +158,32 @@ gives the exact cycle at which sample 0 is captured.
 Time is the 64-bit sample count. The time *n* is the clock edge at which
 sample *n* is captured from the pins, and a point in time is a 64.32
 fixed-point sample time, so *n* + *s*/8 is the edge *s* cycles after that
-capture. Inside the block the sample bus presents sample *n* two cycles after
-its capture edge. That cycle is the sample's slot 0, and the following seven
-cycles are its slots 1 to 7 (``fe.rst``). The sample index of a register write is the value of the sample
-bus index in the cycle in which the write's address and data handshakes have
-both completed. Every command lead below is counted from that index.
+capture.
+
+Between ``dm_fe`` and the units that use samples sits the interference
+mitigation unit ``dm_ifm`` (``ifm.rst``). It delays every sample by exactly
+``IFM_LATENCY`` = *L* = 1,032 samples in every mode, bypass included, so the
+block runs on two timelines:
+
+* The capture timeline is ``dm_fe``'s own. Its sample *n* is shown two cycles
+  after its capture edge (``fe.rst``). Only the PPS compare, its minimum lead
+  and the time-mark stamp use it, so a PPS edge and a time-mark stamp fall on
+  the same clock edges as they would without the unit.
+* The bus timeline is the sample bus that ``dm_ifm`` drives. It shows sample
+  *n* 8 *L* + 2 cycles after the capture edge of sample *n*, and its slot 0
+  of sample *n* is the capture timeline's slot 0 of sample *n* + *L*.
+  Everything that exchanges commands or reports with the engines uses it:
+  TIME_NOW, the sample index of a register write, command windows and leads,
+  run reports, the epoch generator, the latch, the acquisition capture and
+  every record's sample index.
+
+The bus shows no sample for the first *L* samples after an alignment, so bus
+sample 0 is shown *L* samples after capture sample 0, and TIME_NOW reads 0
+until then. The sample index of a register write is the value of the bus index
+in the cycle in which the write's address and data handshakes have both
+completed. Every command lead below is counted from that index. The PPS lead
+measured from the bus is therefore ``K`` + 8 *L* cycles (see PPS and time
+mark).
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +271,7 @@ little-endian order. Word 0 of every record has the same header.
      - Field
    * - [3:0]
      - record type: 1 measurement, 2 correlator dump, 3 acquisition, 4 event,
-       5 symbol
+       5 symbol, 6 front end
    * - [7:4]
      - zero
    * - [8]
@@ -309,6 +330,37 @@ ascending order):
    * - 7
      - all
      - zero
+
+Front-end record (ring 0, one unit, type 6): when IFM_MODE.RECORD is set, one
+front-end record follows the channel records of every measurement epoch. It is
+latched at the same epoch sample and counts over the bus samples of the
+interval that ends there, from the previous epoch sample (or the measurement
+start) up to the sample before the epoch. It shares the channel records'
+latch bank, so it waits with them and is never dropped on its own.
+``ifm.rst`` gives the fields of words 2 to 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [9]
+     - EPOCH_DROPPED, as in the measurement records of the same epoch
+   * - 0
+     - [10], [11], [12], [13], [14]
+     - OVERLOAD, section 1 DETECT, section 1 INSERT, section 2 DETECT,
+       section 2 INSERT, each at the epoch sample
+   * - 0
+     - [17:16]
+     - bus source at the epoch sample: 0 blanker, 1 section 1, 2 section 2
+   * - 1
+     - [63:0]
+     - epoch sample index
+   * - 2 to 7
+     - all
+     - front-end, blanker, notch and gain fields (``ifm.rst``)
 
 Correlator-dump record (ring 1, two units, one per dump):
 
@@ -385,6 +437,10 @@ index in the sync events, as ``bj.rst`` and ``sync.rst`` state.
    * - 0x15
      - loop update applied late
      - ``trk.rst``
+   * - 0x16
+     - START or STOP refused, because its run tag could still be carried by
+       a dump of an earlier run
+     - ``engine.rst``
    * - 0x20, 0x21
      - PPS fired, skipped as late
      - "PPS and time mark" below
@@ -409,6 +465,13 @@ index in the sync events, as ``bj.rst`` and ``sync.rst`` state.
    * - 0x43
      - data-pilot polarity resolved
      - ``sync.rst``
+   * - 0x50, 0x51
+     - tone detected, cleared by a notch section (channel field: section 1
+       or 2)
+     - ``ifm.rst``
+   * - 0x52, 0x53
+     - blanker overload started, ended (channel field 0)
+     - ``ifm.rst``
 
 Symbol record (ring 3, one unit, type 5): E1-B soft symbols of one channel,
 one per code epoch of the data prompt, with the sample index of the first

@@ -21,6 +21,8 @@ Address map
      - global registers
    * - 0x10040 to 0x1007F
      - front-end registers
+   * - 0x10100 to 0x1017F
+     - interference mitigation registers (``ifm.rst``)
    * - 0x10200 to 0x10253
      - measurement, PPS and time-mark registers
    * - 0x10400 to 0x10423
@@ -269,7 +271,7 @@ Global registers
      - IRQ_ENABLE
      - RW
      - 0
-     - [20:0] interrupt enables, one per status bit
+     - [22:0] interrupt enables, one per status bit
    * - 0x10018
      - TIME_NOW_LO
      - RO
@@ -478,6 +480,14 @@ timer of ring *r* in ``dm_dma``.
      - SYNC_CHANGE
      - a channel gained or lost secondary-code sync, or its carrier was
        stepped (``sync_irq``)
+   * - 21
+     - IFM
+     - a tone detected or cleared, or a blanker overload started or ended,
+       with its event enabled (``ifm.rst``)
+   * - 22
+     - RUN_REFUSED
+     - a START or STOP was refused because its run tag was still in use
+       (``engine.rst``)
 
 Measurement, PPS and time-mark registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -91,6 +91,7 @@
 `define DM_REC_ACQ 4'd3
 `define DM_REC_EVENT 4'd4
 `define DM_REC_SYMBOL 4'd5
+`define DM_REC_FRONT_END 4'd6
 `define DM_FLAG_DROP 8
 `define DM_MEAS_FLAG_EPOCH_DROPPED 9
 `define DM_MEAS_FLAG_RUNNING 10
@@ -116,6 +117,7 @@
 `define DM_EVT_PHASE_UNLOCK 8'h13
 `define DM_EVT_START_LATE 8'h14
 `define DM_EVT_UPDATE_LATE 8'h15
+`define DM_EVT_RUN_REFUSED 8'h16
 `define DM_EVT_PPS_FIRED 8'h20
 `define DM_EVT_PPS_SKIPPED 8'h21
 `define DM_EVT_TIME_MARK 8'h22
@@ -127,6 +129,21 @@
 `define DM_EVT_SYNC_LOST 8'h41
 `define DM_EVT_SYNC_STEP 8'h42
 `define DM_EVT_DATA_POLARITY 8'h43
+`define DM_EVT_TONE_DETECTED 8'h50
+`define DM_EVT_TONE_CLEARED 8'h51
+`define DM_EVT_OVERLOAD_START 8'h52
+`define DM_EVT_OVERLOAD_END 8'h53
+
+// interference mitigation: bus latency in samples, section sample format
+`define DM_IFM_LATENCY 1032
+`define DM_IFM_PRE_MAX 1023
+`define DM_IFM_SEC_W 16
+`define DM_IFM_SEC_FRAC 8
+
+// interrupt status bits added after release 1.0
+`define DM_IRQ_IFM 21
+`define DM_IRQ_RUN_REFUSED 22
+`define DM_IRQ_BITS 23
 
 // per-channel status words of dm_bj and dm_sync
 `define DM_BJ_STATUS_W 16
