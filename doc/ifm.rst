@@ -15,6 +15,470 @@ record fields and events), ``dm_ifm_blank`` (hot-sample detection, running
 mean, blanking windows and overload), two ``dm_ifm_notch`` sections and
 ``dm_ifm_gain``.
 
+Conventions
+-----------
+
+Sample *n* is the capture sample with index *n*. ``dm_fe`` shows it on its
+own bus with ``fe_sample_valid`` in cycle *t_c(n)*, so slot *s* of capture
+sample *n* is cycle *t_c(n)* + *s*, and *t_c(n+1)* = *t_c(n)* + 8 while
+samples flow. The step of sample *n* is the edge at the end of cycle *t_c(n)*
++ 7. Every stage register of the unit loads at steps, so a value that enters
+stage *s* with sample *n* is held from cycle *t_c(n+s)* for eight cycles.
+Stage 0 is ``dm_fe``'s bus. ``floor`` rounds toward minus infinity, ``x >>>
+k`` is ``floor(x / 2^k)``, and sums are exact unless a width is given.
+
+Stages and latency
+------------------
+
+Sample *n* moves one stage per step. The bus register is stage *L*, so the
+unit shows sample *n* in cycle *t_c(n+L)*, the cycle in which ``dm_fe`` shows
+sample *n* + *L*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Held
+     - Work done while the sample is held in the stage before
+   * - 1
+     - input register: *y(n)*, hot flag, overload flag, valid
+     - power, hot decision, exclusion and running mean (stage 0)
+   * - 2 to 1,025
+     - delay line, 1,024 stages of the same 15 bits
+     - none
+   * - 1,026
+     - blank register: *b(n)*, blanked flag
+     - pre-window tap and blanking (sample in stage 1,025)
+   * - 1,027, 1,028
+     - section 1, output in stage 1,028
+     - section 1 recursion and adaptation
+   * - 1,029, 1,030
+     - section 2, output in stage 1,030
+     - section 2 recursion and adaptation
+   * - 1,031
+     - select register: source value *v(n)*
+     - source selection (sample in stage 1,030)
+   * - 1,032
+     - bus register
+     - gain, rounding, saturation and gain control (sample in stage 1,031)
+
+The blanker output is delayed four stages and section 1's output two stages
+beside the sections, so all three sources reach stage 1,030 together and the
+latency does not depend on the source. A section has a latency of exactly
+two samples (``DM_IFM_SEC_LATENCY``). The pre-window needs 1,023 stages of
+line between the input register and the tap, and one more stage pads the
+total to 1,032. The delay line is built of flops, and its valid bits clear on
+a realign and a reset.
+
+The bus register holds ``sample_valid``, ``sample_i``, ``sample_q``,
+``slot`` and ``sample_index``. ``sample_valid`` is high in cycle *t_c(n+L)*
+when sample *n* was valid at the input and no realign or reset came since.
+``slot`` is 0 in that cycle and counts to 7 in the following cycles.
+``sample_index`` is *n* from cycle *t_c(n+L)* for eight cycles. It is formed
+from ``fe_sample_index`` - (*L* - 1) during capture sample *n* + *L* - 1, so
+it follows the index that ``dm_fe`` gave the sample. Until the first valid
+output after a reset or a realign, ``sample_valid``, ``slot`` and
+``sample_index`` are 0, and ``sample_i`` and ``sample_q`` are 0.
+
+Input stage and exclusion
+-------------------------
+
+For capture sample *n* with bus values *yi*, *yq* (integers -32 to 31, one
+fractional bit):
+
+   *p(n)* = *yi*\ ^2 + *yq*\ ^2 (0 to 2,048).
+
+The sample is hot when the blanker is on and *p(n)* reaches the threshold:
+
+   *hot(n)* = [BLANK_MODE(n) in {1, 2}] and [*p(n)* >= *T(n)*]
+
+   *T(n)* = THRESHOLD(n) for BLANK_MODE 1
+
+   *T(n)* = max(THRESHOLD(n), (*Mq(n)* x MULT(n)) >> 8) for BLANK_MODE 2,
+   with *Mq(n)* = *M(n)* >> 12.
+
+BLANK_MODE 0 and 3 are off. MULT has four fractional bits and *Mq* four, so
+the relative threshold is MULT / 16 times the running mean in power units,
+truncated. THRESHOLD also acts as a floor in mode 2, so a mean of 0 after
+reset does not make every sample hot.
+
+The overload flag *ovl(n)* is the overload state when sample *n* is decided
+(Overload below), and the effective hot flag is
+
+   *h(n)* = *hot(n)* and not *ovl(n)*.
+
+Only *h* opens blanking windows. *h(n)* and *ovl(n)* travel with the sample
+to the blank stage and the bus.
+
+Exclusion. The exclusion of sample *n* is *X(n)* = [*e(n-1)* > 0], where the
+post counter *e* runs over the input samples,
+
+   *e(n)* = POST(n) when *h(n)* = 1, max(*e(n-1)* - 1, 0) otherwise,
+
+with *e* = 0 before the first sample after a reset or a realign. So *X(n)* is
+1 exactly when an earlier sample *j* has *h(j)* = 1 and *n* - *j* <= POST, a
+window that was already open when *n* was taken. ``fe_exclude`` shows *X(n)*
+in cycles *t_c(n)* - 3 to *t_c(n)* + 4 and is 0 after a reset or a realign
+until the first sample's value. ``dm_fe`` samples it in cycle *t_c(n)* - 1,
+the cycle in which it takes sample *n* into its AGC count, and leaves the
+sample out of the AGC count and the DC estimate update when it is 1. A hot
+sample itself and its pre-window are taken by ``dm_fe`` before the decision
+and stay counted.
+
+Running mean. *M* is a 28-bit unsigned power with 16 fractional bits, 0 after
+reset, kept across a realign. With *s* = MEAN_SHIFT(n) (0 to 15),
+
+   *M(n+1)* = *M(n)* + ((*p(n)* x 2^16 - *M(n)*) >>> *s*) when *X(n)* = 0
+   and *h(n)* = 0,
+
+and *M(n+1)* = *M(n)* otherwise, in every BLANK_MODE. The mean therefore
+leaves out the excluded samples and the hot samples that open windows, and
+takes every sample during an overload.
+
+Blanking
+--------
+
+The blank stage works on sample *n* while it is held in stage 1,025. It reads
+the tap *a(n)* = *h(n* + *P)*, the effective hot flag of the sample held in
+stage 1,025 - *P*, where *P* = PRE(n) and *H* = POST(n) are the settings of
+sample *n* (0 to 1,023 each). The tap is 0 when that stage holds no valid
+sample. With the window counter *w*,
+
+   *blanked(n)* = *a(n)* or [*w(n-1)* > 0]
+
+   *w(n)* = *P* + *H* when *a(n)* = 1, max(*w(n-1)* - 1, 0) otherwise,
+
+and *w* = 0 after a reset or a realign. With fixed settings, a sample *j*
+with *h(j)* = 1 blanks samples *j* - *P* to *j* + *H*, and overlapping
+windows merge. A blanked sample leaves the stage as zero: *b(n)* = 0 when
+*blanked(n)*, and *y(n)* otherwise. The flag travels with the sample to the
+bus.
+
+Overload
+--------
+
+The overload state is decided on the capture timeline from the AGC windows
+of ``dm_fe``. Every input sample *k* gets the would-be-blanked flag
+
+   *u(k)* = *hot(k)* or [*c(k-1)* > 0], *c(k)* = PRE(k) + POST(k) when
+   *hot(k)* = 1, max(*c(k-1)* - 1, 0) otherwise,
+
+the recursion of the blank stage run on the raw hot flags at the input. With
+fixed settings and no overload, the count of *u* over a run of samples equals
+the count of blanked samples *P* samples later, and it keeps counting while
+blanking is stopped.
+
+*B* counts *u(k)* over the samples from the one after the sample that closed
+the previous AGC window (or the first sample after a reset or a realign) to
+the sample *n* that closes this one, and ``fe_agc_window_event`` in cycle
+*t_c(n)* marks it. In cycle *t_c(n)* + 4, with *W* = min(max(
+``fe_agc_window`` of cycle *t_c(n)*, 4), 20) and the input settings of sample
+*n*:
+
+* Not overloaded: overload starts when SET != 0 and *B* x 256 > SET x 2^*W*.
+* Overloaded: the clear run *r* becomes *r* + 1 when *B* x 256 < CLEAR x 2^*W*
+  and 0 otherwise, and overload ends when *r* reaches max(HOLD, 1) or SET = 0.
+  *r* is 0 when overload starts and after it ends.
+
+The new state holds from sample *n* + 1, so *ovl(n+1)* is the state after the
+window that *n* closed. *B* restarts at 0 with sample *n* + 1. The overload
+state, *r* and *B* are 0 after a reset and a realign.
+
+Notch sections
+--------------
+
+.. include:: ifm_notch.rst
+
+Section interface
+-----------------
+
+Section 1 takes *x(n)* = *b(n)* x 2^8 (``DM_IFM_SEC_W`` = 16 bits, signed)
+and the blanked flag of sample *n* while the sample is held in stage 1,026,
+and section 2 takes section 1's filtered output while it is held in stage
+1,028. A section shows its output for sample *n*, with its DETECT level,
+frequency and power ratio after that sample, while the sample is held in
+its output stage (1,028 or 1,030). Its settings change at the step at which
+the first sample of a new setting enters stage 1,026. A restart pulse on
+``notch_restart`` is held until the next step, and the section restarts with
+the sample that enters stage 1,026 at that step. A realign clears the
+sections' state at the edge that samples ``fe_realign``.
+
+Source selection
+----------------
+
+With *d1(n)* and *d2(n)* the DETECT levels that sections 1 and 2 give with
+sample *n* (section 1's delayed with its output), the source of sample *n*
+is
+
+.. list-table::
+   :header-rows: 1
+
+   * - NOTCH_MODE
+     - Source *src(n)*
+   * - 0
+     - 0, the blanker output
+   * - 1
+     - 1, section 1
+   * - 2
+     - 2, section 2
+   * - 3 (automatic)
+     - *d1(n)* + *d2(n)*
+
+Automatic mode inserts as many sections, in order, as detect a tone, so a
+detection by section 2 alone inserts section 1. Section *k* is inserted for
+sample *n*, *ins_k(n)* = 1, when *src(n)* >= *k*. *v(n)* is *x(n)* for
+source 0 and the section's filtered output otherwise, 16 bits signed with
+``DM_IFM_SEC_FRAC`` = 8 more fractional bits than the bus. NOTCH_MODE is
+taken from the settings of sample *n*.
+
+Digital gain
+------------
+
+The gain *G(n)* is 12 bits unsigned with eight fractional bits, so 256 is
+unity. The bus value of each component is
+
+   *z* = min(max((*v* x *G(n)* + 2^15) >>> 16, -32), 31),
+
+rounded half up and saturated to the 6-bit bus range. A blanked sample has
+*v* = 0 and gives 0. A sample saturates when either component is limited,
+and saturated samples are counted. With every stage off, *v* = *y* x 2^8 and
+*G* = 256, so *z* = *y* exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - GAIN_MODE
+     - *G(n)*
+   * - 0, 3
+     - 256
+   * - 1
+     - GAIN_MANUAL(n)
+   * - 2 (automatic)
+     - *Ga(n)*
+
+Automatic gain steps *Ga* by the threshold-count rule of the front-end AGC
+over the unit's own output. The window counts only samples that are not
+blanked, and *W* = min(max(GAIN_WINDOW, 4), 20).
+
+* A sample that is not blanked contributes [\|*z_i*\| >= *GT*] + [\|*z_q*\|
+  >= *GT*], with *GT* = GAIN_THRESHOLD and \|-32\| = 32.
+* With *s* the samples already in the window, a sample that is not blanked
+  closes it when *s* >= 2^*W* - 1. The closed window's count *N* is the sum
+  including that sample, and the next window starts empty.
+* The step is +1 when *N* < TARGET - HYST and -1 when *N* > TARGET + HYST,
+  compared as signed integers, and 0 otherwise. With *q* = max(*Ga* >> 4,
+  1), a step of +1 gives min(*Ga* + *q*, 4,095) and -1 gives max(*Ga* - *q*,
+  1), about 0.5 dB each.
+
+In automatic mode the step of the window that sample *n* closes is used from
+sample *n* + 1. In the other modes *Ga(n+1)* = *G(n)*, so automatic mode
+starts from the gain in use. *Ga* is 256 after reset and is kept across a
+realign, and the window restarts empty on a realign. The settings used are
+those of sample *n*.
+
+Correlator bound. The accumulator bound of ``engine.rst`` assumes a bus value
+of at most 32 in magnitude. Every value that the gain gives is in -32 to 31,
+so \|yi\| and \|yq\| are still at most 1,984, a product at most 7,936, and a
+sum of 262,143 samples at most 2,080,367,424 < 2^31. The bound holds in
+every mode.
+
+Settings
+--------
+
+The settings form one set (``IFM_CFG_W`` bits, ``dm_ifm_defs.vh``), held as
+pending by ``dm_regs`` and taken by the unit as a whole. Each stage uses the
+copy that came with its sample, so every bus sample was made with one
+setting.
+
+Apply rule. In slot 7 of capture sample *n* - 1 (cycle *t_c(n)* - 1) the
+pending set is taken when ``cfg_pending_valid`` is high, no earlier set is
+still in flight, and ``epoch_armed`` is low or ``epoch_index`` equals *n*.
+Sample *n* is then the first sample made with it at every stage,
+``cfg_taken`` is high in cycle *t_c(n)*, and the set is in flight until
+sample *n* enters the bus register. While no sample has been seen since a
+reset or a realign, a pending set is taken in the cycle after
+``cfg_pending_valid`` is seen and applies to every stage at once. A realign
+completes a set in flight at once.
+
+``epoch_index`` and ``epoch_armed`` are on the bus timeline, and the input
+runs *L* samples ahead of the bus, so slot 7 of capture sample *E* - 1 is
+slot 7 of bus sample *E* - *L* - 1. A set whose ``cfg_pending_valid`` is high
+in that cycle reaches epoch *E*: its first bus sample is the epoch sample
+*E*. Later sets wait for the next epoch. ``dm_time`` shows the next epoch's
+index from the decision of the epoch before, so an epoch whose input sample
+has passed when ``epoch_armed`` rises (the first epoch of a start less than
+*L* + 1 samples ahead) is not an apply point. Because epochs are at least
+562,500 samples apart, a set is never in flight at an epoch's apply point
+unless it was taken at once just before the start.
+
+Where the settings are used:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Settings
+   * - input (sample in stage 0)
+     - BLANK_MODE, THRESHOLD, MULT, MEAN_SHIFT, PRE, POST, SET, CLEAR,
+       HOLD
+   * - blank (sample in stage 1,025)
+     - PRE, POST
+   * - sections (sample in stage 1,026)
+     - the notch settings
+   * - select (sample in stage 1,030)
+     - NOTCH_MODE
+   * - gain (sample in stage 1,031)
+     - GAIN_MODE, GAIN_MANUAL, GAIN_THRESHOLD, GAIN_WINDOW, TARGET, HYST
+   * - bus (sample in stage 1,032)
+     - RECORD, EVENTS
+
+After reset every copy holds the reset values of the registers, so the bus
+carries the DC-removed samples with unity gain and no record or event is
+written.
+
+Front-end record
+----------------
+
+The unit counts over the bus samples. A sample is counted at the step that
+replaces it on the bus, so in the cycles in which sample *E* is shown the
+counts hold the samples before it. In the first cycle of a run of cycles
+with ``latch_epoch`` high, ``rec_flags`` and ``rec_words`` take the flags of
+the sample shown and the counts, and the counts restart at 0, so the sample
+shown starts the next interval. While ``epoch_armed`` is low the counts are
+held at 0. Every count saturates at its field's largest value. Transitions
+compare each bus sample with the one before it, and the first sample after a
+reset or a realign compares with 0. ``rec_words`` [64 *w* - 129 : 64 *w* -
+192] is word *w*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 2
+     - [5:0]
+     - ``fe_agc_gain`` in the latch cycle
+   * - 2
+     - [29:8]
+     - ``fe_agc_count`` in the latch cycle
+   * - 2
+     - [37:32], [45:40]
+     - ``fe_dc_i``, ``fe_dc_q`` in the latch cycle
+   * - 2
+     - [55:48], [63:56]
+     - overload starts and ends (*ovl* rising, falling)
+   * - 3
+     - [31:0]
+     - blanked samples
+   * - 3
+     - [63:32]
+     - blanking windows (a blanked sample after one that is not)
+   * - 4, 5
+     - [15:0]
+     - section 1, 2 frequency with the latched sample, signed, 2^-16 of the
+       sample rate
+   * - 4, 5
+     - [31:16]
+     - section 1, 2 power ratio with the latched sample (``ifm_notch.rst``)
+   * - 4, 5
+     - [47:32], [63:48]
+     - section 1, 2 detections and clears (*d* rising, falling)
+   * - 6
+     - [31:0], [63:32]
+     - samples with section 1 inserted, with section 2 inserted
+   * - 7
+     - [11:0]
+     - gain *G* of the latched sample
+   * - 7
+     - [63:32]
+     - saturated samples
+
+Bits not listed are 0. The front-end fields are capture-timeline values, *L*
+samples newer than the latched bus sample. ``rec_flags`` is {*src* [1:0],
+*ins_2*, *d2*, *ins_1*, *d1*, *ovl*} of the latched sample, and
+``dm_time`` places it in word 0 (``interface.rst``).
+
+Events
+------
+
+When the sample that enters the bus register shows a transition against the
+sample before it, the unit raises an event of that kind. The kinds, in the
+order in which one sample's events are queued, are tone detected and cleared
+by section 1 (0x50, 0x51, channel 1), the same for section 2 (channel 2), and
+overload started and ended (0x52, 0x53, channel 0).
+
+An event is queued only when EVENTS is set for that sample and no event of
+its kind was queued since the last epoch. The kind's sent flag is set when
+its event is queued and cleared in the first cycle of ``latch_epoch``, and is
+held clear while ``epoch_armed`` is low, so without epochs there is no limit.
+A transition left out by the limit is counted for its kind and reported in
+its next record. Every transition is counted in the front-end record.
+
+The queue holds four records. A record that finds it full is lost, counted
+in 16 bits saturating from reset, and sets LOST in the next record queued.
+``irq_event`` is high for one cycle per record queued, and ``dm_regs`` sets
+IRQ_STATUS bit 21 (IFM) from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [3:0], [9], [23:16], [31:24]
+     - 4, LOST, code, channel (0, 1 or 2), other bits 0
+   * - 1
+     - [63:0]
+     - bus sample index of the sample with the new state
+   * - 2
+     - [15:0], [31:16]
+     - tone events: the section's frequency and power ratio with that
+       sample; overload events: 0
+   * - 3
+     - [15:0]
+     - transitions of this kind left out by the limit since the previous
+       record of this kind, saturating at 65,535
+   * - 4 to 6
+     - all
+     - 0
+   * - 7
+     - [15:0]
+     - lost count when the record was queued
+
+Beat *w* carries word *w*. A record leaves the queue at the start of the
+cycle in which its beat 7 is shown. Beat 0 is shown in the cycle after the
+queue holds a record and no beat is shown or the shown beat is accepted, and
+each further beat in the cycle after the one before is accepted.
+``m_evt_last`` is high with beat 7, and ``m_evt_valid`` and ``m_evt_data``
+hold until the beat is accepted.
+
+Status
+------
+
+``status`` carries live levels for the registers (``IFM_STATUS_*`` fields
+in ``dm_ifm_defs.vh``): the flags and source of the sample on the bus, the
+input overload state, the gain of that sample, the frequencies and power
+ratios of the sections' latest outputs, the active RECORD and EVENTS bits,
+a flag that a set is in flight, blanked and saturated samples since reset
+(32 bits, saturating, kept across a realign) and the lost event count.
+
+Realign and reset
+-----------------
+
+The edge that samples ``fe_realign`` high clears the valid bits and hot flags
+of the delay line and stage registers, the bus (``sample_valid``, ``slot``,
+``sample_index``), ``fe_exclude``, the counters *e*, *w*, *c*, *B* and *r*,
+the overload state and the notch sections' state, and completes a set in
+flight. The running mean, *Ga*, the interval counts, the event queue and its
+sent flags are kept.
+
+``rst_n`` is synchronous and clears all of the above as well as the mean,
+*Ga* (to 256), the counts, the queue, the lost count and the settings copies
+(to the registers' reset values). Data registers of the delay line are not
+reset, since a cleared valid bit makes them unused.
+
 Ports
 -----
 

@@ -416,6 +416,125 @@ the handshake cycle, and the same write also writes PHASE. ALIGNED_EVENT is
 set when ``dm_fe`` finishes an alignment and AGC_WINDOW when an AGC window
 closes.
 
+Interference mitigation registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The settings registers hold the shadow set of ``dm_ifm``. A write changes
+only the shadow. Writing IFM_CTRL with APPLY set copies the whole shadow into
+the pending set and sets PENDING, and ``dm_ifm`` takes the pending set by the
+apply rule of ``ifm.rst`` and clears PENDING in the cycle after
+``cfg_taken``. An APPLY while PENDING is set replaces the pending set. The
+reset values of the settings are also the values in force after reset, with
+every stage off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Register
+     - Access
+     - Reset
+     - Description
+   * - 0x10100
+     - IFM_MODE
+     - RW
+     - 0
+     - [1:0] BLANK_MODE (0 off, 1 direct, 2 relative, 3 off), [3:2]
+       NOTCH_MODE (0 blanker, 1 section 1, 2 section 2, 3 automatic), [5:4]
+       GAIN_MODE (0 unity, 1 manual, 2 automatic, 3 unity), [6] RECORD
+       (front-end record), [7] EVENTS (event records and IRQ 21)
+   * - 0x10104
+     - IFM_BLANK
+     - RW
+     - 0xCA000200
+     - [11:0] THRESHOLD, power threshold or floor, [27:20] MULT, multiple of
+       the running mean with four fractional bits, [31:28] MEAN_SHIFT
+   * - 0x10108
+     - IFM_BLANK_WINDOW
+     - RW
+     - 0
+     - [9:0] PRE, samples blanked before a hot sample, [25:16] POST, samples
+       blanked after it
+   * - 0x1010C
+     - IFM_OVERLOAD
+     - RW
+     - 0x00042040
+     - [7:0] SET and [15:8] CLEAR, blanked fraction of an AGC window in
+       1/256 (SET 0 disables overload), [23:16] HOLD, windows below CLEAR
+       before blanking resumes
+   * - 0x10110, 0x10114
+     - IFM_NOTCH_A, IFM_NOTCH_B
+     - RW
+     - 0
+     - notch settings, both sections (``ifm_notch.rst``)
+   * - 0x10120
+     - IFM_GAIN
+     - RW
+     - 0x0C0C0100
+     - [11:0] GAIN_MANUAL, eight fractional bits, [21:16] GAIN_THRESHOLD,
+       [28:24] GAIN_WINDOW, log2 of the window in samples, 4 to 20
+       (clamped)
+   * - 0x10124
+     - IFM_GAIN_TARGET
+     - RW
+     - 0x00000100
+     - [21:0] TARGET, count of large components per window
+   * - 0x10128
+     - IFM_GAIN_HYST
+     - RW
+     - 0x00000020
+     - [21:0] HYST, half width of the dead band around the target
+   * - 0x10130
+     - IFM_CTRL
+     - WO, RO
+     - 0
+     - [0] APPLY (WO), [1] RESTART1 and [2] RESTART2 (WO), restart a
+       section's adaptation, [8] PENDING (RO)
+   * - 0x10140
+     - IFM_STATUS
+     - RO
+     - 0
+     - [0] OVERLOAD (input), [1] DETECT1, [2] INSERT1, [3] DETECT2, [4]
+       INSERT2, [9:8] SOURCE, each of the bus sample, [16] RECORD and [17]
+       EVENTS in force at the bus, [24] IN_FLIGHT, a set taken and not yet
+       at the bus
+   * - 0x10144
+     - IFM_GAIN_NOW
+     - RO
+     - 0x00000100
+     - [11:0] gain of the bus sample
+   * - 0x10148
+     - IFM_FREQ
+     - RO
+     - 0
+     - [15:0] section 1 and [31:16] section 2 frequency, signed, 2^-16 of
+       the sample rate
+   * - 0x1014C
+     - IFM_RATIO
+     - RO
+     - 0
+     - [15:0] section 1 and [31:16] section 2 power ratio
+       (``ifm_notch.rst``)
+   * - 0x10150
+     - IFM_BLANKED
+     - RO
+     - 0
+     - blanked bus samples since reset, saturating
+   * - 0x10154
+     - IFM_SATURATED
+     - RO
+     - 0
+     - saturated bus samples since reset, saturating
+   * - 0x10158
+     - IFM_EVENTS_LOST
+     - RO
+     - 0
+     - [15:0] event records lost on a full queue since reset, saturating
+
+A write of IFM_CTRL with RESTART1 or RESTART2 set pulses ``notch_restart``
+[0] or [1] two cycles after the handshake cycle. Other addresses of the block
+read as 0.
+
 Interrupt
 ~~~~~~~~~
 
