@@ -203,6 +203,51 @@ the first sample of a new setting enters stage 1,026. A restart pulse on
 the sample that enters stage 1,026 at that step. A realign clears the
 sections' state at the edge that samples ``fe_realign``.
 
+``dm_ifm`` connects each section by these ports. Inputs are held for the
+eight cycles of a sample period, and outputs are registered and change only
+at steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and synchronous reset
+   * - ``clear``
+     - in
+     - 1
+     - realign pulse, clears the section's state
+   * - ``slot``, ``step``
+     - in
+     - 3, 1
+     - slot of the capture timeline, and high in slot 7 of every period
+       while samples flow, the cycle that ends with a step
+   * - ``in_valid``, ``in_i``, ``in_q``, ``in_blank``
+     - in
+     - 1, 16, 16, 1
+     - input sample of the period, from the stage before the section
+   * - ``cfg``
+     - in
+     - ``DM_IFM_NOTCH_CFG_W``
+     - the notch settings of the input sample
+   * - ``restart``
+     - in
+     - 1
+     - high in the cycle of the step with which the section restarts
+   * - ``out_valid``, ``out_i``, ``out_q``, ``out_blank``
+     - out
+     - 1, 16, 16, 1
+     - filtered output of the sample taken two periods before
+   * - ``detect``, ``freq``, ``ratio``
+     - out
+     - 1, 16, 16
+     - DETECT, frequency and power ratio after that sample
+
 Source selection
 ----------------
 
