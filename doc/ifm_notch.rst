@@ -1,0 +1,394 @@
+Notch sections
+--------------
+
+A section ``dm_ifm_notch`` is a complex notch with one zero and one pole,
+
+   *H(z)* = (1 - *q* *z*\ ^-1) / (1 - *r* *q* *z*\ ^-1), *r* = 1 - 2^-*k*,
+
+where the zero *q* = e^(j 2 pi *f*) lies on the unit circle and the pole lies
+on the same angle at radius *r*. The section is written in the form
+
+   *y(n)* = *x(n)* - *p(n)*, *p(n)* = *q* *w(n-1)*,
+   *w(n)* = *x(n)* - *r* *y(n)*,
+
+so the filter takes one complex multiply per sample, and *p(n)* is the
+section's prediction of the tone in *x(n)*. Only the angle *f* adapts, so the
+zero never leaves the unit circle and the pole radius stays *r* whatever the
+adaptation does. The angle is a 32-bit phase Theta in 2^-32 cycle per sample.
+A CORDIC in rotation mode turns it into the coefficient *q*, and its top 16
+bits are the reported frequency, so no angle has to be measured.
+
+The angle follows an LMS step that lowers the output power. Its gradient
+uses the zero's own term *q* *x(n-1)* as the regressor and leaves the
+recursion out, which keeps the cost surface wide enough for the zero to
+reach a tone from anywhere in the band. The step is divided by a power of
+two taken from the input power estimate, so no divider is needed. Two step
+sizes are used, a large one to acquire and a small one once a tone is
+detected.
+
+Each section keeps running averages of its input and output power. Their
+ratio, taken as a difference of base-2 logarithms, drives the DETECT level.
+
+Conventions
+~~~~~~~~~~~
+
+The conventions of this document apply. In addition, sat\ *w*\ (*a*)
+clamps *a* to -2^(*w*-1) .. 2^(*w*-1) - 1, and
+
+   rnd(*a*) = sat16((*a* + 2^14) >>> 15)
+
+rounds a product sum of Q1.15 coefficients to the sample format. Complex
+values are written (*i*, *q*) by component, and every operation on a complex
+value applies to both components with the same rule. Section samples are 16
+bits signed with ``DM_IFM_SEC_FRAC`` = 8 fractional bits more than the bus.
+
+Settings
+~~~~~~~~
+
+Both sections use the same settings, IFM_NOTCH_A in ``cfg`` [31:0] and
+IFM_NOTCH_B in ``cfg`` [63:32].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - IFM_NOTCH_A
+     - [3:0]
+     - POLE
+     - *k*, pole radius *r* = 1 - 2^-*k* (0 gives a pole at the origin)
+   * - IFM_NOTCH_A
+     - [7:4]
+     - AVG
+     - *a*, the power averages take 2^-*a* of each new sample
+   * - IFM_NOTCH_A
+     - [12:8]
+     - STEP_ACQ
+     - *m* while DETECT is low
+   * - IFM_NOTCH_A
+     - [20:16]
+     - STEP_TRK
+     - *m* while DETECT is high
+   * - IFM_NOTCH_A
+     - [31:24]
+     - HOLD
+     - clear hold in units of 1,024 samples
+   * - IFM_NOTCH_B
+     - [15:0]
+     - SET
+     - detection threshold, signed, ratio format
+   * - IFM_NOTCH_B
+     - [31:16]
+     - CLEAR
+     - clear threshold, signed, ratio format
+
+Other bits are ignored. A section uses the settings that came with each
+sample for every step of that sample, including the steps that are done
+while the next sample is held at its input.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Format
+   * - Theta, angle of the zero
+     - 32
+     - unsigned, 2^-32 cycle per sample, wraps
+   * - *q*, coefficient
+     - 2 x 16
+     - signed Q1.15
+   * - *w*, recursion state
+     - 2 x 16
+     - signed, sample format
+   * - *u*, previous effective input
+     - 2 x 16
+     - signed, sample format
+   * - *Pin*, *Pout*, power averages
+     - 32 each
+     - unsigned, square of the sample format
+   * - rho, power ratio
+     - 14
+     - signed, 2^-8 of a factor of two
+   * - *D*, DETECT
+     - 1
+     -
+   * - *c*, clear count
+     - 18
+     - unsigned
+
+After a reset, a ``clear`` or a restart every state is 0, except *q*, which is
+(32,766, 0), the coefficient of angle 0.
+
+Sample arithmetic
+~~~~~~~~~~~~~~~~~
+
+For sample *n* with input *x(n)* and blanked flag *b(n)*, the steps run in
+this order.
+
+1. Coefficient: *q(n)* = C(Theta(*n*-3)), the coefficient of the angle after
+   the adaptation of three samples before (see Coefficient below). Theta of a
+   sample before the first one after a reset, ``clear`` or restart is 0.
+
+2. Prediction and regressor, from the state left by sample *n*-1:
+
+      *p* = (rnd(*qi* *wi* - *qq* *wq*), rnd(*qi* *wq* + *qq* *wi*))
+
+      *v* = (rnd(*qi* *ui* - *qq* *uq*), rnd(*qi* *uq* + *qq* *ui*))
+
+   with *q(n)* = (*qi*, *qq*), *w* = *w(n-1)* and *u* = *u(n-1)*. Every
+   product is exact (32 bits) and every sum of two products exact (33 bits).
+
+3. Output and effective input:
+
+      *y* = sat16(*x* - *p*), *e* = *x* when *b(n)* = 0
+
+      *y* = 0, *e* = *p* when *b(n)* = 1
+
+   A blanked sample is replaced by the section's own prediction, so the
+   recursion carries the tone across the gap, and it leaves as zero.
+
+4. Recursion state: *w(n)* = sat16(*e* - *y* + (*y* >>> *k*)), *u(n)* = *e*.
+
+The remaining steps are skipped on a blanked sample, which leaves *Pin*,
+*Pout*, rho, *D* and *c* as they are and sets Delta(*n*) = 0.
+
+5. Powers: *sx* = *xi*\ ^2 + *xq*\ ^2 and *sy* = *yi*\ ^2 + *yq*\ ^2 (32 bits
+   unsigned), then
+
+      *Pin* = *Pin* + ((*sx* - *Pin*) >>> *a*)
+
+      *Pout* = *Pout* + ((*sy* - *Pout*) >>> *a*)
+
+   with the differences exact. Neither average exceeds 2^31.
+
+6. Ratio: rho(*n*) = lambda(*Pin*) - lambda(*Pout*), with the new averages
+   and the logarithm of Logarithm below.
+
+7. Detection, with *H* = HOLD x 1,024:
+
+   * *D* = 0: when rho >= SET, *D* becomes 1 and *c* = 0.
+   * *D* = 1 and rho < CLEAR: when *c* = *H*, *D* becomes 0 and *c* = 0,
+     and otherwise *c* = *c* + 1.
+   * *D* = 1 and rho >= CLEAR: *c* = 0.
+
+   DETECT therefore rises on the first sample whose ratio reaches SET, and
+   falls on the (*H* + 1)th consecutive unblanked sample whose ratio is below
+   CLEAR. Blanked samples neither count nor break the run. SET and CLEAR are
+   compared as 16-bit signed numbers with rho sign-extended.
+
+8. Adaptation, with *D* after step 7:
+
+      *g* = *yq* *vi* - *yi* *vq* (33 bits, exact)
+
+      *s* = (lambda(*Pin*) >>> 8) + (STEP_TRK if *D* = 1, else STEP_ACQ)
+
+      Delta(*n*) = min(max((*g* x 2^30) >>> *s*, -2^24), 2^24 - 1)
+
+   *g* is minus the imaginary part of conj(*y*) *v*, so Theta moves the zero
+   toward the tone. lambda(*Pin*) >>> 8 is the position of the leading one of
+   *Pin*, the power-of-two estimate. The clamp limits a step to 2^-8 cycle per
+   sample.
+
+9. Angle: Theta(*n*) = (Theta(*n*-1) + Delta(*n*)) mod 2^32.
+
+The update of sample *n* first changes the filter at sample *n* + 3, two
+samples later than a plain LMS (a delayed LMS). The delay lets the CORDIC of
+the next coefficient run while the current one is in use, and it changes the
+loop gain by a negligible amount at the recommended steps.
+
+Logarithm
+~~~~~~~~~
+
+For a 32-bit unsigned *P* > 0 with its leading one at bit *E*, lambda(*P*) =
+256 *E* + *F*, where *F* is the eight bits below the leading one,
+
+   *F* = floor(*P* x 2^(31-*E*) / 2^23) mod 256,
+
+with zeros below bit 0 when *E* < 8. lambda(0) = 0. lambda is 13 bits
+unsigned and lies below 256 log2(*P*) by less than 0.09 x 256.
+One unit of rho is 10 log10(2) / 256, about 0.0118 dB.
+
+Coefficient
+~~~~~~~~~~~
+
+C(Theta) is a 16-iteration CORDIC with 20-bit vectors and a 24-bit angle
+*z* in 2^-24 cycle. With *t* = Theta [31:8] as a signed 24-bit number and
+*X0* = 159,179, the start is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Theta [31:30]
+     - (*x*, *y*)
+     - *z*
+   * - 0 or 3
+     - (*X0*, 0)
+     - *t*
+   * - 1
+     - (0, *X0*)
+     - *t* - 2^22
+   * - 2
+     - (0, -*X0*)
+     - *t* + 2^22
+
+and iteration *i* = 0 to 15 is, with *d* = 1 when *z* >= 0 and -1 otherwise,
+
+   *x'* = *x* - *d* (*y* >>> *i*), *y'* = *y* + *d* (*x* >>> *i*), *z'* =
+   *z* - *d* *A*\ [*i*]
+
+*A*\ [*i*] = round(2^24 atan(2^-*i*) / (2 pi)):
+
+============ ======= ======= ====== ====== ====== ===== ===== =====
+*i*          0       1       2      3      4      5     6     7
+*A*\ [*i*]   2097152 1238021 654136 332050 166669 83416 41718 20860
+*i*          8       9       10     11     12     13    14    15
+*A*\ [*i*]   10430   5215    2608   1304   652    326   163   81
+============ ======= ======= ====== ====== ====== ===== ===== =====
+
+The coefficient is *q* = (min(max((*x* + 4) >>> 3, -32,767), 32,767), the
+same for *y*). *X0* is the CORDIC gain of 16 iterations times 2^18, reduced
+so that \|*q*\| stays below 1 for every angle, which keeps the blanked-sample
+recursion from growing. On a grid of 2^17 angles, the angle of *q* is within 1.3 x 10^-5 cycle of
+Theta.
+
+Outputs and timing
+~~~~~~~~~~~~~~~~~~
+
+Cycle 0 of sample *n* is the slot-0 cycle of the period in which ``in_valid``
+is high with the sample at the input. The section uses two 16 x 16
+multipliers with registered products and one CORDIC that runs two
+iterations per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Multipliers
+     - Other work
+   * - 0
+     -
+     - CORDIC start and iterations 0, 1 for *q(n+1)*
+   * - 1
+     - *qi wi*, *qq wq*
+     - CORDIC iterations 2 to 15 in cycles 1 to 7
+   * - 2
+     - *qi wq*, *qq wi*
+     - *pi*
+   * - 3
+     - *qi ui*, *qq uq*
+     - *pq*, *yi*, *ei*
+   * - 4
+     - *qi uq*, *qq ui*
+     - *vi*, *yq*, *eq*, *wi*
+   * - 5
+     - *xi xi*, *xq xq*
+     - *vq*, *wq*, *u*
+   * - 6
+     - *yi yi*, *yq yq*
+     - *sx*
+   * - 7
+     - *yi vq*, *yq vi*
+     - *sy*, *Pin* difference
+   * - 8
+     -
+     - *g*, *Pin*, *Pout* difference, *q(n+1)* loaded
+   * - 9, 10
+     -
+     - *Pout*, lambda(*Pin*), lambda(*Pout*)
+   * - 11, 12
+     -
+     - rho, detection
+   * - 13, 14
+     -
+     - Delta, Theta
+
+The recursion closes from *w(n-1)* in cycle 5 of sample *n* - 1 to *w(n)* in
+cycle 5 of sample *n*. The section holds one sample in flight in cycles 8 to
+14 while the next one is in cycles 0 to 6, and ``in_valid`` periods must be
+at least eight cycles apart.
+
+The outputs are registered at the step that ends cycle 15 and are held for
+the period that follows, the period in which the sample is in the output
+stage, so a section delays a sample by exactly two periods
+(``DM_IFM_SEC_LATENCY``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Value with sample *n*
+   * - ``out_valid``
+     - ``in_valid`` of sample *n*
+   * - ``out_i``, ``out_q``
+     - *y(n)*, 0 on a blanked sample
+   * - ``out_blank``
+     - *b(n)*
+   * - ``detect``
+     - *D* after sample *n*
+   * - ``freq``
+     - Theta(*n*) [31:16], signed, 2^-16 cycle per sample
+   * - ``ratio``
+     - rho(*n*) sign-extended to 16 bits (input over output power)
+
+A period without a valid input gives a period with ``out_valid`` low, and the
+other outputs keep their values.
+
+Restart and clear
+~~~~~~~~~~~~~~~~~
+
+``restart`` is high in the cycle of a step. At that step every state of the
+section takes its value after reset, and the sample that enters at the step
+(or the next valid one) is the first of the new adaptation. The sample
+before it has already left the filter but not yet been adapted on, so its
+adaptation is dropped. It leaves with its own *y* and ``out_blank``, but
+with ``detect``, ``freq`` and ``ratio`` of the cleared state (0, 0, 0). A
+restart never changes the samples that the section gives out.
+
+``clear`` (a realign) acts at the edge that samples it as a reset does. It
+clears the state, the samples in flight and the outputs, so no sample that
+entered before it comes out.
+
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Effect
+   * - POLE
+     - 8
+     - 3 dB notch width 70 kHz at 56.25 Msps
+   * - AVG
+     - 10
+     - power averages over about 1,024 samples
+   * - STEP_ACQ
+     - 11
+     - acquisition across +/-25 MHz well within 1 ms at J/N 0 dB
+   * - STEP_TRK
+     - 15
+     - low jitter of the zero once a tone is detected
+   * - HOLD
+     - 55
+     - DETECT falls about 1 ms after the tone ends
+   * - SET
+     - 170
+     - 2.0 dB
+   * - CLEAR
+     - 85
+     - 1.0 dB
+
+These give IFM_NOTCH_A = 0x370F0BA8 and IFM_NOTCH_B = 0x005500AA. The width
+at POLE = 8 costs little of a GNSS signal when a section is inserted with no
+tone present, and a larger POLE narrows the notch further at the cost of a
+longer settling after the zero arrives. With no tone, white noise gains
+2 / (1 + *r*) through a section (0.008 dB at POLE = 8), so rho sits just below
+0. A tone at J/N 0 dB that is removed gives rho near 3 dB, so SET must stay
+below 3 dB to detect it.
