@@ -62,6 +62,10 @@ sample *n* + *L*.
      - bus register
      - gain, rounding, saturation and gain control (sample in stage 1,031)
 
+``dm_ifm`` has the parameter ``LINE_STAGES``, 1,024 in the product, for the
+formal proof. The latency is ``LINE_STAGES`` + 8 samples, and PRE is limited
+to ``LINE_STAGES`` - 1.
+
 The blanker output is delayed four stages and section 1's output two stages
 beside the sections, so all three sources reach stage 1,030 together and the
 latency does not depend on the source. A section has a latency of exactly
@@ -337,13 +341,17 @@ setting.
 
 Apply rule. In slot 7 of capture sample *n* - 1 (cycle *t_c(n)* - 1) the
 pending set is taken when ``cfg_pending_valid`` is high, no earlier set is
-still in flight, and ``epoch_armed`` is low or ``epoch_index`` equals *n*.
-Sample *n* is then the first sample made with it at every stage,
-``cfg_taken`` is high in cycle *t_c(n)*, and the set is in flight until
+in flight, and ``epoch_armed`` is low or ``epoch_index`` of slot 6 equals
+*n*. Sample *n* is then the first sample made with it at every stage, and
+``cfg_taken`` is high in cycle *t_c(n)*. The set is in flight from cycle
+*t_c(n)* up to and including the cycle that ends with the step at which
 sample *n* enters the bus register. While no sample has been seen since a
-reset or a realign, a pending set is taken in the cycle after
-``cfg_pending_valid`` is seen and applies to every stage at once. A realign
-completes a set in flight at once.
+reset or a realign (``fe_sample_valid`` not yet high), a pending set is taken
+in any cycle in which ``cfg_pending_valid`` is high and applies to every
+stage at once, with ``cfg_taken`` in the next cycle. No set is taken in a
+cycle in which ``cfg_taken`` is high, and ``dm_regs`` lowers
+``cfg_pending_valid`` in the cycle after ``cfg_taken``. A realign completes a
+set in flight at once.
 
 ``epoch_index`` and ``epoch_armed`` are on the bus timeline, and the input
 runs *L* samples ahead of the bus, so slot 7 of capture sample *E* - 1 is

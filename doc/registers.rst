@@ -462,11 +462,18 @@ every stage off.
      - [7:0] SET and [15:8] CLEAR, blanked fraction of an AGC window in
        1/256 (SET 0 disables overload), [23:16] HOLD, windows below CLEAR
        before blanking resumes
-   * - 0x10110, 0x10114
-     - IFM_NOTCH_A, IFM_NOTCH_B
+   * - 0x10110
+     - IFM_NOTCH_A
      - RW
-     - 0
-     - notch settings, both sections (``ifm_notch.rst``)
+     - 0x370F0BA8
+     - [3:0] POLE, [7:4] AVG, [12:8] STEP_ACQ, [20:16] STEP_TRK, [31:24]
+       HOLD, used by both sections (``ifm_notch.rst``)
+   * - 0x10114
+     - IFM_NOTCH_B
+     - RW
+     - 0x005500AA
+     - [15:0] SET and [31:16] CLEAR, detection thresholds, signed, in the
+       format of the power ratio
    * - 0x10120
      - IFM_GAIN
      - RW
@@ -513,8 +520,8 @@ every stage off.
      - IFM_RATIO
      - RO
      - 0
-     - [15:0] section 1 and [31:16] section 2 power ratio
-       (``ifm_notch.rst``)
+     - [15:0] section 1 and [31:16] section 2 power ratio, signed, 2^-8
+       of a factor of two (``ifm_notch.rst``)
    * - 0x10150
      - IFM_BLANKED
      - RO
