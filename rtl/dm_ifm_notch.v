@@ -1,0 +1,610 @@
+`include "dm_defs.vh"
+`include "dm_ifm_defs.vh"
+
+module dm_ifm_notch (
+    input                                       clk,
+    input                                       rst_n,
+    input                                       clear,
+    input             [                    2:0] slot,
+    input                                       step,
+    input                                       in_valid,
+    input  signed     [      `DM_IFM_SEC_W-1:0] in_i,
+    input  signed     [      `DM_IFM_SEC_W-1:0] in_q,
+    input                                       in_blank,
+    // reserved bits of IFM_NOTCH_A are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input             [`DM_IFM_NOTCH_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                                       restart,
+    output reg                                  out_valid,
+    output reg signed [      `DM_IFM_SEC_W-1:0] out_i,
+    output reg signed [      `DM_IFM_SEC_W-1:0] out_q,
+    output reg                                  out_blank,
+    output reg                                  detect,
+    output reg        [     `DM_IFM_FREQ_W-1:0] freq,
+    output reg        [    `DM_IFM_RATIO_W-1:0] ratio
+);
+
+  localparam SAMPLE_W = `DM_IFM_SEC_W;
+  localparam PROD_W = 2 * SAMPLE_W;
+  localparam SUM_W = PROD_W + 1;
+  localparam COEF_FRAC = 15;
+  localparam POWER_W = 32;
+  localparam DIFF_W = POWER_W + 1;
+  localparam LOG_W = 13;
+  localparam RHO_W = LOG_W + 1;
+  localparam THETA_W = 32;
+  localparam DELTA_W = 25;
+  localparam GRAD_SHIFT = 30;
+  localparam SCALED_W = SUM_W + GRAD_SHIFT;
+  localparam COUNT_W = 18;
+  localparam HOLD_W = 8;
+  localparam LAST_STAGE = 15;
+
+  localparam VEC_W = 20;
+  localparam ANGLE_W = 24;
+  localparam VEC_FRAC_DROP = 3;
+  localparam signed [VEC_W-1:0] CORDIC_X0 = 20'sd159179;
+  localparam signed [SAMPLE_W-1:0] COEF_MAX = 16'sd32767;
+  localparam signed [SAMPLE_W-1:0] COEF_INIT = 16'sd32766;
+  localparam signed [ANGLE_W-1:0] QUARTER = 24'sd4194304;
+
+  // settings fields
+  localparam POLE_LSB = 0;
+  localparam AVG_LSB = 4;
+  localparam STEP_ACQ_LSB = 8;
+  localparam STEP_TRK_LSB = 16;
+  localparam HOLD_LSB = 24;
+  localparam SET_LSB = 32;
+  localparam CLEAR_LSB = 48;
+  localparam LATE_CFG_W = 5 + 5 + HOLD_W + 16 + 16;
+  localparam FRONT_CFG_W = 4 + 4;
+
+  reg        [              LAST_STAGE:1] stage_reg;
+  reg                                     live8_reg;
+  reg                                     kept8_reg;
+  reg                                     load_coef_reg;
+  reg        [                      13:9] live_reg;
+  reg        [                      14:9] kept_reg;
+
+  // input sample and settings
+  reg signed [              SAMPLE_W-1:0] x_i_reg;
+  reg signed [              SAMPLE_W-1:0] x_q_reg;
+  reg                                     blank_reg;
+  reg                                     blank_late_reg;
+  reg        [FRONT_CFG_W+LATE_CFG_W-1:0] cfg_reg;
+  reg        [            LATE_CFG_W-1:0] cfg_late_reg;
+
+  // filter datapath
+  reg signed [                PROD_W-1:0] product0_reg;
+  reg signed [                PROD_W-1:0] product1_reg;
+  reg signed [              SAMPLE_W-1:0] coef_i_reg;
+  reg signed [              SAMPLE_W-1:0] coef_q_reg;
+  reg signed [              SAMPLE_W-1:0] pred_i_reg;
+  reg signed [              SAMPLE_W-1:0] pred_q_reg;
+  reg signed [              SAMPLE_W-1:0] regr_i_reg;
+  reg signed [              SAMPLE_W-1:0] regr_q_reg;
+  reg signed [              SAMPLE_W-1:0] y_i_reg;
+  reg signed [              SAMPLE_W-1:0] y_q_reg;
+  reg signed [              SAMPLE_W-1:0] y_late_i_reg;
+  reg signed [              SAMPLE_W-1:0] y_late_q_reg;
+  reg signed [              SAMPLE_W-1:0] eff_i_reg;
+  reg signed [              SAMPLE_W-1:0] eff_q_reg;
+  reg signed [              SAMPLE_W-1:0] w_i_reg;
+  reg signed [              SAMPLE_W-1:0] w_q_reg;
+  reg signed [              SAMPLE_W-1:0] u_i_reg;
+  reg signed [              SAMPLE_W-1:0] u_q_reg;
+
+  // power, ratio and detection
+  reg        [               POWER_W-1:0] power_x_reg;
+  reg        [               POWER_W-1:0] power_y_reg;
+  reg signed [                DIFF_W-1:0] pin_step_reg;
+  reg signed [                DIFF_W-1:0] pout_step_reg;
+  reg        [               POWER_W-1:0] pin_reg;
+  reg        [               POWER_W-1:0] pout_reg;
+  reg        [                 LOG_W-1:0] log_in_reg;
+  reg        [                 LOG_W-1:0] log_out_reg;
+  reg signed [                 RHO_W-1:0] rho_reg;
+  reg                                     detect_reg;
+  reg        [               COUNT_W-1:0] count_reg;
+
+  // adaptation
+  reg signed [                 SUM_W-1:0] grad_reg;
+  reg signed [               DELTA_W-1:0] delta_reg;
+  reg        [               THETA_W-1:0] theta_reg;
+  reg        [               ANGLE_W-1:0] theta_prev_reg;
+
+  // coefficient cordic
+  reg signed [                 VEC_W-1:0] seed_x_reg;
+  reg signed [                 VEC_W-1:0] seed_y_reg;
+  reg signed [               ANGLE_W-1:0] seed_z_reg;
+  reg signed [                 VEC_W-1:0] seed_prev_x_reg;
+  reg signed [                 VEC_W-1:0] seed_prev_y_reg;
+  reg signed [               ANGLE_W-1:0] seed_prev_z_reg;
+  reg signed [                 VEC_W-1:0] vec_x_reg;
+  reg signed [                 VEC_W-1:0] vec_y_reg;
+  reg signed [               ANGLE_W-1:0] vec_z_reg;
+
+  wire                                    start = in_valid && (slot == 3'd0);
+  wire                                    flush = !rst_n || clear;
+
+  wire       [                       3:0] pole;
+  wire       [                       3:0] avg;
+  wire       [            LATE_CFG_W-1:0] cfg_late;
+
+  assign {pole, avg, cfg_late} = cfg_reg;
+  wire [4:0] step_acq;
+  wire [4:0] step_trk;
+  wire [HOLD_W-1:0] hold;
+  wire signed [RHO_W+1:0] set_level;
+  wire signed [RHO_W+1:0] clear_level;
+
+  assign {step_acq, step_trk, hold, set_level, clear_level} = cfg_late_reg;
+
+  function signed [SAMPLE_W-1:0] saturate;
+    input signed [SUM_W:0] value;
+    begin
+      if (value > $signed({{(SUM_W - SAMPLE_W + 2) {1'b0}}, {(SAMPLE_W - 1) {1'b1}}})) begin
+        saturate = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+      end else if (value < $signed(
+              {{(SUM_W - SAMPLE_W + 2) {1'b1}}, {(SAMPLE_W - 1) {1'b0}}}
+          )) begin
+        saturate = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+      end else begin
+        saturate = value[SAMPLE_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [SAMPLE_W-1:0] round_coef;
+    input signed [SUM_W-1:0] sum;
+    reg signed [SUM_W:0] biased;
+    begin
+      biased = {sum[SUM_W-1], sum} +
+          $signed({{(SUM_W - COEF_FRAC + 1) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
+      round_coef = saturate(biased >>> COEF_FRAC);
+    end
+  endfunction
+
+  function [LOG_W-1:0] log2_power;
+    input [POWER_W-1:0] power;
+    reg [4:0] lead;
+    reg [7:0] mantissa;
+    integer bit_index;
+    begin
+      lead = 5'd0;
+      for (bit_index = 0; bit_index < POWER_W; bit_index = bit_index + 1) begin
+        if (power[bit_index]) begin
+          lead = bit_index[4:0];
+        end
+      end
+      mantissa = 8'd0;
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+        if ({27'd0, lead} + bit_index >= 8) begin
+          mantissa[bit_index] = power[{27'd0, lead}+bit_index-8];
+        end
+      end
+      log2_power = {lead, mantissa};
+    end
+  endfunction
+
+  function signed [ANGLE_W-1:0] atan_step;
+    input [3:0] index;
+    begin
+      case (index)
+        4'd0: atan_step = 24'sd2097152;
+        4'd1: atan_step = 24'sd1238021;
+        4'd2: atan_step = 24'sd654136;
+        4'd3: atan_step = 24'sd332050;
+        4'd4: atan_step = 24'sd166669;
+        4'd5: atan_step = 24'sd83416;
+        4'd6: atan_step = 24'sd41718;
+        4'd7: atan_step = 24'sd20860;
+        4'd8: atan_step = 24'sd10430;
+        4'd9: atan_step = 24'sd5215;
+        4'd10: atan_step = 24'sd2608;
+        4'd11: atan_step = 24'sd1304;
+        4'd12: atan_step = 24'sd652;
+        4'd13: atan_step = 24'sd326;
+        4'd14: atan_step = 24'sd163;
+        default: atan_step = 24'sd81;
+      endcase
+    end
+  endfunction
+
+  function signed [SAMPLE_W-1:0] coef_from_vector;
+    input signed [VEC_W-1:0] value;
+    reg signed [VEC_W:0] rounded;
+    begin
+      rounded = ($signed({value[VEC_W-1], value}) + 21'sd4) >>> VEC_FRAC_DROP;
+      if (rounded > $signed({{(VEC_W - SAMPLE_W + 1) {1'b0}}, COEF_MAX})) begin
+        coef_from_vector = COEF_MAX;
+      end else if (rounded < -$signed({{(VEC_W - SAMPLE_W + 1) {1'b0}}, COEF_MAX})) begin
+        coef_from_vector = -COEF_MAX;
+      end else begin
+        coef_from_vector = rounded[SAMPLE_W-1:0];
+      end
+    end
+  endfunction
+
+  // cordic seed of an angle
+  function [2*VEC_W+ANGLE_W-1:0] seed_of;
+    input signed [ANGLE_W-1:0] turn;
+    begin
+      case (turn[ANGLE_W-1:ANGLE_W-2])
+        2'd1: seed_of = {{VEC_W{1'b0}}, CORDIC_X0, turn - QUARTER};
+        2'd2: seed_of = {{VEC_W{1'b0}}, -CORDIC_X0, turn + QUARTER};
+        default: seed_of = {CORDIC_X0, {VEC_W{1'b0}}, turn};
+      endcase
+    end
+  endfunction
+
+  // stage pipeline
+  always @(posedge clk) begin
+    if (flush) begin
+      stage_reg <= {LAST_STAGE{1'b0}};
+      live8_reg <= 1'b0;
+      kept8_reg <= 1'b0;
+      load_coef_reg <= 1'b0;
+      live_reg <= 5'd0;
+      kept_reg <= 6'd0;
+    end else begin
+      stage_reg <= {stage_reg[LAST_STAGE-1:1], start};
+      live8_reg <= stage_reg[7] && !blank_reg && !restart;
+      kept8_reg <= stage_reg[7] && !restart;
+      load_coef_reg <= stage_reg[7] && !restart;
+      live_reg <= {live_reg[12:9], live8_reg};
+      kept_reg <= {kept_reg[13:9], kept8_reg};
+    end
+  end
+
+  // input capture
+  always @(posedge clk) begin
+    if (start) begin
+      x_i_reg <= in_i;
+      x_q_reg <= in_q;
+      blank_reg <= in_blank;
+      cfg_reg <= {
+        cfg[POLE_LSB+:4],
+        cfg[AVG_LSB+:4],
+        cfg[STEP_ACQ_LSB+:5],
+        cfg[STEP_TRK_LSB+:5],
+        cfg[HOLD_LSB+:HOLD_W],
+        cfg[SET_LSB+:16],
+        cfg[CLEAR_LSB+:16]
+      };
+    end
+    if (stage_reg[7]) begin
+      blank_late_reg <= blank_reg;
+      y_late_i_reg   <= y_i_reg;
+      y_late_q_reg   <= y_q_reg;
+    end
+    if (stage_reg[8]) begin
+      cfg_late_reg <= cfg_late;
+    end
+  end
+
+  // shared multipliers
+  reg signed [SAMPLE_W-1:0] mul0_a;
+  reg signed [SAMPLE_W-1:0] mul0_b;
+  reg signed [SAMPLE_W-1:0] mul1_a;
+  reg signed [SAMPLE_W-1:0] mul1_b;
+
+  always @(*) begin
+    mul0_a = coef_i_reg;
+    mul0_b = {SAMPLE_W{1'b0}};
+    mul1_a = coef_q_reg;
+    mul1_b = {SAMPLE_W{1'b0}};
+    case (1'b1)
+      stage_reg[1]: begin
+        mul0_b = w_i_reg;
+        mul1_b = w_q_reg;
+      end
+      stage_reg[2]: begin
+        mul0_b = w_q_reg;
+        mul1_b = w_i_reg;
+      end
+      stage_reg[3]: begin
+        mul0_b = u_i_reg;
+        mul1_b = u_q_reg;
+      end
+      stage_reg[4]: begin
+        mul0_b = u_q_reg;
+        mul1_b = u_i_reg;
+      end
+      stage_reg[5]: begin
+        mul0_a = x_i_reg;
+        mul0_b = x_i_reg;
+        mul1_a = x_q_reg;
+        mul1_b = x_q_reg;
+      end
+      stage_reg[6]: begin
+        mul0_a = y_i_reg;
+        mul0_b = y_i_reg;
+        mul1_a = y_q_reg;
+        mul1_b = y_q_reg;
+      end
+      stage_reg[7]: begin
+        mul0_a = y_i_reg;
+        mul0_b = regr_q_reg;
+        mul1_a = y_q_reg;
+        mul1_b = regr_i_reg;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    product0_reg <= mul0_a * mul0_b;
+    product1_reg <= mul1_a * mul1_b;
+  end
+
+  wire signed [SUM_W-1:0] product_diff = {product0_reg[PROD_W-1], product0_reg} - {product1_reg[PROD_W-1], product1_reg};
+  wire signed [SUM_W-1:0] product_sum = {product0_reg[PROD_W-1], product0_reg} + {product1_reg[PROD_W-1], product1_reg};
+  wire [POWER_W-1:0] square_sum = product0_reg + product1_reg;
+
+  // prediction, output and recursion
+  wire signed [SUM_W:0] y_i_wide = {{(SUM_W - SAMPLE_W + 1) {x_i_reg[SAMPLE_W-1]}}, x_i_reg} - {{(SUM_W - SAMPLE_W + 1) {pred_i_reg[SAMPLE_W-1]}}, pred_i_reg};
+  wire signed [SUM_W:0] y_q_wide = {{(SUM_W - SAMPLE_W + 1) {x_q_reg[SAMPLE_W-1]}}, x_q_reg} - {{(SUM_W - SAMPLE_W + 1) {pred_q_reg[SAMPLE_W-1]}}, pred_q_reg};
+  wire signed [SAMPLE_W-1:0] y_i_shifted = y_i_reg >>> pole;
+  wire signed [SAMPLE_W-1:0] y_q_shifted = y_q_reg >>> pole;
+  wire signed [SUM_W:0] w_i_wide = {{(SUM_W - SAMPLE_W + 1) {eff_i_reg[SAMPLE_W-1]}}, eff_i_reg}
+      - {{(SUM_W - SAMPLE_W + 1) {y_i_reg[SAMPLE_W-1]}}, y_i_reg}
+      + {{(SUM_W - SAMPLE_W + 1) {y_i_shifted[SAMPLE_W-1]}}, y_i_shifted};
+  wire signed [SUM_W:0] w_q_wide = {{(SUM_W - SAMPLE_W + 1) {eff_q_reg[SAMPLE_W-1]}}, eff_q_reg}
+      - {{(SUM_W - SAMPLE_W + 1) {y_q_reg[SAMPLE_W-1]}}, y_q_reg}
+      + {{(SUM_W - SAMPLE_W + 1) {y_q_shifted[SAMPLE_W-1]}}, y_q_shifted};
+
+  always @(posedge clk) begin
+    if (stage_reg[2]) begin
+      pred_i_reg <= round_coef(product_diff);
+    end
+    if (stage_reg[3]) begin
+      pred_q_reg <= round_coef(product_sum);
+      y_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(y_i_wide);
+      eff_i_reg <= blank_reg ? pred_i_reg : x_i_reg;
+    end
+    if (stage_reg[4]) begin
+      regr_i_reg <= round_coef(product_diff);
+      y_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(y_q_wide);
+      eff_q_reg <= blank_reg ? pred_q_reg : x_q_reg;
+    end
+    if (stage_reg[5]) begin
+      regr_q_reg <= round_coef(product_sum);
+    end
+  end
+
+  // recursion state
+  always @(posedge clk) begin
+    if (flush || restart) begin
+      w_i_reg <= {SAMPLE_W{1'b0}};
+      w_q_reg <= {SAMPLE_W{1'b0}};
+      u_i_reg <= {SAMPLE_W{1'b0}};
+      u_q_reg <= {SAMPLE_W{1'b0}};
+    end else begin
+      if (stage_reg[4]) begin
+        w_i_reg <= saturate(w_i_wide);
+      end
+      if (stage_reg[5]) begin
+        w_q_reg <= saturate(w_q_wide);
+        u_i_reg <= eff_i_reg;
+        u_q_reg <= eff_q_reg;
+      end
+    end
+  end
+
+  // power averages
+  wire signed [DIFF_W-1:0] pin_diff = $signed({1'b0, power_x_reg}) - $signed({1'b0, pin_reg});
+  wire signed [DIFF_W-1:0] pout_diff = $signed({1'b0, power_y_reg}) - $signed({1'b0, pout_reg});
+  // an average never exceeds 2^31, so the top bit of the sum is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] pin_next = $signed({1'b0, pin_reg}) + pin_step_reg;
+  wire signed [DIFF_W-1:0] pout_next = $signed({1'b0, pout_reg}) + pout_step_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (stage_reg[6]) begin
+      power_x_reg <= square_sum;
+    end
+    if (stage_reg[7]) begin
+      power_y_reg  <= square_sum;
+      pin_step_reg <= pin_diff >>> avg;
+    end
+    if (stage_reg[8]) begin
+      grad_reg <= product_diff;
+      pout_step_reg <= pout_diff >>> avg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush || restart) begin
+      pin_reg <= {POWER_W{1'b0}};
+      pout_reg <= {POWER_W{1'b0}};
+      log_in_reg <= {LOG_W{1'b0}};
+      log_out_reg <= {LOG_W{1'b0}};
+      rho_reg <= {RHO_W{1'b0}};
+    end else begin
+      if (live8_reg) begin
+        pin_reg <= pin_next[POWER_W-1:0];
+      end
+      if (live_reg[9]) begin
+        pout_reg   <= pout_next[POWER_W-1:0];
+        log_in_reg <= log2_power(pin_reg);
+      end
+      if (live_reg[10]) begin
+        log_out_reg <= log2_power(pout_reg);
+      end
+      if (live_reg[11]) begin
+        rho_reg <= $signed({1'b0, log_in_reg}) - $signed({1'b0, log_out_reg});
+      end
+    end
+  end
+
+  // detection
+  wire signed [RHO_W+1:0] rho_wide = {{2{rho_reg[RHO_W-1]}}, rho_reg};
+  wire [COUNT_W-1:0] hold_count = {hold, 10'd0};
+
+  always @(posedge clk) begin
+    if (flush || restart) begin
+      detect_reg <= 1'b0;
+      count_reg  <= {COUNT_W{1'b0}};
+    end else if (live_reg[12]) begin
+      if (!detect_reg) begin
+        if (rho_wide >= set_level) begin
+          detect_reg <= 1'b1;
+          count_reg  <= {COUNT_W{1'b0}};
+        end
+      end else if (rho_wide < clear_level) begin
+        if (count_reg == hold_count) begin
+          detect_reg <= 1'b0;
+          count_reg  <= {COUNT_W{1'b0}};
+        end else begin
+          count_reg <= count_reg + 1'b1;
+        end
+      end else begin
+        count_reg <= {COUNT_W{1'b0}};
+      end
+    end
+  end
+
+  // angle step and angle
+  wire [4:0] step_shift = detect_reg ? step_trk : step_acq;
+  wire [5:0] total_shift = {1'b0, log_in_reg[LOG_W-1:8]} + {1'b0, step_shift};
+  wire signed [SCALED_W-1:0] grad_scaled = {grad_reg, {GRAD_SHIFT{1'b0}}};
+  wire signed [SCALED_W-1:0] grad_shifted = grad_scaled >>> total_shift;
+  localparam signed [SCALED_W-1:0] DELTA_HIGH = {
+    {(SCALED_W - DELTA_W + 1) {1'b0}}, {(DELTA_W - 1) {1'b1}}
+  };
+  localparam signed [SCALED_W-1:0] DELTA_LOW = {
+    {(SCALED_W - DELTA_W + 1) {1'b1}}, {(DELTA_W - 1) {1'b0}}
+  };
+
+  always @(posedge clk) begin
+    if (stage_reg[13]) begin
+      if (!live_reg[13]) begin
+        delta_reg <= {DELTA_W{1'b0}};
+      end else if (grad_shifted > DELTA_HIGH) begin
+        delta_reg <= DELTA_HIGH[DELTA_W-1:0];
+      end else if (grad_shifted < DELTA_LOW) begin
+        delta_reg <= DELTA_LOW[DELTA_W-1:0];
+      end else begin
+        delta_reg <= grad_shifted[DELTA_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush || restart) begin
+      theta_reg <= {THETA_W{1'b0}};
+      theta_prev_reg <= {ANGLE_W{1'b0}};
+    end else if (kept_reg[14]) begin
+      theta_prev_reg <= theta_reg[THETA_W-1:THETA_W-ANGLE_W];
+      theta_reg <= theta_reg + {{(THETA_W - DELTA_W) {delta_reg[DELTA_W-1]}}, delta_reg};
+    end
+  end
+
+  // coefficient cordic
+  wire [2*VEC_W+ANGLE_W-1:0] seed_now = seed_of(theta_reg[THETA_W-1:THETA_W-ANGLE_W]);
+  wire [2*VEC_W+ANGLE_W-1:0] seed_prev = seed_of(theta_prev_reg);
+  wire [2*VEC_W+ANGLE_W-1:0] seed_zero = seed_of({ANGLE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (flush || restart) begin
+      {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_zero;
+      {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= seed_zero;
+    end else begin
+      {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_now;
+      {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= seed_prev;
+    end
+  end
+
+  // an angle update still in flight has not reached theta_prev yet
+  wire busy = |stage_reg;
+  reg [2:0] pair;
+  reg signed [VEC_W-1:0] iter_x;
+  reg signed [VEC_W-1:0] iter_y;
+  reg signed [ANGLE_W-1:0] iter_z;
+
+  always @(*) begin
+    pair = 3'd0;
+    case (1'b1)
+      stage_reg[1]: pair = 3'd1;
+      stage_reg[2]: pair = 3'd2;
+      stage_reg[3]: pair = 3'd3;
+      stage_reg[4]: pair = 3'd4;
+      stage_reg[5]: pair = 3'd5;
+      stage_reg[6]: pair = 3'd6;
+      stage_reg[7]: pair = 3'd7;
+      default: pair = 3'd0;
+    endcase
+    if (start) begin
+      iter_x = busy ? seed_x_reg : seed_prev_x_reg;
+      iter_y = busy ? seed_y_reg : seed_prev_y_reg;
+      iter_z = busy ? seed_z_reg : seed_prev_z_reg;
+    end else begin
+      iter_x = vec_x_reg;
+      iter_y = vec_y_reg;
+      iter_z = vec_z_reg;
+    end
+  end
+
+  wire [3:0] first_index = {pair, 1'b0};
+  wire [3:0] second_index = {pair, 1'b1};
+  wire signed [VEC_W-1:0] half_x = iter_x - (iter_z[ANGLE_W-1] ? -(iter_y >>> first_index) : (iter_y >>> first_index));
+  wire signed [VEC_W-1:0] half_y = iter_y + (iter_z[ANGLE_W-1] ? -(iter_x >>> first_index) : (iter_x >>> first_index));
+  wire signed [ANGLE_W-1:0] half_z = iter_z[ANGLE_W-1] ? iter_z + atan_step(
+      first_index
+  ) : iter_z - atan_step(
+      first_index
+  );
+  wire signed [VEC_W-1:0] full_x = half_x - (half_z[ANGLE_W-1] ? -(half_y >>> second_index) : (half_y >>> second_index));
+  wire signed [VEC_W-1:0] full_y = half_y + (half_z[ANGLE_W-1] ? -(half_x >>> second_index) : (half_x >>> second_index));
+  wire signed [ANGLE_W-1:0] full_z = half_z[ANGLE_W-1] ? half_z + atan_step(
+      second_index
+  ) : half_z - atan_step(
+      second_index
+  );
+
+  always @(posedge clk) begin
+    if (start || (|stage_reg[7:1])) begin
+      vec_x_reg <= full_x;
+      vec_y_reg <= full_y;
+      vec_z_reg <= full_z;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush || restart) begin
+      coef_i_reg <= COEF_INIT;
+      coef_q_reg <= {SAMPLE_W{1'b0}};
+    end else if (load_coef_reg) begin
+      coef_i_reg <= coef_from_vector(vec_x_reg);
+      coef_q_reg <= coef_from_vector(vec_y_reg);
+    end
+  end
+
+  // outputs at the step two periods after the input
+  always @(posedge clk) begin
+    if (flush) begin
+      out_valid <= 1'b0;
+      out_i <= {SAMPLE_W{1'b0}};
+      out_q <= {SAMPLE_W{1'b0}};
+      out_blank <= 1'b0;
+      detect <= 1'b0;
+      freq <= {`DM_IFM_FREQ_W{1'b0}};
+      ratio <= {`DM_IFM_RATIO_W{1'b0}};
+    end else if (step) begin
+      out_valid <= stage_reg[LAST_STAGE];
+      if (stage_reg[LAST_STAGE]) begin
+        out_i <= y_late_i_reg;
+        out_q <= y_late_q_reg;
+        out_blank <= blank_late_reg;
+        detect <= detect_reg;
+        freq <= theta_reg[THETA_W-1:THETA_W-`DM_IFM_FREQ_W];
+        ratio <= {{(`DM_IFM_RATIO_W - RHO_W) {rho_reg[RHO_W-1]}}, rho_reg};
+      end
+    end
+  end
+
+endmodule
