@@ -21,7 +21,7 @@ module dm_ifm #(
     input      [                 5:0] fe_dc_q,
     input      [   `DM_IFM_CFG_W-1:0] cfg_pending,
     input                             cfg_pending_valid,
-    output reg                        cfg_taken,
+    output                            cfg_taken,
     input      [                63:0] epoch_index,
     input                             epoch_armed,
     input      [                 1:0] notch_restart,
@@ -46,15 +46,8 @@ module dm_ifm #(
   localparam SEC_FRAC = `DM_IFM_SEC_FRAC;
   localparam NOTCH_CFG_W = `DM_IFM_NOTCH_CFG_W;
   localparam LATENCY = LINE_STAGES + 8;
-  localparam POS_W = 11;
-  localparam [POS_W-1:0] POS_BLANK = LINE_STAGES;
-  localparam [POS_W-1:0] POS_SECTIONS = LINE_STAGES + 1;
-  localparam [POS_W-1:0] POS_SELECT = LINE_STAGES + 5;
-  localparam [POS_W-1:0] POS_GAIN = LINE_STAGES + 6;
-  localparam [POS_W-1:0] POS_BUS = LINE_STAGES + 7;
   localparam [31:0] INDEX_BACK = LATENCY - 1;
   localparam SIDE = 4;
-  localparam [CFG_W-1:0] CFG_RESET = `DM_IFM_CFG_RESET;
 
   // time base
   reg seen_reg;
@@ -63,27 +56,23 @@ module dm_ifm #(
   wire idle = !seen_reg && !fe_sample_valid;
 
   // settings in force per stage
-  reg [CFG_W-1:0] cfg_in_reg;
-  reg in_flight_reg;
-  reg [POS_W-1:0] flight_pos_reg;
-  reg [9:0] blank_pre_reg;
-  reg [9:0] blank_post_reg;
-  reg [NOTCH_CFG_W-1:0] notch_cfg_reg;
-  reg [1:0] notch_mode_reg;
-  reg [1:0] gain_mode_reg;
-  reg [11:0] gain_manual_reg;
-  reg [5:0] gain_threshold_reg;
-  reg [4:0] gain_window_reg;
-  reg [21:0] gain_target_reg;
-  reg [21:0] gain_hyst_reg;
-  reg record_reg;
-  reg events_reg;
-
-  // epoch compare
-  reg [31:0] next_low_reg;
-  reg next_carry_reg;
-  reg [31:0] next_high_reg;
-  reg epoch_match_reg;
+  wire in_flight;
+  // the stages after the input take their fields from their own copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CFG_W-1:0] cfg_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9:0] blank_pre;
+  wire [9:0] blank_post;
+  wire [NOTCH_CFG_W-1:0] notch_cfg;
+  wire [1:0] notch_mode;
+  wire [1:0] gain_mode;
+  wire [11:0] gain_manual;
+  wire [5:0] gain_threshold;
+  wire [4:0] gain_window;
+  wire [21:0] gain_target;
+  wire [21:0] gain_hyst;
+  wire record;
+  wire events;
 
   // blank register and the delays beside the sections
   reg blank_valid_reg;
@@ -148,9 +137,6 @@ module dm_ifm #(
   reg [SEC_W-1:0] source_i;
   reg [SEC_W-1:0] source_q;
 
-  wire take = step && cfg_pending_valid && !cfg_taken && !in_flight_reg &&
-              (!epoch_armed || epoch_match_reg);
-  wire take_idle = idle && cfg_pending_valid && !cfg_taken;
   wire latch = latch_epoch && !latch_seen_reg;
   wire bus_insert1 = (bus_source_reg != 2'd0);
   wire bus_insert2 = (bus_source_reg == 2'd2);
@@ -199,95 +185,38 @@ module dm_ifm #(
     end
   end
 
-  // epoch compare on the next input sample
-  always @(posedge clk) begin
-    if (run && fe_slot == 3'd1) begin
-      {next_carry_reg, next_low_reg} <= {1'b0, fe_sample_index[31:0]} + 33'd1;
-    end
-    if (run && fe_slot == 3'd2) begin
-      next_high_reg <= fe_sample_index[63:32] + {31'd0, next_carry_reg};
-    end
-    if (run && fe_slot == 3'd6) begin
-      epoch_match_reg <= ({next_high_reg, next_low_reg} == epoch_index);
-    end
-  end
-
-  // settings apply
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cfg_in_reg <= CFG_RESET;
-      in_flight_reg <= 1'b0;
-      flight_pos_reg <= {POS_W{1'b0}};
-      cfg_taken <= 1'b0;
-    end else begin
-      cfg_taken <= take || take_idle;
-      if (take || take_idle) begin
-        cfg_in_reg <= cfg_pending;
-      end
-      if (fe_realign || take_idle) begin
-        in_flight_reg <= 1'b0;
-      end else if (take) begin
-        in_flight_reg  <= 1'b1;
-        flight_pos_reg <= {POS_W{1'b0}};
-      end else if (step && in_flight_reg) begin
-        flight_pos_reg <= flight_pos_reg + 1'b1;
-        if (flight_pos_reg == POS_BUS) begin
-          in_flight_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  wire load_all = fe_realign || take_idle;
-  // the input stage reads its own fields from cfg_in_reg
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CFG_W-1:0] cfg_source = take_idle ? cfg_pending : cfg_in_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire load_blank = load_all || (step && in_flight_reg && flight_pos_reg == POS_BLANK);
-  wire load_sections = load_all || (step && in_flight_reg && flight_pos_reg == POS_SECTIONS);
-  wire load_select = load_all || (step && in_flight_reg && flight_pos_reg == POS_SELECT);
-  wire load_gain = load_all || (step && in_flight_reg && flight_pos_reg == POS_GAIN);
-  wire load_bus = load_all || (step && in_flight_reg && flight_pos_reg == POS_BUS);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      blank_pre_reg <= CFG_RESET[`DM_IFM_CFG_PRE];
-      blank_post_reg <= CFG_RESET[`DM_IFM_CFG_POST];
-      notch_cfg_reg <= CFG_RESET[`DM_IFM_CFG_NOTCH];
-      notch_mode_reg <= CFG_RESET[`DM_IFM_CFG_NOTCH_MODE];
-      gain_mode_reg <= CFG_RESET[`DM_IFM_CFG_GAIN_MODE];
-      gain_manual_reg <= CFG_RESET[`DM_IFM_CFG_GAIN_MANUAL];
-      gain_threshold_reg <= CFG_RESET[`DM_IFM_CFG_GAIN_THRESHOLD];
-      gain_window_reg <= CFG_RESET[`DM_IFM_CFG_GAIN_WINDOW];
-      gain_target_reg <= CFG_RESET[`DM_IFM_CFG_GAIN_TARGET];
-      gain_hyst_reg <= CFG_RESET[`DM_IFM_CFG_GAIN_HYST];
-      record_reg <= CFG_RESET[`DM_IFM_CFG_RECORD];
-      events_reg <= CFG_RESET[`DM_IFM_CFG_EVENTS];
-    end else begin
-      if (load_blank) begin
-        blank_pre_reg  <= cfg_source[`DM_IFM_CFG_PRE];
-        blank_post_reg <= cfg_source[`DM_IFM_CFG_POST];
-      end
-      if (load_sections) begin
-        notch_cfg_reg <= cfg_source[`DM_IFM_CFG_NOTCH];
-      end
-      if (load_select) begin
-        notch_mode_reg <= cfg_source[`DM_IFM_CFG_NOTCH_MODE];
-      end
-      if (load_gain) begin
-        gain_mode_reg <= cfg_source[`DM_IFM_CFG_GAIN_MODE];
-        gain_manual_reg <= cfg_source[`DM_IFM_CFG_GAIN_MANUAL];
-        gain_threshold_reg <= cfg_source[`DM_IFM_CFG_GAIN_THRESHOLD];
-        gain_window_reg <= cfg_source[`DM_IFM_CFG_GAIN_WINDOW];
-        gain_target_reg <= cfg_source[`DM_IFM_CFG_GAIN_TARGET];
-        gain_hyst_reg <= cfg_source[`DM_IFM_CFG_GAIN_HYST];
-      end
-      if (load_bus) begin
-        record_reg <= cfg_source[`DM_IFM_CFG_RECORD];
-        events_reg <= cfg_source[`DM_IFM_CFG_EVENTS];
-      end
-    end
-  end
+  // settings in force per stage
+  dm_ifm_cfg #(
+      .LINE_STAGES(LINE_STAGES)
+  ) u_cfg (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .realign          (fe_realign),
+      .run              (run),
+      .step             (step),
+      .idle             (idle),
+      .slot             (fe_slot),
+      .sample_index     (fe_sample_index),
+      .cfg_pending      (cfg_pending),
+      .cfg_pending_valid(cfg_pending_valid),
+      .cfg_taken        (cfg_taken),
+      .epoch_index      (epoch_index),
+      .epoch_armed      (epoch_armed),
+      .in_flight        (in_flight),
+      .cfg_in           (cfg_in),
+      .blank_pre        (blank_pre),
+      .blank_post       (blank_post),
+      .notch_cfg        (notch_cfg),
+      .notch_mode       (notch_mode),
+      .gain_mode        (gain_mode),
+      .gain_manual      (gain_manual),
+      .gain_threshold   (gain_threshold),
+      .gain_window      (gain_window),
+      .gain_target      (gain_target),
+      .gain_hyst        (gain_hyst),
+      .record           (record),
+      .events           (events)
+  );
 
   // input stage, exclusion, running mean, overload and the blank stage
   dm_ifm_blank u_blank (
@@ -301,23 +230,23 @@ module dm_ifm #(
       .in_q            (fe_sample_q),
       .agc_window_event(fe_agc_window_event),
       .agc_window      (fe_agc_window),
-      .mode            (cfg_in_reg[`DM_IFM_CFG_BLANK_MODE]),
-      .threshold       (cfg_in_reg[`DM_IFM_CFG_THRESHOLD]),
-      .mult            (cfg_in_reg[`DM_IFM_CFG_MULT]),
-      .mean_shift      (cfg_in_reg[`DM_IFM_CFG_MEAN_SHIFT]),
-      .pre             (cfg_in_reg[`DM_IFM_CFG_PRE]),
-      .post            (cfg_in_reg[`DM_IFM_CFG_POST]),
-      .overload_set    (cfg_in_reg[`DM_IFM_CFG_OVL_SET]),
-      .overload_clear  (cfg_in_reg[`DM_IFM_CFG_OVL_CLEAR]),
-      .overload_hold   (cfg_in_reg[`DM_IFM_CFG_OVL_HOLD]),
+      .mode            (cfg_in[`DM_IFM_CFG_BLANK_MODE]),
+      .threshold       (cfg_in[`DM_IFM_CFG_THRESHOLD]),
+      .mult            (cfg_in[`DM_IFM_CFG_MULT]),
+      .mean_shift      (cfg_in[`DM_IFM_CFG_MEAN_SHIFT]),
+      .pre             (cfg_in[`DM_IFM_CFG_PRE]),
+      .post            (cfg_in[`DM_IFM_CFG_POST]),
+      .overload_set    (cfg_in[`DM_IFM_CFG_OVL_SET]),
+      .overload_clear  (cfg_in[`DM_IFM_CFG_OVL_CLEAR]),
+      .overload_hold   (cfg_in[`DM_IFM_CFG_OVL_HOLD]),
       .hot             (hot),
       .hot_overload    (hot_overload),
       .exclude         (fe_exclude),
       .overload        (overload),
       .stage_valid     (line_valid),
       .tap             (tap),
-      .stage_pre       (blank_pre_reg),
-      .stage_post      (blank_post_reg),
+      .stage_pre       (blank_pre),
+      .stage_post      (blank_post),
       .blanked         (blanked)
   );
 
@@ -335,7 +264,7 @@ module dm_ifm #(
       .in_q        (fe_sample_q),
       .in_hot      (hot),
       .in_overload (hot_overload),
-      .pre         (blank_pre_reg),
+      .pre         (blank_pre),
       .out_valid   (line_valid),
       .out_i       (line_i),
       .out_q       (line_q),
@@ -383,7 +312,7 @@ module dm_ifm #(
       .in_i     ({{(SEC_W - SEC_FRAC - 6) {blank_i_reg[5]}}, blank_i_reg, {SEC_FRAC{1'b0}}}),
       .in_q     ({{(SEC_W - SEC_FRAC - 6) {blank_q_reg[5]}}, blank_q_reg, {SEC_FRAC{1'b0}}}),
       .in_blank (blank_flag_reg),
-      .cfg      (notch_cfg_reg),
+      .cfg      (notch_cfg),
       .restart  (restart_now[0]),
       .out_valid(section1_valid),
       .out_i    (section1_i),
@@ -404,7 +333,7 @@ module dm_ifm #(
       .in_i     (section1_i),
       .in_q     (section1_q),
       .in_blank (section1_blank),
-      .cfg      (notch_cfg_reg),
+      .cfg      (notch_cfg),
       .restart  (restart_now[1]),
       .out_valid(section2_valid),
       .out_i    (section2_i),
@@ -451,7 +380,7 @@ module dm_ifm #(
 
   // source selection
   always @* begin
-    case (notch_mode_reg)
+    case (notch_mode)
       `DM_IFM_NOTCH_BLANKER: source = 2'd0;
       `DM_IFM_NOTCH_SECTION1: source = 2'd1;
       `DM_IFM_NOTCH_SECTION2: source = 2'd2;
@@ -517,12 +446,12 @@ module dm_ifm #(
       .in_blanked   (select_blanked_reg),
       .in_i         (select_i_reg),
       .in_q         (select_q_reg),
-      .mode         (gain_mode_reg),
-      .manual       (gain_manual_reg),
-      .threshold    (gain_threshold_reg),
-      .window       (gain_window_reg),
-      .target       (gain_target_reg),
-      .hysteresis   (gain_hyst_reg),
+      .mode         (gain_mode),
+      .manual       (gain_manual),
+      .threshold    (gain_threshold),
+      .window       (gain_window),
+      .target       (gain_target),
+      .hysteresis   (gain_hyst),
       .out_i        (gain_i),
       .out_q        (gain_q),
       .out_saturated(gain_saturated),
@@ -655,7 +584,7 @@ module dm_ifm #(
       .slot         (fe_slot),
       .changed_valid(changed_valid_reg),
       .changed      (changed_reg),
-      .enable       (events_reg),
+      .enable       (events),
       .index        (sample_index),
       .freq1        (bus_freq1_reg),
       .ratio1       (bus_ratio1_reg),
@@ -725,9 +654,9 @@ module dm_ifm #(
   assign status[`DM_IFM_STATUS_DETECT2] = bus_detect2_reg;
   assign status[`DM_IFM_STATUS_INSERT2] = bus_insert2;
   assign status[`DM_IFM_STATUS_SOURCE] = bus_source_reg;
-  assign status[`DM_IFM_STATUS_RECORD] = record_reg;
-  assign status[`DM_IFM_STATUS_EVENTS] = events_reg;
-  assign status[`DM_IFM_STATUS_IN_FLIGHT] = in_flight_reg;
+  assign status[`DM_IFM_STATUS_RECORD] = record;
+  assign status[`DM_IFM_STATUS_EVENTS] = events;
+  assign status[`DM_IFM_STATUS_IN_FLIGHT] = in_flight;
   assign status[`DM_IFM_STATUS_GAIN] = bus_gain_reg;
   assign status[`DM_IFM_STATUS_FREQ1] = section1_freq;
   assign status[`DM_IFM_STATUS_FREQ2] = section2_freq;
