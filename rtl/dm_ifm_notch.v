@@ -325,10 +325,10 @@ module dm_ifm_notch (
         mul1_b = y_q_reg;
       end
       stage_reg[7]: begin
-        mul0_a = y_i_reg;
-        mul0_b = regr_q_reg;
-        mul1_a = y_q_reg;
-        mul1_b = regr_i_reg;
+        mul0_a = y_q_reg;
+        mul0_b = regr_i_reg;
+        mul1_a = y_i_reg;
+        mul1_b = regr_q_reg;
       end
       default: begin
       end
