@@ -7,6 +7,14 @@ rtl/dm_rst_sync.v
 rtl/dm_fe_dc.v
 rtl/dm_fe_agc.v
 rtl/dm_fe.v
+rtl/dm_ifm_line.v
+rtl/dm_ifm_blank.v
+rtl/dm_ifm_gain.v
+rtl/dm_ifm_evt.v
+rtl/dm_ifm_rec.v
+rtl/dm_ifm_cfg.v
+rtl/dm_ifm_notch.v
+rtl/dm_ifm.v
 rtl/dm_codemem.v
 rtl/dm_time_pps.v
 rtl/dm_time_mark.v
