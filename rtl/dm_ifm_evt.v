@@ -49,13 +49,15 @@ module dm_ifm_evt (
   reg [2:0] beat_reg;
 
   reg [31:0] detail;
+  reg [COUNT_W-1:0] suppressed;
   reg [63:0] word;
   reg [2:0] next_beat;
 
   wire check = changed_valid && (slot >= 3'd1) && (slot <= 3'd6);
   wire [2:0] check_kind = slot - 3'd1;
-  wire raised = check && changed[check_kind] && enable;
-  wire limited = raised && sent_reg[check_kind];
+  wire [KINDS-1:0] kind_hot = check ? (6'b000001 << check_kind) : 6'b000000;
+  wire raised = ((kind_hot & changed) != 6'b000000) && enable;
+  wire limited = raised && ((kind_hot & sent_reg) != 6'b000000);
   wire advance = !m_evt_valid || m_evt_ready;
   wire finishing = m_evt_valid && (beat_reg == LAST_BEAT);
   wire starting = advance && (!m_evt_valid || finishing) && (used_reg != {(PTR_W + 1) {1'b0}});
@@ -66,8 +68,14 @@ module dm_ifm_evt (
 
   integer k;
 
-  // detail word of a kind
+  // detail word and left-out count of a kind
   always @* begin
+    suppressed = {COUNT_W{1'b0}};
+    for (k = 0; k < KINDS; k = k + 1) begin
+      if (kind_hot[k]) begin
+        suppressed = suppressed_reg[k];
+      end
+    end
     case (check_kind)
       3'd0, 3'd1: detail = {ratio1, freq1};
       3'd2, 3'd3: detail = {ratio2, freq2};
@@ -82,7 +90,7 @@ module dm_ifm_evt (
       entry_lost_reg[tail_reg] <= lost_pending_reg;
       index_reg[tail_reg] <= index;
       detail_reg[tail_reg] <= detail;
-      left_out_reg[tail_reg] <= suppressed_reg[check_kind];
+      left_out_reg[tail_reg] <= suppressed;
       lost_at_reg[tail_reg] <= lost_count;
     end
   end
@@ -129,13 +137,15 @@ module dm_ifm_evt (
       if (!armed || latch) begin
         sent_reg <= {KINDS{1'b0}};
       end
-      if (push && armed) begin
-        sent_reg[check_kind] <= 1'b1;
-      end
-      if (push) begin
-        suppressed_reg[check_kind] <= {COUNT_W{1'b0}};
-      end else if (limited && suppressed_reg[check_kind] != COUNT_MAX) begin
-        suppressed_reg[check_kind] <= suppressed_reg[check_kind] + 1'b1;
+      for (k = 0; k < KINDS; k = k + 1) begin
+        if (kind_hot[k] && push) begin
+          suppressed_reg[k] <= {COUNT_W{1'b0}};
+          if (armed) begin
+            sent_reg[k] <= 1'b1;
+          end
+        end else if (kind_hot[k] && limited && suppressed_reg[k] != COUNT_MAX) begin
+          suppressed_reg[k] <= suppressed_reg[k] + 1'b1;
+        end
       end
     end
   end
