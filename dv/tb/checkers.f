@@ -1,5 +1,7 @@
 dv/checkers/dm_fe_checker.sv
 dv/checkers/dm_fe_bind.sv
+dv/checkers/dm_ifm_checker.sv
+dv/checkers/dm_ifm_bind.sv
 dv/checkers/dm_codemem_checker.sv
 dv/checkers/dm_codemem_bind.sv
 dv/checkers/dm_engine_checker.sv

@@ -1,0 +1,179 @@
+module dm_ifm_checker #(
+    parameter LATENCY = 1032
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fe_realign,
+    input logic        fe_sample_valid,
+    input logic [63:0] fe_sample_index,
+    input logic [ 2:0] fe_slot,
+    input logic        fe_exclude,
+    input logic        sample_valid,
+    input logic [ 5:0] sample_i,
+    input logic [ 5:0] sample_q,
+    input logic [63:0] sample_index,
+    input logic [ 2:0] slot,
+    input logic        bus_shown,
+    input logic        bus_blanked,
+    input logic        bus_overload,
+    input logic        bus_detect1,
+    input logic        bus_detect2,
+    input logic [ 1:0] bus_source,
+    input logic        bus_saturated,
+    input logic        prev_overload,
+    input logic        prev_detect1,
+    input logic        prev_detect2,
+    input logic [ 1:0] blank_mode,
+    input logic [ 1:0] notch_mode,
+    input logic [ 1:0] gain_mode,
+    input logic        cfg_pending_valid,
+    input logic        cfg_taken,
+    input logic        in_flight,
+    input logic [ 1:0] notch_restart,
+    input logic        latch_epoch,
+    input logic        m_evt_valid,
+    input logic        m_evt_ready,
+    input logic [63:0] m_evt_data,
+    input logic        m_evt_last,
+    input logic        irq_event,
+    input logic [ 2:0] queue_used,
+    input logic [15:0] lost_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // bus slots and exclusion timing
+  a_bus_slot0 :
+  assert property (disable iff (!rst_n) sample_valid |-> slot == 3'd0);
+
+  a_exclude_slot :
+  assert property (disable iff (!rst_n || fe_realign) $past(
+      rst_n
+  ) && !$past(
+      fe_realign
+  ) && fe_exclude != $past(
+      fe_exclude
+  ) |-> fe_slot == 3'd5);
+
+  // settings handshake
+  a_taken_pending :
+  assert property (disable iff (!rst_n) cfg_taken |-> $past(cfg_pending_valid));
+
+  a_taken_once :
+  assert property (disable iff (!rst_n) cfg_taken |=> !cfg_taken);
+
+  // event port
+  a_evt_hold :
+  assert property (disable iff (!rst_n) m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
+      m_evt_data
+  ) && $stable(
+      m_evt_last
+  ));
+
+  int beat;
+  always_ff @(posedge clk) begin
+    if (!rst_n) beat <= 0;
+    else if (m_evt_valid && m_evt_ready) beat <= m_evt_last ? 0 : beat + 1;
+  end
+
+  a_evt_last :
+  assert property (disable iff (!rst_n) m_evt_valid |-> m_evt_last == (beat == 7));
+
+  a_evt_header :
+  assert property (disable iff (!rst_n) m_evt_valid && beat == 0 |-> m_evt_data[3:0] == 4'd4 &&
+      m_evt_data[23:20] == 4'd5 && m_evt_data[19:18] == 2'd0);
+
+  a_queue_bound :
+  assert property (disable iff (!rst_n) queue_used <= 3'd4);
+
+  // formal rules, also proved in dv/formal/ifm
+
+  // samples since the last reset or realign, up to the latency
+  int in_count;
+  always_ff @(posedge clk) begin
+    if (!rst_n || fe_realign) in_count <= 0;
+    else if (fe_sample_valid && in_count < LATENCY) in_count <= in_count + 1;
+  end
+
+  a_out_per_in :
+  assert property (disable iff (!rst_n || fe_realign)
+    fe_sample_valid && in_count >= LATENCY |-> sample_valid &&
+      sample_index == fe_sample_index - 64'(LATENCY));
+
+  a_out_needs_in :
+  assert property (disable iff (!rst_n) sample_valid |-> fe_sample_valid && in_count >= LATENCY);
+
+  a_blanked_zero :
+  assert property (disable iff (!rst_n) sample_valid && bus_blanked |-> sample_i == 6'd0 &&
+      sample_q == 6'd0);
+
+  // cover points
+  for (genvar m = 0; m < 3; m++) begin : g_modes
+    c_blank_mode :
+    cover property (disable iff (!rst_n) sample_valid && blank_mode == m);
+
+    c_gain_mode :
+    cover property (disable iff (!rst_n) sample_valid && gain_mode == m);
+
+    c_source :
+    cover property (disable iff (!rst_n) sample_valid && bus_source == m);
+  end
+
+  for (genvar m = 0; m < 4; m++) begin : g_notch_modes
+    c_notch_mode :
+    cover property (disable iff (!rst_n) sample_valid && notch_mode == m);
+  end
+
+  c_blanked :
+  cover property (disable iff (!rst_n) sample_valid && bus_blanked);
+
+  c_saturated :
+  cover property (disable iff (!rst_n) sample_valid && bus_saturated);
+
+  c_detect1 :
+  cover property (disable iff (!rst_n) sample_valid && bus_detect1 && !prev_detect1);
+
+  c_clear1 :
+  cover property (disable iff (!rst_n) sample_valid && !bus_detect1 && prev_detect1);
+
+  c_detect2 :
+  cover property (disable iff (!rst_n) sample_valid && bus_detect2 && !prev_detect2);
+
+  c_clear2 :
+  cover property (disable iff (!rst_n) sample_valid && !bus_detect2 && prev_detect2);
+
+  c_overload_start :
+  cover property (disable iff (!rst_n) sample_valid && bus_overload && !prev_overload);
+
+  c_overload_end :
+  cover property (disable iff (!rst_n) sample_valid && !bus_overload && prev_overload);
+
+  c_apply :
+  cover property (disable iff (!rst_n) cfg_taken && bus_shown);
+
+  c_apply_waits :
+  cover property (disable iff (!rst_n) cfg_pending_valid && in_flight);
+
+  c_restart1 :
+  cover property (disable iff (!rst_n) notch_restart[0] && bus_shown);
+
+  c_restart2 :
+  cover property (disable iff (!rst_n) notch_restart[1] && bus_shown);
+
+  c_realign :
+  cover property (disable iff (!rst_n) fe_realign && bus_shown);
+
+  c_latch :
+  cover property (disable iff (!rst_n) latch_epoch && bus_shown);
+
+  c_event :
+  cover property (disable iff (!rst_n) irq_event);
+
+  c_event_stalled :
+  cover property (disable iff (!rst_n) m_evt_valid && !m_evt_ready);
+
+  c_event_lost :
+  cover property (disable iff (!rst_n) lost_count != $past(lost_count));
+
+endmodule
