@@ -53,93 +53,98 @@ module dm_ifm_notch (
   localparam POLE_LSB = 0;
   localparam AVG_LSB = 4;
   localparam STEP_ACQ_LSB = 8;
+  localparam POLE_ACQ_LSB = 13;
   localparam STEP_TRK_LSB = 16;
   localparam HOLD_LSB = 24;
   localparam SET_LSB = 32;
   localparam CLEAR_LSB = 48;
-  localparam LATE_CFG_W = 5 + 5 + HOLD_W + 16 + 16;
-  localparam FRONT_CFG_W = 4 + 4;
+  localparam FRONT_CFG_W = 4 + 3;
+  localparam LATE_CFG_W = 4 + 5 + 5 + HOLD_W + 16 + 16;
 
-  reg        [              LAST_STAGE:1] stage_reg;
-  reg                                     live8_reg;
-  reg                                     kept8_reg;
-  reg                                     load_coef_reg;
-  reg        [                      13:9] live_reg;
-  reg        [                      14:9] kept_reg;
+  reg         [              LAST_STAGE:1] stage_reg;
+  reg         [            LAST_STAGE-1:8] live_reg;
+  reg         [              LAST_STAGE:8] kept_reg;
 
   // input sample and settings
-  reg signed [              SAMPLE_W-1:0] x_i_reg;
-  reg signed [              SAMPLE_W-1:0] x_q_reg;
-  reg                                     blank_reg;
-  reg                                     blank_late_reg;
-  reg        [FRONT_CFG_W+LATE_CFG_W-1:0] cfg_reg;
-  reg        [            LATE_CFG_W-1:0] cfg_late_reg;
+  reg signed  [              SAMPLE_W-1:0] x_i_reg;
+  reg signed  [              SAMPLE_W-1:0] x_q_reg;
+  reg                                      blank_reg;
+  reg                                      blank_late_reg;
+  reg         [FRONT_CFG_W+LATE_CFG_W-1:0] cfg_reg;
+  reg         [            LATE_CFG_W-1:0] cfg_late_reg;
 
-  // filter datapath
-  reg signed [                PROD_W-1:0] product0_reg;
-  reg signed [                PROD_W-1:0] product1_reg;
-  reg signed [              SAMPLE_W-1:0] coef_i_reg;
-  reg signed [              SAMPLE_W-1:0] coef_q_reg;
-  reg signed [              SAMPLE_W-1:0] pred_i_reg;
-  reg signed [              SAMPLE_W-1:0] pred_q_reg;
-  reg signed [              SAMPLE_W-1:0] regr_i_reg;
-  reg signed [              SAMPLE_W-1:0] regr_q_reg;
-  reg signed [              SAMPLE_W-1:0] y_i_reg;
-  reg signed [              SAMPLE_W-1:0] y_q_reg;
-  reg signed [              SAMPLE_W-1:0] y_late_i_reg;
-  reg signed [              SAMPLE_W-1:0] y_late_q_reg;
-  reg signed [              SAMPLE_W-1:0] eff_i_reg;
-  reg signed [              SAMPLE_W-1:0] eff_q_reg;
-  reg signed [              SAMPLE_W-1:0] w_i_reg;
-  reg signed [              SAMPLE_W-1:0] w_q_reg;
-  reg signed [              SAMPLE_W-1:0] u_i_reg;
-  reg signed [              SAMPLE_W-1:0] u_q_reg;
+  // output filter (a) and acquisition filter (b)
+  reg signed  [                PROD_W-1:0] product0_reg;
+  reg signed  [                PROD_W-1:0] product1_reg;
+  reg signed  [              SAMPLE_W-1:0] coef_i_reg;
+  reg signed  [              SAMPLE_W-1:0] coef_q_reg;
+  reg signed  [              SAMPLE_W-1:0] pred_a_i_reg;
+  reg signed  [              SAMPLE_W-1:0] pred_a_q_reg;
+  reg signed  [              SAMPLE_W-1:0] pred_b_i_reg;
+  reg signed  [              SAMPLE_W-1:0] pred_b_q_reg;
+  reg signed  [              SAMPLE_W-1:0] y_a_i_reg;
+  reg signed  [              SAMPLE_W-1:0] y_a_q_reg;
+  reg signed  [              SAMPLE_W-1:0] y_b_i_reg;
+  reg signed  [              SAMPLE_W-1:0] y_b_q_reg;
+  reg signed  [              SAMPLE_W-1:0] y_late_i_reg;
+  reg signed  [              SAMPLE_W-1:0] y_late_q_reg;
+  reg signed  [              SAMPLE_W-1:0] eff_a_i_reg;
+  reg signed  [              SAMPLE_W-1:0] eff_a_q_reg;
+  reg signed  [              SAMPLE_W-1:0] eff_b_i_reg;
+  reg signed  [              SAMPLE_W-1:0] eff_b_q_reg;
+  reg signed  [              SAMPLE_W-1:0] w_a_i_reg;
+  reg signed  [              SAMPLE_W-1:0] w_a_q_reg;
+  reg signed  [              SAMPLE_W-1:0] w_b_i_reg;
+  reg signed  [              SAMPLE_W-1:0] w_b_q_reg;
 
   // power, ratio and detection
-  reg        [               POWER_W-1:0] power_x_reg;
-  reg        [               POWER_W-1:0] power_y_reg;
-  reg signed [                DIFF_W-1:0] pin_step_reg;
-  reg signed [                DIFF_W-1:0] pout_step_reg;
-  reg        [               POWER_W-1:0] pin_reg;
-  reg        [               POWER_W-1:0] pout_reg;
-  reg        [                 LOG_W-1:0] log_in_reg;
-  reg        [                 LOG_W-1:0] log_out_reg;
-  reg signed [                 RHO_W-1:0] rho_reg;
-  reg                                     detect_reg;
-  reg        [               COUNT_W-1:0] count_reg;
+  reg         [               POWER_W-1:0] power_x_reg;
+  reg         [               POWER_W-1:0] power_y_reg;
+  reg         [               POWER_W-1:0] square_part_reg;
+  reg signed  [                PROD_W-1:0] grad_part_reg;
+  reg signed  [                DIFF_W-1:0] pin_step_reg;
+  reg signed  [                DIFF_W-1:0] pout_step_reg;
+  reg         [               POWER_W-1:0] pin_reg;
+  reg         [               POWER_W-1:0] pout_reg;
+  reg         [                 LOG_W-1:0] log_in_reg;
+  reg         [                 LOG_W-1:0] log_out_reg;
+  reg signed  [                 RHO_W-1:0] rho_reg;
+  reg                                      detect_reg;
+  reg         [               COUNT_W-1:0] count_reg;
 
   // adaptation
-  reg signed [                 SUM_W-1:0] grad_reg;
-  reg signed [               DELTA_W-1:0] delta_reg;
-  reg        [               THETA_W-1:0] theta_reg;
-  reg        [               ANGLE_W-1:0] theta_prev_reg;
+  reg signed  [                 SUM_W-1:0] grad_reg;
+  reg signed  [               DELTA_W-1:0] delta_reg;
+  reg         [               THETA_W-1:0] theta_reg;
 
   // coefficient cordic
-  reg signed [                 VEC_W-1:0] seed_x_reg;
-  reg signed [                 VEC_W-1:0] seed_y_reg;
-  reg signed [               ANGLE_W-1:0] seed_z_reg;
-  reg signed [                 VEC_W-1:0] seed_prev_x_reg;
-  reg signed [                 VEC_W-1:0] seed_prev_y_reg;
-  reg signed [               ANGLE_W-1:0] seed_prev_z_reg;
-  reg signed [                 VEC_W-1:0] vec_x_reg;
-  reg signed [                 VEC_W-1:0] vec_y_reg;
-  reg signed [               ANGLE_W-1:0] vec_z_reg;
+  reg signed  [                 VEC_W-1:0] seed_x_reg;
+  reg signed  [                 VEC_W-1:0] seed_y_reg;
+  reg signed  [               ANGLE_W-1:0] seed_z_reg;
+  reg signed  [                 VEC_W-1:0] seed_prev_x_reg;
+  reg signed  [                 VEC_W-1:0] seed_prev_y_reg;
+  reg signed  [               ANGLE_W-1:0] seed_prev_z_reg;
+  reg signed  [                 VEC_W-1:0] vec_x_reg;
+  reg signed  [                 VEC_W-1:0] vec_y_reg;
+  reg signed  [               ANGLE_W-1:0] vec_z_reg;
 
-  wire                                    start = in_valid && (slot == 3'd0);
-  wire                                    flush = !rst_n || clear;
+  wire                                     start = in_valid && (slot == 3'd0);
+  wire                                     flush = !rst_n || clear;
 
-  wire       [                       3:0] pole;
-  wire       [                       3:0] avg;
-  wire       [            LATE_CFG_W-1:0] cfg_late;
+  wire        [                       3:0] pole;
+  wire        [                       2:0] pole_acq;
+  wire        [            LATE_CFG_W-1:0] cfg_late;
+  wire        [                       3:0] avg;
+  wire        [                       3:0] avg_late;
+  wire        [                       4:0] step_acq;
+  wire        [                       4:0] step_trk;
+  wire        [                HOLD_W-1:0] hold;
+  wire signed [                 RHO_W+1:0] set_level;
+  wire signed [                 RHO_W+1:0] clear_level;
 
-  assign {pole, avg, cfg_late} = cfg_reg;
-  wire [4:0] step_acq;
-  wire [4:0] step_trk;
-  wire [HOLD_W-1:0] hold;
-  wire signed [RHO_W+1:0] set_level;
-  wire signed [RHO_W+1:0] clear_level;
-
-  assign {step_acq, step_trk, hold, set_level, clear_level} = cfg_late_reg;
+  assign {pole, pole_acq, cfg_late} = cfg_reg;
+  assign avg = cfg_late[LATE_CFG_W-1-:4];
+  assign {avg_late, step_acq, step_trk, hold, set_level, clear_level} = cfg_late_reg;
 
   function signed [SAMPLE_W-1:0] saturate;
     input signed [SUM_W:0] value;
@@ -243,18 +248,12 @@ module dm_ifm_notch (
   always @(posedge clk) begin
     if (flush) begin
       stage_reg <= {LAST_STAGE{1'b0}};
-      live8_reg <= 1'b0;
-      kept8_reg <= 1'b0;
-      load_coef_reg <= 1'b0;
-      live_reg <= 5'd0;
-      kept_reg <= 6'd0;
+      live_reg  <= {(LAST_STAGE - 8) {1'b0}};
+      kept_reg  <= {(LAST_STAGE - 7) {1'b0}};
     end else begin
       stage_reg <= {stage_reg[LAST_STAGE-1:1], start};
-      live8_reg <= stage_reg[7] && !blank_reg && !restart;
-      kept8_reg <= stage_reg[7] && !restart;
-      load_coef_reg <= stage_reg[7] && !restart;
-      live_reg <= {live_reg[12:9], live8_reg};
-      kept_reg <= {kept_reg[13:9], kept8_reg};
+      live_reg  <= {live_reg[LAST_STAGE-2:8], stage_reg[7] && !blank_reg && !restart};
+      kept_reg  <= {kept_reg[LAST_STAGE-1:8], stage_reg[7] && !restart};
     end
   end
 
@@ -266,6 +265,7 @@ module dm_ifm_notch (
       blank_reg <= in_blank;
       cfg_reg <= {
         cfg[POLE_LSB+:4],
+        cfg[POLE_ACQ_LSB+:3],
         cfg[AVG_LSB+:4],
         cfg[STEP_ACQ_LSB+:5],
         cfg[STEP_TRK_LSB+:5],
@@ -276,19 +276,23 @@ module dm_ifm_notch (
     end
     if (stage_reg[7]) begin
       blank_late_reg <= blank_reg;
-      y_late_i_reg   <= y_i_reg;
-      y_late_q_reg   <= y_q_reg;
+      y_late_i_reg   <= y_a_i_reg;
+      y_late_q_reg   <= y_a_q_reg;
     end
     if (stage_reg[8]) begin
       cfg_late_reg <= cfg_late;
     end
   end
 
-  // shared multipliers
-  reg signed [SAMPLE_W-1:0] mul0_a;
-  reg signed [SAMPLE_W-1:0] mul0_b;
-  reg signed [SAMPLE_W-1:0] mul1_a;
-  reg signed [SAMPLE_W-1:0] mul1_b;
+  // shared multipliers, detect before this sample's update picks the gradient
+  wire signed [SAMPLE_W-1:0] grad_y_i = detect_reg ? y_a_i_reg : y_b_i_reg;
+  wire signed [SAMPLE_W-1:0] grad_y_q = detect_reg ? y_a_q_reg : y_b_q_reg;
+  wire signed [SAMPLE_W-1:0] grad_p_i = detect_reg ? pred_a_i_reg : pred_b_i_reg;
+  wire signed [SAMPLE_W-1:0] grad_p_q = detect_reg ? pred_a_q_reg : pred_b_q_reg;
+  reg signed  [SAMPLE_W-1:0] mul0_a;
+  reg signed  [SAMPLE_W-1:0] mul0_b;
+  reg signed  [SAMPLE_W-1:0] mul1_a;
+  reg signed  [SAMPLE_W-1:0] mul1_b;
 
   always @(*) begin
     mul0_a = coef_i_reg;
@@ -297,20 +301,20 @@ module dm_ifm_notch (
     mul1_b = {SAMPLE_W{1'b0}};
     case (1'b1)
       stage_reg[1]: begin
-        mul0_b = w_i_reg;
-        mul1_b = w_q_reg;
+        mul0_b = w_a_i_reg;
+        mul1_b = w_a_q_reg;
       end
       stage_reg[2]: begin
-        mul0_b = w_q_reg;
-        mul1_b = w_i_reg;
+        mul0_b = w_a_q_reg;
+        mul1_b = w_a_i_reg;
       end
       stage_reg[3]: begin
-        mul0_b = u_i_reg;
-        mul1_b = u_q_reg;
+        mul0_b = w_b_i_reg;
+        mul1_b = w_b_q_reg;
       end
       stage_reg[4]: begin
-        mul0_b = u_q_reg;
-        mul1_b = u_i_reg;
+        mul0_b = w_b_q_reg;
+        mul1_b = w_b_i_reg;
       end
       stage_reg[5]: begin
         mul0_a = x_i_reg;
@@ -319,16 +323,16 @@ module dm_ifm_notch (
         mul1_b = x_q_reg;
       end
       stage_reg[6]: begin
-        mul0_a = y_i_reg;
-        mul0_b = y_i_reg;
-        mul1_a = y_q_reg;
-        mul1_b = y_q_reg;
+        mul0_a = y_b_i_reg;
+        mul0_b = y_b_i_reg;
+        mul1_a = grad_y_i;
+        mul1_b = grad_p_q;
       end
       stage_reg[7]: begin
-        mul0_a = y_q_reg;
-        mul0_b = regr_i_reg;
-        mul1_a = y_i_reg;
-        mul1_b = regr_q_reg;
+        mul0_a = grad_y_q;
+        mul0_b = grad_p_i;
+        mul1_a = y_b_q_reg;
+        mul1_b = y_b_q_reg;
       end
       default: begin
       end
@@ -342,59 +346,70 @@ module dm_ifm_notch (
 
   wire signed [SUM_W-1:0] product_diff = {product0_reg[PROD_W-1], product0_reg} - {product1_reg[PROD_W-1], product1_reg};
   wire signed [SUM_W-1:0] product_sum = {product0_reg[PROD_W-1], product0_reg} + {product1_reg[PROD_W-1], product1_reg};
-  wire [POWER_W-1:0] square_sum = product0_reg + product1_reg;
 
-  // prediction, output and recursion
-  wire signed [SUM_W:0] y_i_wide = {{(SUM_W - SAMPLE_W + 1) {x_i_reg[SAMPLE_W-1]}}, x_i_reg} - {{(SUM_W - SAMPLE_W + 1) {pred_i_reg[SAMPLE_W-1]}}, pred_i_reg};
-  wire signed [SUM_W:0] y_q_wide = {{(SUM_W - SAMPLE_W + 1) {x_q_reg[SAMPLE_W-1]}}, x_q_reg} - {{(SUM_W - SAMPLE_W + 1) {pred_q_reg[SAMPLE_W-1]}}, pred_q_reg};
-  wire signed [SAMPLE_W-1:0] y_i_shifted = y_i_reg >>> pole;
-  wire signed [SAMPLE_W-1:0] y_q_shifted = y_q_reg >>> pole;
-  wire signed [SUM_W:0] w_i_wide = {{(SUM_W - SAMPLE_W + 1) {eff_i_reg[SAMPLE_W-1]}}, eff_i_reg}
-      - {{(SUM_W - SAMPLE_W + 1) {y_i_reg[SAMPLE_W-1]}}, y_i_reg}
-      + {{(SUM_W - SAMPLE_W + 1) {y_i_shifted[SAMPLE_W-1]}}, y_i_shifted};
-  wire signed [SUM_W:0] w_q_wide = {{(SUM_W - SAMPLE_W + 1) {eff_q_reg[SAMPLE_W-1]}}, eff_q_reg}
-      - {{(SUM_W - SAMPLE_W + 1) {y_q_reg[SAMPLE_W-1]}}, y_q_reg}
-      + {{(SUM_W - SAMPLE_W + 1) {y_q_shifted[SAMPLE_W-1]}}, y_q_shifted};
+  // predictions and outputs of both filters
+  function signed [SUM_W:0] widen;
+    input signed [SAMPLE_W-1:0] value;
+    begin
+      widen = {{(SUM_W - SAMPLE_W + 1) {value[SAMPLE_W-1]}}, value};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (stage_reg[2]) begin
-      pred_i_reg <= round_coef(product_diff);
+      pred_a_i_reg <= round_coef(product_diff);
     end
     if (stage_reg[3]) begin
-      pred_q_reg <= round_coef(product_sum);
-      y_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(y_i_wide);
-      eff_i_reg <= blank_reg ? pred_i_reg : x_i_reg;
+      pred_a_q_reg <= round_coef(product_sum);
+      y_a_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_i_reg) - widen(pred_a_i_reg));
+      eff_a_i_reg <= blank_reg ? pred_a_i_reg : x_i_reg;
     end
     if (stage_reg[4]) begin
-      regr_i_reg <= round_coef(product_diff);
-      y_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(y_q_wide);
-      eff_q_reg <= blank_reg ? pred_q_reg : x_q_reg;
+      pred_b_i_reg <= round_coef(product_diff);
+      y_a_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_q_reg) - widen(pred_a_q_reg));
+      eff_a_q_reg <= blank_reg ? pred_a_q_reg : x_q_reg;
     end
     if (stage_reg[5]) begin
-      regr_q_reg <= round_coef(product_sum);
+      pred_b_q_reg <= round_coef(product_sum);
+      y_b_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_i_reg) - widen(pred_b_i_reg));
+      eff_b_i_reg <= blank_reg ? pred_b_i_reg : x_i_reg;
+    end
+    if (stage_reg[6]) begin
+      y_b_q_reg   <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_q_reg) - widen(pred_b_q_reg));
+      eff_b_q_reg <= blank_reg ? pred_b_q_reg : x_q_reg;
     end
   end
 
-  // recursion state
+  // recursion states
+  wire signed [SAMPLE_W-1:0] y_a_i_shifted = y_a_i_reg >>> pole;
+  wire signed [SAMPLE_W-1:0] y_a_q_shifted = y_a_q_reg >>> pole;
+  wire signed [SAMPLE_W-1:0] y_b_i_shifted = y_b_i_reg >>> pole_acq;
+  wire signed [SAMPLE_W-1:0] y_b_q_shifted = y_b_q_reg >>> pole_acq;
+
   always @(posedge clk) begin
     if (flush || restart) begin
-      w_i_reg <= {SAMPLE_W{1'b0}};
-      w_q_reg <= {SAMPLE_W{1'b0}};
-      u_i_reg <= {SAMPLE_W{1'b0}};
-      u_q_reg <= {SAMPLE_W{1'b0}};
+      w_a_i_reg <= {SAMPLE_W{1'b0}};
+      w_a_q_reg <= {SAMPLE_W{1'b0}};
+      w_b_i_reg <= {SAMPLE_W{1'b0}};
+      w_b_q_reg <= {SAMPLE_W{1'b0}};
     end else begin
       if (stage_reg[4]) begin
-        w_i_reg <= saturate(w_i_wide);
+        w_a_i_reg <= saturate(widen(eff_a_i_reg) - widen(y_a_i_reg) + widen(y_a_i_shifted));
       end
       if (stage_reg[5]) begin
-        w_q_reg <= saturate(w_q_wide);
-        u_i_reg <= eff_i_reg;
-        u_q_reg <= eff_q_reg;
+        w_a_q_reg <= saturate(widen(eff_a_q_reg) - widen(y_a_q_reg) + widen(y_a_q_shifted));
+      end
+      if (stage_reg[6]) begin
+        w_b_i_reg <= saturate(widen(eff_b_i_reg) - widen(y_b_i_reg) + widen(y_b_i_shifted));
+      end
+      if (stage_reg[7]) begin
+        w_b_q_reg <= saturate(widen(eff_b_q_reg) - widen(y_b_q_reg) + widen(y_b_q_shifted));
       end
     end
   end
 
-  // power averages
+  // power averages and gradient
+  wire [POWER_W-1:0] square_sum = product0_reg + product1_reg;
   wire signed [DIFF_W-1:0] pin_diff = $signed({1'b0, power_x_reg}) - $signed({1'b0, pin_reg});
   wire signed [DIFF_W-1:0] pout_diff = $signed({1'b0, power_y_reg}) - $signed({1'b0, pout_reg});
   // an average never exceeds 2^31, so the top bit of the sum is always zero
@@ -408,12 +423,16 @@ module dm_ifm_notch (
       power_x_reg <= square_sum;
     end
     if (stage_reg[7]) begin
-      power_y_reg  <= square_sum;
+      square_part_reg <= product0_reg;
+      grad_part_reg <= product1_reg;
       pin_step_reg <= pin_diff >>> avg;
     end
     if (stage_reg[8]) begin
-      grad_reg <= product_diff;
-      pout_step_reg <= pout_diff >>> avg;
+      power_y_reg <= square_part_reg + product1_reg;
+      grad_reg <= {product0_reg[PROD_W-1], product0_reg} - {grad_part_reg[PROD_W-1], grad_part_reg};
+    end
+    if (stage_reg[9]) begin
+      pout_step_reg <= pout_diff >>> avg_late;
     end
   end
 
@@ -425,17 +444,19 @@ module dm_ifm_notch (
       log_out_reg <= {LOG_W{1'b0}};
       rho_reg <= {RHO_W{1'b0}};
     end else begin
-      if (live8_reg) begin
+      if (live_reg[8]) begin
         pin_reg <= pin_next[POWER_W-1:0];
       end
       if (live_reg[9]) begin
-        pout_reg   <= pout_next[POWER_W-1:0];
         log_in_reg <= log2_power(pin_reg);
       end
       if (live_reg[10]) begin
-        log_out_reg <= log2_power(pout_reg);
+        pout_reg <= pout_next[POWER_W-1:0];
       end
       if (live_reg[11]) begin
+        log_out_reg <= log2_power(pout_reg);
+      end
+      if (live_reg[12]) begin
         rho_reg <= $signed({1'b0, log_in_reg}) - $signed({1'b0, log_out_reg});
       end
     end
@@ -449,7 +470,7 @@ module dm_ifm_notch (
     if (flush || restart) begin
       detect_reg <= 1'b0;
       count_reg  <= {COUNT_W{1'b0}};
-    end else if (live_reg[12]) begin
+    end else if (live_reg[13]) begin
       if (!detect_reg) begin
         if (rho_wide >= set_level) begin
           detect_reg <= 1'b1;
@@ -469,7 +490,8 @@ module dm_ifm_notch (
   end
 
   // angle step and angle
-  wire [4:0] step_shift = detect_reg ? step_trk : step_acq;
+  reg tracking_late_reg;
+  wire [4:0] step_shift = tracking_late_reg ? step_trk : step_acq;
   wire [5:0] total_shift = {1'b0, log_in_reg[LOG_W-1:8]} + {1'b0, step_shift};
   wire signed [SCALED_W-1:0] grad_scaled = {grad_reg, {GRAD_SHIFT{1'b0}}};
   wire signed [SCALED_W-1:0] grad_shifted = grad_scaled >>> total_shift;
@@ -481,8 +503,11 @@ module dm_ifm_notch (
   };
 
   always @(posedge clk) begin
-    if (stage_reg[13]) begin
-      if (!live_reg[13]) begin
+    if (stage_reg[8]) begin
+      tracking_late_reg <= detect_reg;
+    end
+    if (stage_reg[14]) begin
+      if (!live_reg[14]) begin
         delta_reg <= {DELTA_W{1'b0}};
       end else if (grad_shifted > DELTA_HIGH) begin
         delta_reg <= DELTA_HIGH[DELTA_W-1:0];
@@ -494,32 +519,23 @@ module dm_ifm_notch (
     end
   end
 
+  wire [THETA_W-1:0] theta_next = theta_reg + {{(THETA_W - DELTA_W) {delta_reg[DELTA_W-1]}}, delta_reg};
+  wire [2*VEC_W+ANGLE_W-1:0] seed_zero = seed_of({ANGLE_W{1'b0}});
+
+  // the seeds follow theta at the edge that changes it
   always @(posedge clk) begin
     if (flush || restart) begin
       theta_reg <= {THETA_W{1'b0}};
-      theta_prev_reg <= {ANGLE_W{1'b0}};
-    end else if (kept_reg[14]) begin
-      theta_prev_reg <= theta_reg[THETA_W-1:THETA_W-ANGLE_W];
-      theta_reg <= theta_reg + {{(THETA_W - DELTA_W) {delta_reg[DELTA_W-1]}}, delta_reg};
-    end
-  end
-
-  // coefficient cordic
-  wire [2*VEC_W+ANGLE_W-1:0] seed_now = seed_of(theta_reg[THETA_W-1:THETA_W-ANGLE_W]);
-  wire [2*VEC_W+ANGLE_W-1:0] seed_prev = seed_of(theta_prev_reg);
-  wire [2*VEC_W+ANGLE_W-1:0] seed_zero = seed_of({ANGLE_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (flush || restart) begin
       {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_zero;
       {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= seed_zero;
-    end else begin
-      {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_now;
-      {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= seed_prev;
+    end else if (kept_reg[15]) begin
+      theta_reg <= theta_next;
+      {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_of(theta_next[THETA_W-1:THETA_W-ANGLE_W]);
+      {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= {seed_x_reg, seed_y_reg, seed_z_reg};
     end
   end
 
-  // an angle update still in flight has not reached theta_prev yet
+  // coefficient cordic, two iterations a cycle
   wire busy = |stage_reg;
   reg [2:0] pair;
   reg signed [VEC_W-1:0] iter_x;
@@ -578,7 +594,7 @@ module dm_ifm_notch (
     if (flush || restart) begin
       coef_i_reg <= COEF_INIT;
       coef_q_reg <= {SAMPLE_W{1'b0}};
-    end else if (load_coef_reg) begin
+    end else if (kept_reg[8]) begin
       coef_i_reg <= coef_from_vector(vec_x_reg);
       coef_q_reg <= coef_from_vector(vec_y_reg);
     end
@@ -601,7 +617,7 @@ module dm_ifm_notch (
         out_q <= y_late_q_reg;
         out_blank <= blank_late_reg;
         detect <= detect_reg;
-        freq <= theta_reg[THETA_W-1:THETA_W-`DM_IFM_FREQ_W];
+        freq <= kept_reg[LAST_STAGE] ? theta_next[THETA_W-1:THETA_W-`DM_IFM_FREQ_W] : theta_reg[THETA_W-1:THETA_W-`DM_IFM_FREQ_W];
         ratio <= {{(`DM_IFM_RATIO_W - RHO_W) {rho_reg[RHO_W-1]}}, rho_reg};
       end
     end
