@@ -6,28 +6,35 @@ A section ``dm_ifm_notch`` is a complex notch with one zero and one pole,
    *H(z)* = (1 - *q* *z*\ ^-1) / (1 - *r* *q* *z*\ ^-1), *r* = 1 - 2^-*k*,
 
 where the zero *q* = e^(j 2 pi *f*) lies on the unit circle and the pole lies
-on the same angle at radius *r*. The section is written in the form
+on the same angle at radius *r*. The filter is written in the form
 
    *y(n)* = *x(n)* - *p(n)*, *p(n)* = *q* *w(n-1)*,
    *w(n)* = *x(n)* - *r* *y(n)*,
 
-so the filter takes one complex multiply per sample, and *p(n)* is the
-section's prediction of the tone in *x(n)*. Only the angle *f* adapts, so the
-zero never leaves the unit circle and the pole radius stays *r* whatever the
-adaptation does. The angle is a 32-bit phase Theta in 2^-32 cycle per sample.
-A CORDIC in rotation mode turns it into the coefficient *q*, and its top 16
-bits are the reported frequency, so no angle has to be measured.
+so it takes one complex multiply per sample, and *p(n)* is its prediction of
+the tone in *x(n)*. Only the angle *f* adapts, so the zero never leaves the
+unit circle and the pole radius stays *r* whatever the adaptation does. The
+angle is a 32-bit phase Theta in 2^-32 cycle per sample. A CORDIC in rotation
+mode turns it into the coefficient *q*, and its top 16 bits are the reported
+frequency, so no angle has to be measured.
 
-The angle follows an LMS step that lowers the output power. Its gradient
-uses the zero's own term *q* *x(n-1)* as the regressor and leaves the
-recursion out, which keeps the cost surface wide enough for the zero to
-reach a tone from anywhere in the band. The step is divided by a power of
-two taken from the input power estimate, so no divider is needed. Two step
-sizes are used, a large one to acquire and a small one once a tone is
-detected.
+Every section runs two such filters on the same input and with the same
+zero. The output filter (pole shift POLE) is narrow and gives the section's
+output. The acquisition filter (pole shift POLE_ACQ) is wide and is never
+seen outside the section. The angle follows an LMS step that lowers the
+output power of one of them: the acquisition filter while no tone is
+detected, because its wide notch draws the zero to a tone from anywhere in
+the band, and the output filter once a tone is detected, because its narrow
+notch is held only by the tone under it and not by a second tone elsewhere.
+The gradient is that of the filter's output power with the recursion left
+out, and the step is divided by a power of two taken from the input power
+estimate, so no divider is needed. Each filter has its own step size.
 
-Each section keeps running averages of its input and output power. Their
-ratio, taken as a difference of base-2 logarithms, drives the DETECT level.
+The section keeps running averages of its input power and of the
+acquisition filter's output power. Their ratio, taken as a difference of
+base-2 logarithms, drives the DETECT level. The acquisition filter removes a
+tone as soon as the zero is near it, so DETECT rises before the narrow notch
+has settled on the tone.
 
 Conventions
 ~~~~~~~~~~~
@@ -58,7 +65,8 @@ IFM_NOTCH_B in ``cfg`` [63:32].
    * - IFM_NOTCH_A
      - [3:0]
      - POLE
-     - *k*, pole radius *r* = 1 - 2^-*k* (0 gives a pole at the origin)
+     - *k*, pole radius *r* = 1 - 2^-*k* of the output filter (0 gives a pole
+       at the origin)
    * - IFM_NOTCH_A
      - [7:4]
      - AVG
@@ -67,6 +75,10 @@ IFM_NOTCH_B in ``cfg`` [63:32].
      - [12:8]
      - STEP_ACQ
      - *m* while DETECT is low
+   * - IFM_NOTCH_A
+     - [15:13]
+     - POLE_ACQ
+     - *k_b*, pole radius 1 - 2^-*k_b* of the acquisition filter
    * - IFM_NOTCH_A
      - [20:16]
      - STEP_TRK
@@ -103,11 +115,8 @@ State
    * - *q*, coefficient
      - 2 x 16
      - signed Q1.15
-   * - *w*, recursion state
-     - 2 x 16
-     - signed, sample format
-   * - *u*, previous effective input
-     - 2 x 16
+   * - *wa*, *wb*, recursion states of the output and acquisition filters
+     - 2 x 16 each
      - signed, sample format
    * - *Pin*, *Pout*, power averages
      - 32 each
@@ -135,31 +144,34 @@ this order.
    the adaptation of three samples before (see Coefficient below). Theta of a
    sample before the first one after a reset, ``clear`` or restart is 0.
 
-2. Prediction and regressor, from the state left by sample *n*-1:
+2. Predictions, from the state left by sample *n*-1, with *q(n)* = (*qi*,
+   *qq*), for *w* = *wa* and *w* = *wb*:
 
-      *p* = (rnd(*qi* *wi* - *qq* *wq*), rnd(*qi* *wq* + *qq* *wi*))
+      P(*w*) = (rnd(*qi* *wi* - *qq* *wq*), rnd(*qi* *wq* + *qq* *wi*))
 
-      *v* = (rnd(*qi* *ui* - *qq* *uq*), rnd(*qi* *uq* + *qq* *ui*))
+   *pa* = P(*wa(n-1)*) and *pb* = P(*wb(n-1)*). Every product is exact (32
+   bits) and every sum of two products exact (33 bits).
 
-   with *q(n)* = (*qi*, *qq*), *w* = *w(n-1)* and *u* = *u(n-1)*. Every
-   product is exact (32 bits) and every sum of two products exact (33 bits).
-
-3. Output and effective input:
+3. Outputs and effective inputs, for each filter (*p*, *y*, *e*) =
+   (*pa*, *ya*, *ea*) and (*pb*, *yb*, *eb*):
 
       *y* = sat16(*x* - *p*), *e* = *x* when *b(n)* = 0
 
       *y* = 0, *e* = *p* when *b(n)* = 1
 
-   A blanked sample is replaced by the section's own prediction, so the
-   recursion carries the tone across the gap, and it leaves as zero.
+   A blanked sample is replaced by each filter's own prediction, so the
+   recursion carries the tone across the gap, and it leaves as zero. The
+   section's output is *ya*.
 
-4. Recursion state: *w(n)* = sat16(*e* - *y* + (*y* >>> *k*)), *u(n)* = *e*.
+4. Recursion states: *wa(n)* = sat16(*ea* - *ya* + (*ya* >>> *k*)) and
+   *wb(n)* = sat16(*eb* - *yb* + (*yb* >>> *k_b*)).
 
 The remaining steps are skipped on a blanked sample, which leaves *Pin*,
-*Pout*, rho, *D* and *c* as they are and sets Delta(*n*) = 0.
+*Pout*, rho, *D* and *c* as they are and sets Delta(*n*) = 0. *D0* is the
+DETECT level before the sample, the value that sample *n*-1 left.
 
-5. Powers: *sx* = *xi*\ ^2 + *xq*\ ^2 and *sy* = *yi*\ ^2 + *yq*\ ^2 (32 bits
-   unsigned), then
+5. Powers: *sx* = *xi*\ ^2 + *xq*\ ^2 and *sy* = *ybi*\ ^2 + *ybq*\ ^2 (32
+   bits unsigned), then
 
       *Pin* = *Pin* + ((*sx* - *Pin*) >>> *a*)
 
@@ -182,22 +194,23 @@ The remaining steps are skipped on a blanked sample, which leaves *Pin*,
    CLEAR. Blanked samples neither count nor break the run. SET and CLEAR are
    compared as 16-bit signed numbers with rho sign-extended.
 
-8. Adaptation, with *D* after step 7:
+8. Adaptation, with (*y*, *p*) = (*ya*, *pa*) and *m* = STEP_TRK when *D0* =
+   1, and (*y*, *p*) = (*yb*, *pb*) and *m* = STEP_ACQ when *D0* = 0:
 
-      *g* = *yq* *vi* - *yi* *vq* (33 bits, exact)
+      *g* = *yq* *pi* - *yi* *pq* (33 bits, exact)
 
-      *s* = (lambda(*Pin*) >>> 8) + (STEP_TRK if *D* = 1, else STEP_ACQ)
+      *s* = (lambda(*Pin*) >>> 8) + *m*
 
       Delta(*n*) = min(max((*g* x 2^30) >>> *s*, -2^24), 2^24 - 1)
 
-   *g* is minus the imaginary part of conj(*y*) *v*, so Theta moves the zero
+   *g* is minus the imaginary part of conj(*y*) *p*, so Theta moves the zero
    toward the tone. lambda(*Pin*) >>> 8 is the position of the leading one of
-   *Pin*, the power-of-two estimate. The clamp limits a step to 2^-8 cycle per
-   sample.
+   *Pin*, the power-of-two estimate, taken after step 5. The clamp limits a
+   step to 2^-8 cycle per sample.
 
 9. Angle: Theta(*n*) = (Theta(*n*-1) + Delta(*n*)) mod 2^32.
 
-The update of sample *n* first changes the filter at sample *n* + 3, two
+The update of sample *n* first changes the filters at sample *n* + 3, two
 samples later than a plain LMS (a delayed LMS). The delay lets the CORDIC of
 the next coefficient run while the current one is in use, and it changes the
 loop gain by a negligible amount at the recommended steps.
@@ -254,8 +267,8 @@ and iteration *i* = 0 to 15 is, with *d* = 1 when *z* >= 0 and -1 otherwise,
 The coefficient is *q* = (min(max((*x* + 4) >>> 3, -32,767), 32,767), the
 same for *y*). *X0* is the CORDIC gain of 16 iterations times 2^18, reduced
 so that \|*q*\| stays below 1 for every angle, which keeps the blanked-sample
-recursion from growing. On a grid of 2^17 angles, the angle of *q* is within 1.3 x 10^-5 cycle of
-Theta.
+recursion from growing. On a grid of 2^17 angles, the angle of *q* is
+within 1.3 x 10^-5 cycle of Theta.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
@@ -275,43 +288,46 @@ iterations per cycle.
      -
      - CORDIC start and iterations 0, 1 for *q(n+1)*
    * - 1
-     - *qi wi*, *qq wq*
+     - *qi wai*, *qq waq*
      - CORDIC iterations 2 to 15 in cycles 1 to 7
    * - 2
-     - *qi wq*, *qq wi*
-     - *pi*
+     - *qi waq*, *qq wai*
+     - *pai*
    * - 3
-     - *qi ui*, *qq uq*
-     - *pq*, *yi*, *ei*
+     - *qi wbi*, *qq wbq*
+     - *paq*, *yai*, *eai*
    * - 4
-     - *qi uq*, *qq ui*
-     - *vi*, *yq*, *eq*, *wi*
+     - *qi wbq*, *qq wbi*
+     - *pbi*, *yaq*, *eaq*, *wai*
    * - 5
      - *xi xi*, *xq xq*
-     - *vq*, *wq*, *u*
+     - *pbq*, *ybi*, *ebi*, *waq*
    * - 6
-     - *yi yi*, *yq yq*
-     - *sx*
+     - *ybi ybi*, *yi pq*
+     - *sx*, *ybq*, *ebq*, *wbi*
    * - 7
-     - *yi vq*, *yq vi*
-     - *sy*, *Pin* difference
+     - *yq pi*, *ybq ybq*
+     - *wbq*, *Pin* difference
    * - 8
      -
-     - *g*, *Pin*, *Pout* difference, *q(n+1)* loaded
+     - *Pin*, *sy*, *g*, *q(n+1)* loaded
    * - 9, 10
      -
-     - *Pout*, lambda(*Pin*), lambda(*Pout*)
-   * - 11, 12
+     - lambda(*Pin*), *Pout* difference, *Pout*
+   * - 11, 12, 13
      -
-     - rho, detection
-   * - 13, 14
+     - lambda(*Pout*), rho, detection
+   * - 14, 15
      -
      - Delta, Theta
 
-The recursion closes from *w(n-1)* in cycle 5 of sample *n* - 1 to *w(n)* in
-cycle 5 of sample *n*. The section holds one sample in flight in cycles 8 to
-14 while the next one is in cycles 0 to 6, and ``in_valid`` periods must be
-at least eight cycles apart.
+The output filter's recursion closes from *wa(n-1)* in cycles 4 and 5 of
+sample *n* - 1 to its use in cycles 1 and 2 of sample *n*, and the
+acquisition filter's in the same way two cycles later. A sample is in cycles
+8 to 15 while the next one is in cycles 0 to 7, so every register of the
+later cycles is written once per sample. *D0* is read in cycles 6 to 8,
+before the sample's own detection in cycle 13. ``in_valid`` rises at most
+once in eight cycles. A longer gap changes nothing in the results.
 
 The outputs are registered at the step that ends cycle 15 and are held for
 the period that follows, the period in which the sample is in the output
@@ -365,13 +381,17 @@ Recommended settings
      - Effect
    * - POLE
      - 8
-     - 3 dB notch width 70 kHz at 56.25 Msps
+     - output notch 70 kHz wide at 3 dB at 56.25 Msps
    * - AVG
      - 10
      - power averages over about 1,024 samples
    * - STEP_ACQ
-     - 11
-     - acquisition across +/-25 MHz well within 1 ms at J/N 0 dB
+     - 7
+     - the zero reaches a tone anywhere in +/-25 MHz well within 1 ms at
+       J/N 0 dB
+   * - POLE_ACQ
+     - 3
+     - acquisition notch about 2.2 MHz wide
    * - STEP_TRK
      - 15
      - low jitter of the zero once a tone is detected
@@ -385,10 +405,12 @@ Recommended settings
      - 85
      - 1.0 dB
 
-These give IFM_NOTCH_A = 0x370F0BA8 and IFM_NOTCH_B = 0x005500AA. The width
+These give IFM_NOTCH_A = 0x370F67A8 and IFM_NOTCH_B = 0x005500AA. The width
 at POLE = 8 costs little of a GNSS signal when a section is inserted with no
 tone present, and a larger POLE narrows the notch further at the cost of a
-longer settling after the zero arrives. With no tone, white noise gains
-2 / (1 + *r*) through a section (0.008 dB at POLE = 8), so rho sits just below
-0. A tone at J/N 0 dB that is removed gives rho near 3 dB, so SET must stay
-below 3 dB to detect it.
+longer settling after the zero arrives. STEP_TRK sets the jitter of the zero
+on a tone and the rate that it can follow, so it trades suppression at low
+J/N against tracking of a drifting tone. White noise gains 2 / (1 + *r*)
+through a filter, 0.28 dB through the acquisition filter at POLE_ACQ = 3, so
+rho sits near -0.28 dB with no tone. A tone at J/N 0 dB that is removed gives
+rho near 2.7 dB, so SET must stay below that to detect it.
