@@ -44,13 +44,14 @@ module dm_ifm_notch (
   localparam VEC_W = 20;
   localparam ANGLE_W = 24;
   localparam VEC_FRAC_DROP = 3;
-  localparam signed [VEC_W-1:0] CORDIC_X0 = 20'sd159179;
+  localparam signed [VEC_W-1:0] CORDIC_X0 = 20'sd159188;
   localparam signed [SAMPLE_W-1:0] COEF_MAX = 16'sd32767;
-  localparam signed [SAMPLE_W-1:0] COEF_INIT = 16'sd32766;
+  localparam signed [SAMPLE_W-1:0] COEF_INIT = 16'sd32767;
   localparam signed [ANGLE_W-1:0] QUARTER = 24'sd4194304;
 
   // settings fields
   localparam POLE_LSB = 0;
+  localparam [3:0] POLE_MAX = 4'd14;
   localparam AVG_LSB = 4;
   localparam STEP_ACQ_LSB = 8;
   localparam POLE_ACQ_LSB = 13;
@@ -264,7 +265,7 @@ module dm_ifm_notch (
       x_q_reg <= in_q;
       blank_reg <= in_blank;
       cfg_reg <= {
-        cfg[POLE_LSB+:4],
+        (cfg[POLE_LSB+:4] > POLE_MAX) ? POLE_MAX : cfg[POLE_LSB+:4],
         cfg[POLE_ACQ_LSB+:3],
         cfg[AVG_LSB+:4],
         cfg[STEP_ACQ_LSB+:5],
