@@ -66,7 +66,7 @@ IFM_NOTCH_B in ``cfg`` [63:32].
      - [3:0]
      - POLE
      - *k*, pole radius *r* = 1 - 2^-*k* of the output filter (0 gives a pole
-       at the origin)
+       at the origin, 15 is taken as 14)
    * - IFM_NOTCH_A
      - [7:4]
      - AVG
@@ -132,7 +132,7 @@ State
      - unsigned
 
 After a reset, a ``clear`` or a restart every state is 0, except *q*, which is
-(32,766, 0), the coefficient of angle 0.
+(32,767, 0), the coefficient of angle 0.
 
 Sample arithmetic
 ~~~~~~~~~~~~~~~~~
@@ -232,7 +232,7 @@ Coefficient
 
 C(Theta) is a 16-iteration CORDIC with 20-bit vectors and a 24-bit angle
 *z* in 2^-24 cycle. With *t* = Theta [31:8] as a signed 24-bit number and
-*X0* = 159,179, the start is
+*X0* = 159,188, the start is
 
 .. list-table::
    :header-rows: 1
@@ -265,10 +265,13 @@ and iteration *i* = 0 to 15 is, with *d* = 1 when *z* >= 0 and -1 otherwise,
 ============ ======= ======= ====== ====== ====== ===== ===== =====
 
 The coefficient is *q* = (min(max((*x* + 4) >>> 3, -32,767), 32,767), the
-same for *y*). *X0* is the CORDIC gain of 16 iterations times 2^18, reduced
-so that \|*q*\| stays below 1 for every angle, which keeps the blanked-sample
-recursion from growing. On a grid of 2^17 angles, the angle of *q* is
-within 1.3 x 10^-5 cycle of Theta.
+same for *y*). *X0* is the CORDIC gain of 16 iterations times 2^18, rounded.
+On a grid of 2^15 angles, \|*q*\| is within 5 x 10^-5 of 1 and the angle of
+*q* within 1.3 x 10^-5 cycle of Theta. Because \|*q*\| can exceed 1 by that
+much, POLE values of 15 are taken as 14, which keeps the pole inside the unit
+circle. The depth of the notch is set by how close *q* comes to the tone. At
+six test angles across the band, some Theta close to each gives a null of at
+least 44 dB at POLE = 8.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
