@@ -44,9 +44,9 @@ clamps *a* to -2^(*w*-1) .. 2^(*w*-1) - 1, and
 
    rnd(*a*) = sat16((*a* + 2^14) >>> 15)
 
-rounds a product sum of Q1.15 coefficients to the sample format. Complex
-values are written (*i*, *q*) by component, and every operation on a complex
-value applies to both components with the same rule. Section samples are 16
+rounds a product sum of Q1.15 coefficients to the sample format. A complex
+value is written by its I and Q components (*xi*, *xq* for *x*), and every
+operation on a complex value applies to both components with the same rule. Section samples are 16
 bits signed with ``DM_IFM_SEC_FRAC`` = 8 fractional bits more than the bus.
 
 Settings
@@ -345,15 +345,17 @@ stage, so a section delays a sample by exactly two periods
    * - ``out_valid``
      - ``in_valid`` of sample *n*
    * - ``out_i``, ``out_q``
-     - *y(n)*, 0 on a blanked sample
+     - *ya(n)*, 0 on a blanked sample
    * - ``out_blank``
      - *b(n)*
    * - ``detect``
      - *D* after sample *n*
    * - ``freq``
-     - Theta(*n*) [31:16], signed, 2^-16 cycle per sample
+     - Theta(*n*) [31:16], signed, 2^-16 cycle per sample (a fraction of the
+       sample rate)
    * - ``ratio``
-     - rho(*n*) sign-extended to 16 bits (input over output power)
+     - rho after sample *n*, sign-extended to 16 bits (input power over the
+       acquisition filter's output power)
 
 A period without a valid input gives a period with ``out_valid`` low, and the
 other outputs keep their values.
@@ -365,9 +367,9 @@ Restart and clear
 section takes its value after reset, and the sample that enters at the step
 (or the next valid one) is the first of the new adaptation. The sample
 before it has already left the filter but not yet been adapted on, so its
-adaptation is dropped. It leaves with its own *y* and ``out_blank``, but
+adaptation is dropped. It leaves with its own *ya* and ``out_blank``, but
 with ``detect``, ``freq`` and ``ratio`` of the cleared state (0, 0, 0). A
-restart never changes the samples that the section gives out.
+restart never drops or delays a sample.
 
 ``clear`` (a realign) acts at the edge that samples it as a reset does. It
 clears the state, the samples in flight and the outputs, so no sample that
