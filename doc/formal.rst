@@ -142,6 +142,17 @@ gives its depth in cycles from the first cycle.
        channel is dispatched at most once before it; idle: an idle sequencer
        gets a waiting dump within 16 + 8 + 3 = 27 cycles
 
+   * - ``ifm_latency``, ``ifm_blanked``
+     - ``dm_ifm``, LINE_STAGES = 4 (latency 12 samples), both notch
+       sections replaced by a model of their port contract
+     - unbounded: ``latency`` by k-induction of depth 20, ``blanked`` by abc
+       pdr
+     - latency: while samples flow, every input sample is matched by a bus
+       sample exactly 12 samples later in the same cycle, with the input's
+       index less 12, and no bus sample is shown otherwise, across realigns
+       and settings changes; blanked: a bus sample whose blanked flag is set
+       is 0 in both components, in every source and gain mode
+
 Environment rules of the wrappers:
 
 * ``rec_mux``: sources hold ``s_valid`` and ``s_last`` until ready.
@@ -170,6 +181,14 @@ Environment rules of the wrappers:
   commands more than 1,024 positions from the 2^67 wrap, so it proves a
   subset of the cases of ``any``, which includes commands whose R + 16 wraps
   past 2^67.
+* ``ifm``: a ``dm_fe`` sample bus that shows nothing until an alignment,
+  then one sample every eight cycles from any index, and restarts on a free
+  realign; settings, epochs, restarts, latches and the event port free. The
+  section model registers its outputs at steps, two periods after its input,
+  gives 0 for a blanked sample and free values otherwise (``ifm_notch.rst``),
+  so the proofs cover ``dm_ifm`` around the sections and not the sections.
+  The blanked rule takes the unit's own blanked flag of the bus sample, so
+  whether the right samples are blanked is left to simulation.
 * ``codemem``: every client holds its valid (and the firmware its write
   flag) until granted; addresses are free, as the grants do not depend on
   them.
@@ -283,9 +302,19 @@ k-induction once the wrapper's helper invariants are added.
 ``dma_axi_protocol`` passed by abc pdr as well, in about 170 s of CPU time,
 and moved to k-induction with the same helpers.
 
+The two ``ifm`` proofs came after that run and are not in the table above.
+Each was run on its own by ``dv/formal/run.sh --one``, the step that ``make
+formal`` runs for every proof, on the shared machine: ``ifm_latency``
+passed in 6 s and ``ifm_blanked`` in 20 s of wall time. Without helper
+invariants, both rules together took 430 s by abc pdr, close to the 600 s
+limit, so the latency rule has helpers on the stage valid bits and the bus
+index and is proved by k-induction.
+
 Not proved
 ----------
 
+* The notch sections inside ``dm_ifm`` are replaced by a model of their
+  ports in the ``ifm`` proofs, and no proof covers their arithmetic.
 * The glue of ``dm_dma`` between the queues, the rings and the write master
   (the round-robin pick, the slot address, the sequence number and DROP
   written into word 0) is not proved; the unit testbench checks it against
