@@ -10,10 +10,13 @@ included. With every stage off, the bus carries the DC-removed samples of
 ``dm_fe`` unchanged, *L* samples later. ``interface.rst`` gives the two
 timelines that follow from the delay.
 
-The unit is made of ``dm_ifm`` (input stage, delay line, bus, settings,
-record fields and events), ``dm_ifm_blank`` (hot-sample detection, running
-mean, blanking windows and overload), two ``dm_ifm_notch`` sections and
-``dm_ifm_gain``.
+The unit is made of ``dm_ifm`` (stage registers, source selection and bus),
+``dm_ifm_cfg`` (settings apply and the copies of each stage),
+``dm_ifm_blank`` (hot-sample detection, exclusion, running mean, overload and
+blanking windows), ``dm_ifm_line`` (input register, delay line and
+pre-window tap), two ``dm_ifm_notch`` sections, ``dm_ifm_gain``,
+``dm_ifm_rec`` (front-end record fields) and ``dm_ifm_evt`` (event queue and
+writer).
 
 Conventions
 -----------
@@ -136,8 +139,9 @@ reset, kept across a realign. With *s* = MEAN_SHIFT(n) (0 to 15),
    and *h(n)* = 0,
 
 and *M(n+1)* = *M(n)* otherwise, in every BLANK_MODE. The mean therefore
-leaves out the excluded samples and the hot samples that open windows, and
-takes every sample during an overload.
+leaves out the excluded samples and the hot samples that open windows.
+During an overload no sample opens a window, so the mean takes every sample
+once the windows opened before it have closed.
 
 Blanking
 --------
@@ -455,23 +459,28 @@ samples newer than the latched bus sample. ``rec_flags`` is {*src* [1:0],
 Events
 ------
 
-When the sample that enters the bus register shows a transition against the
-sample before it, the unit raises an event of that kind. The kinds, in the
-order in which one sample's events are queued, are tone detected and cleared
-by section 1 (0x50, 0x51, channel 1), the same for section 2 (channel 2), and
-overload started and ended (0x52, 0x53, channel 0).
+When a bus sample shows a transition against the bus sample before it, the
+unit raises an event of that kind. There are six kinds, numbered *k* = 0 to
+5: tone detected and cleared by section 1 (0x50, 0x51, channel 1), the same
+for section 2 (0x50, 0x51, channel 2), and overload started and ended (0x52,
+0x53, channel 0). Kind *k* is handled in slot *k* + 1 of the sample's bus
+period, so one sample's events are queued in that order, one per cycle.
 
-An event is queued only when EVENTS is set for that sample and no event of
-its kind was queued since the last epoch. The kind's sent flag is set when
-its event is queued and cleared in the first cycle of ``latch_epoch``, and is
-held clear while ``epoch_armed`` is low, so without epochs there is no limit.
-A transition left out by the limit is counted for its kind and reported in
-its next record. Every transition is counted in the front-end record.
+In that cycle the event is left out by the limit when the kind's sent flag
+is set, and is otherwise queued when EVENTS is set for that sample and the
+queue holds fewer than four records. A queued event sets the sent flag while
+``epoch_armed`` is high. The sent flags clear in the first cycle of a run of
+``latch_epoch`` (a flag set in that same cycle stays set) and are held clear
+while ``epoch_armed`` is low, so without epochs there is no limit. A
+transition left out by the limit is counted for its kind, and the count goes
+into the kind's next record and restarts at 0 when that record is queued.
+Every transition is counted in the front-end record whatever happens to its
+event.
 
-The queue holds four records. A record that finds it full is lost, counted
-in 16 bits saturating from reset, and sets LOST in the next record queued.
-``irq_event`` is high for one cycle per record queued, and ``dm_regs`` sets
-IRQ_STATUS bit 21 (IFM) from it.
+A record that finds the queue full is lost. It does not set the sent flag,
+the lost count (16 bits, saturating, from reset) rises by one, and LOST is
+set in the next record queued. ``irq_event`` is high in the cycle after each
+record is queued, and ``dm_regs`` sets IRQ_STATUS bit 21 (IFM) from it.
 
 .. list-table::
    :header-rows: 1
