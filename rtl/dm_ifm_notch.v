@@ -28,6 +28,7 @@ module dm_ifm_notch (
   localparam SAMPLE_W = `DM_IFM_SEC_W;
   localparam PROD_W = 2 * SAMPLE_W;
   localparam SUM_W = PROD_W + 1;
+  localparam WIDE_W = SAMPLE_W + 2;
   localparam COEF_FRAC = 15;
   localparam POWER_W = 32;
   localparam DIFF_W = POWER_W + 1;
@@ -349,10 +350,17 @@ module dm_ifm_notch (
   wire signed [SUM_W-1:0] product_sum = {product0_reg[PROD_W-1], product0_reg} + {product1_reg[PROD_W-1], product1_reg};
 
   // predictions and outputs of both filters
-  function signed [SUM_W:0] widen;
+  function signed [WIDE_W-1:0] widen;
     input signed [SAMPLE_W-1:0] value;
     begin
-      widen = {{(SUM_W - SAMPLE_W + 1) {value[SAMPLE_W-1]}}, value};
+      widen = {{(WIDE_W - SAMPLE_W) {value[SAMPLE_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [SAMPLE_W-1:0] saturate_wide;
+    input signed [WIDE_W-1:0] value;
+    begin
+      saturate_wide = saturate({{(SUM_W + 1 - WIDE_W) {value[WIDE_W-1]}}, value});
     end
   endfunction
 
@@ -362,21 +370,29 @@ module dm_ifm_notch (
     end
     if (stage_reg[3]) begin
       pred_a_q_reg <= round_coef(product_sum);
-      y_a_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_i_reg) - widen(pred_a_i_reg));
+      y_a_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
+          widen(x_i_reg) - widen(pred_a_i_reg)
+      );
       eff_a_i_reg <= blank_reg ? pred_a_i_reg : x_i_reg;
     end
     if (stage_reg[4]) begin
       pred_b_i_reg <= round_coef(product_diff);
-      y_a_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_q_reg) - widen(pred_a_q_reg));
+      y_a_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
+          widen(x_q_reg) - widen(pred_a_q_reg)
+      );
       eff_a_q_reg <= blank_reg ? pred_a_q_reg : x_q_reg;
     end
     if (stage_reg[5]) begin
       pred_b_q_reg <= round_coef(product_sum);
-      y_b_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_i_reg) - widen(pred_b_i_reg));
+      y_b_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
+          widen(x_i_reg) - widen(pred_b_i_reg)
+      );
       eff_b_i_reg <= blank_reg ? pred_b_i_reg : x_i_reg;
     end
     if (stage_reg[6]) begin
-      y_b_q_reg   <= blank_reg ? {SAMPLE_W{1'b0}} : saturate(widen(x_q_reg) - widen(pred_b_q_reg));
+      y_b_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
+          widen(x_q_reg) - widen(pred_b_q_reg)
+      );
       eff_b_q_reg <= blank_reg ? pred_b_q_reg : x_q_reg;
     end
   end
@@ -395,16 +411,16 @@ module dm_ifm_notch (
       w_b_q_reg <= {SAMPLE_W{1'b0}};
     end else begin
       if (stage_reg[4]) begin
-        w_a_i_reg <= saturate(widen(eff_a_i_reg) - widen(y_a_i_reg) + widen(y_a_i_shifted));
+        w_a_i_reg <= saturate_wide(widen(eff_a_i_reg) - widen(y_a_i_reg) + widen(y_a_i_shifted));
       end
       if (stage_reg[5]) begin
-        w_a_q_reg <= saturate(widen(eff_a_q_reg) - widen(y_a_q_reg) + widen(y_a_q_shifted));
+        w_a_q_reg <= saturate_wide(widen(eff_a_q_reg) - widen(y_a_q_reg) + widen(y_a_q_shifted));
       end
       if (stage_reg[6]) begin
-        w_b_i_reg <= saturate(widen(eff_b_i_reg) - widen(y_b_i_reg) + widen(y_b_i_shifted));
+        w_b_i_reg <= saturate_wide(widen(eff_b_i_reg) - widen(y_b_i_reg) + widen(y_b_i_shifted));
       end
       if (stage_reg[7]) begin
-        w_b_q_reg <= saturate(widen(eff_b_q_reg) - widen(y_b_q_reg) + widen(y_b_q_shifted));
+        w_b_q_reg <= saturate_wide(widen(eff_b_q_reg) - widen(y_b_q_reg) + widen(y_b_q_shifted));
       end
     end
   end
@@ -537,6 +553,9 @@ module dm_ifm_notch (
   end
 
   // coefficient cordic, two iterations a cycle
+  // A sample still in stages 1 to 15 has not added its step yet, so the
+  // current seed is the angle that the coefficient needs. Otherwise the seed
+  // from before the last step is.
   wire busy = |stage_reg;
   reg [2:0] pair;
   reg signed [VEC_W-1:0] iter_x;
@@ -568,20 +587,14 @@ module dm_ifm_notch (
 
   wire [3:0] first_index = {pair, 1'b0};
   wire [3:0] second_index = {pair, 1'b1};
+  wire signed [ANGLE_W-1:0] first_atan = atan_step(first_index);
+  wire signed [ANGLE_W-1:0] second_atan = atan_step(second_index);
   wire signed [VEC_W-1:0] half_x = iter_x - (iter_z[ANGLE_W-1] ? -(iter_y >>> first_index) : (iter_y >>> first_index));
   wire signed [VEC_W-1:0] half_y = iter_y + (iter_z[ANGLE_W-1] ? -(iter_x >>> first_index) : (iter_x >>> first_index));
-  wire signed [ANGLE_W-1:0] half_z = iter_z[ANGLE_W-1] ? iter_z + atan_step(
-      first_index
-  ) : iter_z - atan_step(
-      first_index
-  );
+  wire signed [ANGLE_W-1:0] half_z = iter_z[ANGLE_W-1] ? iter_z + first_atan : iter_z - first_atan;
   wire signed [VEC_W-1:0] full_x = half_x - (half_z[ANGLE_W-1] ? -(half_y >>> second_index) : (half_y >>> second_index));
   wire signed [VEC_W-1:0] full_y = half_y + (half_z[ANGLE_W-1] ? -(half_x >>> second_index) : (half_x >>> second_index));
-  wire signed [ANGLE_W-1:0] full_z = half_z[ANGLE_W-1] ? half_z + atan_step(
-      second_index
-  ) : half_z - atan_step(
-      second_index
-  );
+  wire signed [ANGLE_W-1:0] full_z = half_z[ANGLE_W-1] ? half_z + second_atan : half_z - second_atan;
 
   always @(posedge clk) begin
     if (start || (|stage_reg[7:1])) begin
