@@ -51,8 +51,8 @@ module dm_ifm #(
 
   // time base
   reg seen_reg;
+  reg step;
   wire run = seen_reg || fe_sample_valid;
-  wire step = seen_reg && (fe_slot == 3'd7);
   wire idle = !seen_reg && !fe_sample_valid;
 
   // settings in force per stage
@@ -182,6 +182,15 @@ module dm_ifm #(
       seen_reg <= 1'b0;
     end else if (fe_sample_valid) begin
       seen_reg <= 1'b1;
+    end
+  end
+
+  // the step enables every stage register, so it leaves a flop
+  always @(posedge clk) begin
+    if (!rst_n || fe_realign) begin
+      step <= 1'b0;
+    end else begin
+      step <= seen_reg && (fe_slot == 3'd6);
     end
   end
 
