@@ -540,8 +540,14 @@ module dm_ifm #(
     end
   end
 
+  // section values of the last valid bus sample, for records and events
   always @(posedge clk) begin
-    if (step) begin
+    if (!rst_n) begin
+      bus_freq1_reg  <= 16'd0;
+      bus_ratio1_reg <= 16'd0;
+      bus_freq2_reg  <= 16'd0;
+      bus_ratio2_reg <= 16'd0;
+    end else if (step && select_valid_reg) begin
       bus_freq1_reg  <= select_freq1_reg;
       bus_ratio1_reg <= select_ratio1_reg;
       bus_freq2_reg  <= select_freq2_reg;
