@@ -541,22 +541,6 @@ sent flags are kept.
 (to the registers' reset values). Data registers of the delay line are not
 reset, since a cleared valid bit makes them unused.
 
-Verification
-------------
-
-``dv/checkers/dm_ifm_checker.sv``, bound by ``dm_ifm_bind.sv``, asserts that
-every input sample after the first *L* since an alignment is matched by a bus
-sample in the same cycle with the input's index less *L*, that no bus sample
-comes otherwise, that a blanked bus sample is 0, that ``fe_exclude`` changes
-only in slot 5, that ``cfg_taken`` follows a pending set and lasts one cycle,
-and that the event port holds each beat until it is taken, ends each record
-on beat 7 and never queues more than four records. Its cover points reach
-every blanker, notch and gain mode, every bus source, detection and clear of
-each section, overload start and end, a settings apply and one that waits
-for a set in flight, both restarts, a realign, a latch and a lost event.
-``dv/formal/ifm`` proves the latency and blanked rules at
-``LINE_STAGES`` = 4 (``formal.rst``).
-
 Ports
 -----
 
@@ -635,3 +619,19 @@ Ports
      - out
      - ``IFM_STATUS_W``
      - live state for the registers
+
+Verification
+------------
+
+``dv/checkers/dm_ifm_checker.sv``, bound by ``dm_ifm_bind.sv``, asserts that
+every input sample after the first *L* since an alignment is matched by a bus
+sample in the same cycle with the input's index less *L*, that no bus sample
+comes otherwise, that a blanked bus sample is 0, that ``fe_exclude`` changes
+only in slot 5, that ``cfg_taken`` follows a pending set and lasts one cycle,
+and that the event port holds each beat until it is taken, ends each record
+on beat 7 and never queues more than four records. Its cover points reach
+every blanker, notch and gain mode, every bus source, detection and clear of
+each section, overload start and end, a settings apply and one that waits
+for a set in flight, both restarts, a realign, a latch and a lost event.
+``dv/formal/ifm`` proves the latency and blanked rules at
+``LINE_STAGES`` = 4 (``formal.rst``).
