@@ -465,9 +465,9 @@ every stage off.
    * - 0x10110
      - IFM_NOTCH_A
      - RW
-     - 0x370F0BA8
-     - [3:0] POLE, [7:4] AVG, [12:8] STEP_ACQ, [20:16] STEP_TRK, [31:24]
-       HOLD, used by both sections (``ifm_notch.rst``)
+     - 0x370F67A8
+     - [3:0] POLE, [7:4] AVG, [12:8] STEP_ACQ, [15:13] POLE_ACQ, [20:16]
+       STEP_TRK, [31:24] HOLD, used by both sections (``ifm_notch.rst``)
    * - 0x10114
      - IFM_NOTCH_B
      - RW
