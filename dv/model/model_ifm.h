@@ -73,7 +73,8 @@ int ifmm_exclude(void);
 int ifmm_cfg_taken(void);
 int ifmm_irq_pulses(void);
 
-/* live state for the registers, as the status vector, 32 bits per word */
+/* live state for the registers after the step, as the status vector shows it in
+   slots 0 to 3 of the next period, 32 bits per word */
 int ifmm_status_word(int word);
 int ifmm_status_width(void);
 
@@ -81,6 +82,10 @@ int ifmm_status_width(void);
 int ifmm_event_count(void);
 long long ifmm_event_word(int event, int word);
 void ifmm_event_pop(void);
+
+/* a record left the four-record queue of the unit (its beat 7 shown); the model
+   loses records that find the queue full */
+void ifmm_event_leave(void);
 
 /* front-end records latched at latch_epoch: count, rec_flags, words 2 to 7 of
    record r (words 0 and 1 as the header and epoch index they belong with), pop */
