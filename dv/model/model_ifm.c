@@ -67,6 +67,8 @@ typedef struct {
   /* entry of the sample taken last, whose outputs a restart replaces */
   long long last_position;
   int has_last;
+  int64_t last_g, last_delta;
+  int last_shift, last_x[2], last_y[2], last_v[2];
 } section_t;
 
 typedef struct {
@@ -113,6 +115,7 @@ typedef struct {
   uint32_t mean;
   int post_count, overload_count, blank_count, clear_run;
   int64_t window_blanked;
+  int64_t last_window_blanked;
   int overload;
 
   /* blank stage */
@@ -150,6 +153,8 @@ typedef struct {
   int exclude;
   int cfg_taken;
   int irq_pulses;
+
+  int options;
 
   /* registers */
   uint32_t shadow[8];
@@ -428,6 +433,15 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
     if (delta < -(1 << 24)) delta = -(1 << 24);
     if (delta > (1 << 24) - 1) delta = (1 << 24) - 1;
     s->theta = (uint32_t)(s->theta + (uint32_t)(int32_t)delta);
+    s->last_g = g;
+    s->last_delta = delta;
+    s->last_shift = shift;
+    s->last_x[0] = xi;
+    s->last_x[1] = xq;
+    s->last_y[0] = yi;
+    s->last_y[1] = yq;
+    s->last_v[0] = vi;
+    s->last_v[1] = vq;
   }
   s->history[2] = s->history[1];
   s->history[1] = s->history[0];
@@ -471,8 +485,10 @@ static void clear_alignment(void) {
 void ifmm_reset(void) {
   uint32_t words[CFG_WORDS];
   int registers = m.registers;
+  int options = m.options;
   memset(&m, 0, sizeof(m));
   m.registers = registers;
+  m.options = options;
   shadow_reset();
   shadow_to_words(words);
   m.set_count = 0;
@@ -523,6 +539,8 @@ void ifmm_pending_valid(int valid) {
 int ifmm_cfg_width(void) { return CFG_BITS; }
 
 void ifmm_use_registers(int on) { m.registers = on != 0; }
+
+void ifmm_options(int options) { m.options = options; }
 
 /* events */
 
@@ -673,6 +691,7 @@ static void input_stage(long long position, long long index, int yi, int yq) {
         m.clear_run = 0;
       }
     }
+    m.last_window_blanked = m.window_blanked;
     m.window_blanked = 0;
   }
 }
@@ -682,7 +701,11 @@ static void blank_stage(long long position) {
   const cfg_t *c = cfg_of(position);
   entry_t *tap = at(position + c->pre);
   int hot_tap = tap->valid && tap->h;
-  int blanked = hot_tap || m.window_count > 0;
+  int blanked;
+  if (m.options & IFMM_OPTION_BLANK_VALID_ONLY) {
+    if (!e->valid) return;
+  }
+  blanked = hot_tap || m.window_count > 0;
   m.window_count = hot_tap ? c->pre + c->post : (m.window_count > 0 ? m.window_count - 1 : 0);
   if (!e->valid) return;
   e->blanked = blanked;
@@ -706,7 +729,8 @@ static void section2_stage(long long position, int restart) {
   entry_t *e = at(position);
   if (restart) section_restart(s, s->has_last && s->last_position == position - 1 ? at(position - 1) : 0, 1);
   if (!e->valid) return;
-  section_sample(s, cfg_of(position), e->s1i, e->s1q, e->blanked, &e->s2i, &e->s2q, &e->d2, &e->f2, &e->r2);
+  section_sample(s, cfg_of((m.options & IFMM_OPTION_SECTION2_EARLY_CFG) ? position + 2 : position), e->s1i,
+                 e->s1q, e->blanked, &e->s2i, &e->s2q, &e->d2, &e->f2, &e->r2);
   s->last_position = position;
   s->has_last = 1;
 }
@@ -811,7 +835,10 @@ int ifmm_step(long long index, int sample_i, int sample_q, int restart, int latc
 
   if (m.registers) restart |= m.restart_request;
   m.restart_request = 0;
-  if (!m.epoch_armed) memset(m.sent, 0, sizeof(m.sent));
+  if (!m.epoch_armed) {
+    memset(m.sent, 0, sizeof(m.sent));
+    clear_counts();
+  }
 
   if (latch) latch_record();
 
@@ -979,6 +1006,29 @@ long long ifmm_probe(int what) {
   case 9: return m.input_set;
   case 10: return m.window_count;
   case 11: return m.post_count;
+  case 12: return m.section[0].rho;
+  case 13: return m.section[1].rho;
+  case 14: return m.last_window_blanked;
+  case 15: return m.section[1].clear_count;
+  case 16: return m.section[0].clear_count;
+  case 30: return m.section[1].last_g;
+  case 31: return m.section[1].last_delta;
+  case 32: return m.section[1].last_shift;
+  case 33: return m.section[1].last_x[0];
+  case 34: return m.section[1].last_x[1];
+  case 35: return m.section[1].last_y[0];
+  case 36: return m.section[1].last_y[1];
+  case 37: return m.section[1].last_v[0];
+  case 38: return m.section[1].last_v[1];
+  case 17: return m.section[1].pin;
+  case 18: return m.section[1].pout;
+  case 20: return m.bus.valid;
+  case 21: return m.bus.zi;
+  case 22: return m.bus.zq;
+  case 23: return m.bus.valid ? m.bus.index : 0;
+  case 24: return m.bus.blanked;
+  case 25: return m.bus.ovl;
+  case 26: return m.count_blanked;
   default: return 0;
   }
 }

@@ -1,0 +1,1310 @@
+`include "dm_defs.vh"
+`include "dm_ifm_defs.vh"
+
+module tb_ifm;
+
+  localparam int LATENCY = `DM_IFM_LATENCY;
+  localparam int CFG_W = `DM_IFM_CFG_W;
+  localparam int STATUS_W = `DM_IFM_STATUS_W;
+  localparam int CFG_WORDS = (CFG_W + 31) / 32;
+  localparam int STATUS_WORDS = (STATUS_W + 31) / 32;
+  localparam longint MAX_CYCLES = 64'd40000000;
+
+  // stimulus
+  import "DPI-C" function void ifms_reset(input longint seed);
+  import "DPI-C" function int ifms_random(
+    input int low,
+    input int high
+  );
+  import "DPI-C" function void ifms_noise(
+    input real sigma,
+    input int  dc_i,
+    input int  dc_q
+  );
+  import "DPI-C" function void ifms_range(
+    input int low,
+    input int high
+  );
+  import "DPI-C" function void ifms_tone(
+    input int  tone,
+    input real amplitude,
+    input real frequency,
+    input real rate,
+    input real phase
+  );
+  import "DPI-C" function void ifms_tone_enable(
+    input int tone,
+    input int enabled
+  );
+  import "DPI-C" function void ifms_pulses(
+    input real amplitude,
+    input int  width,
+    input int  period
+  );
+  import "DPI-C" function void ifms_next(
+    output int sample_i,
+    output int sample_q
+  );
+
+  // reference model
+  import "DPI-C" function void ifmm_reset();
+  import "DPI-C" function void ifmm_realign();
+  import "DPI-C" function void ifmm_fe_window(
+    input int window_event,
+    input int window
+  );
+  import "DPI-C" function void ifmm_fe_state(
+    input int agc_gain,
+    input int agc_count,
+    input int dc_i,
+    input int dc_q
+  );
+  import "DPI-C" function void ifmm_epoch(
+    input longint epoch_index,
+    input int     epoch_armed
+  );
+  import "DPI-C" function void ifmm_pending_word(
+    input int word,
+    input int value
+  );
+  import "DPI-C" function void ifmm_pending_valid(input int valid);
+  import "DPI-C" function int ifmm_step(
+    input longint index,
+    input int     sample_i,
+    input int     sample_q,
+    input int     restart,
+    input int     latch
+  );
+  import "DPI-C" function int ifmm_out_valid();
+  import "DPI-C" function int ifmm_out_i();
+  import "DPI-C" function int ifmm_out_q();
+  import "DPI-C" function longint ifmm_out_index();
+  import "DPI-C" function int ifmm_exclude();
+  import "DPI-C" function int ifmm_cfg_taken();
+  import "DPI-C" function int ifmm_irq_pulses();
+  import "DPI-C" function int ifmm_status_word(input int word);
+  import "DPI-C" function int ifmm_event_count();
+  import "DPI-C" function longint ifmm_event_word(
+    input int event_number,
+    input int word
+  );
+  import "DPI-C" function void ifmm_event_pop();
+  import "DPI-C" function void ifmm_event_leave();
+  import "DPI-C" function int ifmm_record_count();
+  import "DPI-C" function int ifmm_record_flags(input int record);
+  import "DPI-C" function longint ifmm_record_word(
+    input int record,
+    input int word
+  );
+  import "DPI-C" function void ifmm_record_pop();
+  import "DPI-C" function longint ifmm_probe(input int what);
+  import "DPI-C" function int ifmm_cfg_width();
+  import "DPI-C" function void ifmm_options(input int options);
+  import "DPI-C" function int ifmm_status_width();
+
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b0;
+  logic                fe_sample_valid;
+  logic [         5:0] fe_sample_i;
+  logic [         5:0] fe_sample_q;
+  logic [        63:0] fe_sample_index;
+  logic [         2:0] fe_slot;
+  logic                fe_realign;
+  wire                 fe_exclude;
+  logic                fe_agc_window_event;
+  logic [         4:0] fe_agc_window;
+  logic [         5:0] fe_agc_gain;
+  logic [        21:0] fe_agc_count;
+  logic [         5:0] fe_dc_i;
+  logic [         5:0] fe_dc_q;
+  logic [   CFG_W-1:0] cfg_pending;
+  logic                cfg_pending_valid;
+  wire                 cfg_taken;
+  logic [        63:0] epoch_index;
+  logic                epoch_armed;
+  logic [         1:0] notch_restart;
+  wire                 sample_valid;
+  wire  [         5:0] sample_i;
+  wire  [         5:0] sample_q;
+  wire  [        63:0] sample_index;
+  wire  [         2:0] slot;
+  logic                latch_epoch;
+  wire  [         6:0] rec_flags;
+  wire  [       383:0] rec_words;
+  wire                 m_evt_valid;
+  logic                m_evt_ready;
+  wire  [        63:0] m_evt_data;
+  wire                 m_evt_last;
+  wire                 irq_event;
+  wire  [STATUS_W-1:0] status;
+
+  dm_ifm dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fe_sample_valid    (fe_sample_valid),
+      .fe_sample_i        (fe_sample_i),
+      .fe_sample_q        (fe_sample_q),
+      .fe_sample_index    (fe_sample_index),
+      .fe_slot            (fe_slot),
+      .fe_realign         (fe_realign),
+      .fe_exclude         (fe_exclude),
+      .fe_agc_window_event(fe_agc_window_event),
+      .fe_agc_window      (fe_agc_window),
+      .fe_agc_gain        (fe_agc_gain),
+      .fe_agc_count       (fe_agc_count),
+      .fe_dc_i            (fe_dc_i),
+      .fe_dc_q            (fe_dc_q),
+      .cfg_pending        (cfg_pending),
+      .cfg_pending_valid  (cfg_pending_valid),
+      .cfg_taken          (cfg_taken),
+      .epoch_index        (epoch_index),
+      .epoch_armed        (epoch_armed),
+      .notch_restart      (notch_restart),
+      .sample_valid       (sample_valid),
+      .sample_i           (sample_i),
+      .sample_q           (sample_q),
+      .sample_index       (sample_index),
+      .slot               (slot),
+      .latch_epoch        (latch_epoch),
+      .rec_flags          (rec_flags),
+      .rec_words          (rec_words),
+      .m_evt_valid        (m_evt_valid),
+      .m_evt_ready        (m_evt_ready),
+      .m_evt_data         (m_evt_data),
+      .m_evt_last         (m_evt_last),
+      .irq_event          (irq_event),
+      .status             (status)
+  );
+
+  always #1 clk = ~clk;
+
+  localparam int SLOTS = 8;
+  localparam int READY_ALWAYS = 0;
+  localparam int READY_RANDOM = 1;
+  localparam int READY_STALL = 2;
+
+  typedef struct {
+    int blank_mode;
+    int notch_mode;
+    int gain_mode;
+    int record;
+    int events;
+    int threshold;
+    int mult;
+    int mean_shift;
+    int pre;
+    int post;
+    int ovl_set;
+    int ovl_clear;
+    int ovl_hold;
+    int gain_manual;
+    int gain_threshold;
+    int gain_window;
+    int gain_target;
+    int gain_hyst;
+    int pole;
+    int avg;
+    int step_acq;
+    int step_trk;
+    int notch_hold;
+    int notch_set;
+    int notch_clear;
+    int notch_spare;
+  } settings_t;
+
+  typedef struct {
+    bit valid;
+    int sample_i;
+    int sample_q;
+    longint index;
+  } bus_t;
+
+  string test;
+  int seed;
+  int model_options;
+  bit debug = 1'b0;
+  longint cycle = 0;
+  longint max_cycles = 20000000;
+  int errors = 0;
+  int checks = 0;
+
+  // activity
+  longint samples_in = 0;
+  longint bus_samples = 0;
+  int events_seen = 0;
+  int records_seen = 0;
+  int taken_seen = 0;
+  int realigns = 0;
+  int resets = 0;
+  int restarts = 0;
+  int blanked_seen = 0;
+  int detect_seen = 0;
+  int overload_seen = 0;
+  int saturated_seen = 0;
+  int lost_seen = 0;
+
+  // dm_fe stand-in
+  bit in_reset = 1'b1;
+  bit flowing = 1'b0;
+  int idle_left = 0;
+  int fe_slot_now = 0;
+  longint next_index = 0;
+  longint first_index = 0;
+  longint since_align = 0;
+  int agc_samples = 0;
+  int agc_window_setting = 4;
+  bit window_now = 1'b0;
+  int sample_now_i = 0;
+  int sample_now_q = 0;
+  longint index_now = 0;
+  bit forced = 1'b0;
+  int forced_i = 0;
+  int forced_q = 0;
+  int gap_low = 16;
+  int gap_high = 40;
+  int latch_gain = 0;
+  int latch_count = 0;
+  int latch_dc_i = 0;
+  int latch_dc_q = 0;
+
+  // dm_regs stand-in
+  logic [CFG_W-1:0] pending_vector;
+  bit pending_now = 1'b0;
+  bit lower_pending = 1'b0;
+  settings_t current;
+
+  // dm_time stand-in, bus timeline
+  bit running = 1'b0;
+  longint next_epoch = 0;
+  longint epoch_period = 3000;
+  bit latch_now = 1'b0;
+  bit start_request = 1'b0;
+  longint start_lead = 0;
+  bit stop_request = 1'b0;
+
+  // restart and realign requests
+  int restart_request = 0;
+  int restart_bits = 0;
+  int restart_slot = -1;
+  bit realign_request = 1'b0;
+  int realign_slot = 0;
+
+  // expectations
+  bus_t expected_bus;
+  bit bus_started = 1'b0;
+  bit exclude_expected = 1'b0;
+  bit exclude_pending = 1'b0;
+  bit exclude_seen[SLOTS];
+  longint taken_cycle = -1;
+  longint irq_expected = 0;
+  longint irq_observed = 0;
+  bit status_ready = 1'b0;
+  logic [STATUS_W-1:0] status_expected;
+  bit status_bus_valid = 1'b0;
+  bit record_ready = 1'b0;
+  logic [6:0] record_flags_expected;
+  logic [383:0] record_words_expected;
+
+  // values of the current period, kept for the model step at slot 7
+  bit window_period;
+  int agc_window_period;
+  longint index_period;
+  int sample_period_i;
+  int sample_period_q;
+  int restart_period;
+  bit latch_period;
+
+  // event port
+  int ready_mode = READY_RANDOM;
+  int ready_percent = 70;
+  int stall_left = 0;
+  int beat = 0;
+  logic [63:0] beats[8];
+  bit previous_valid = 1'b0;
+  bit previous_ready = 1'b0;
+  logic [63:0] previous_data;
+  bit previous_last = 1'b0;
+  int idle_with_events = 0;
+
+  task automatic error(string text);
+    errors++;
+    if (errors <= 30) $display("tb_ifm: FAIL cycle %0d: %s", cycle, text);
+  endtask
+
+  task automatic expect_value(string name, longint seen, longint wanted);
+    checks++;
+    if (seen != wanted) error($sformatf("%s seen %0d wanted %0d", name, seen, wanted));
+  endtask
+
+  function automatic longint signed6(logic [5:0] value);
+    return longint'($signed(value));
+  endfunction
+
+  // settings
+  function automatic settings_t reset_settings();
+    settings_t s;
+    s.blank_mode = 0;
+    s.notch_mode = 0;
+    s.gain_mode = 0;
+    s.record = 0;
+    s.events = 0;
+    s.threshold = 512;
+    s.mult = 160;
+    s.mean_shift = 12;
+    s.pre = 0;
+    s.post = 0;
+    s.ovl_set = 64;
+    s.ovl_clear = 32;
+    s.ovl_hold = 4;
+    s.gain_manual = 256;
+    s.gain_threshold = 12;
+    s.gain_window = 12;
+    s.gain_target = 256;
+    s.gain_hyst = 32;
+    s.pole = 8;
+    s.avg = 10;
+    s.step_acq = 11;
+    s.step_trk = 15;
+    s.notch_hold = 55;
+    s.notch_set = 170;
+    s.notch_clear = 85;
+    s.notch_spare = 0;
+    return s;
+  endfunction
+
+  function automatic logic [CFG_W-1:0] encode(settings_t s);
+    logic [CFG_W-1:0] v;
+    logic [31:0] notch_a;
+    logic [31:0] notch_b;
+    v = '0;
+    v[`DM_IFM_CFG_BLANK_MODE] = 2'(s.blank_mode);
+    v[`DM_IFM_CFG_NOTCH_MODE] = 2'(s.notch_mode);
+    v[`DM_IFM_CFG_GAIN_MODE] = 2'(s.gain_mode);
+    v[`DM_IFM_CFG_RECORD] = 1'(s.record);
+    v[`DM_IFM_CFG_EVENTS] = 1'(s.events);
+    v[`DM_IFM_CFG_THRESHOLD] = 12'(s.threshold);
+    v[`DM_IFM_CFG_MULT] = 8'(s.mult);
+    v[`DM_IFM_CFG_MEAN_SHIFT] = 4'(s.mean_shift);
+    v[`DM_IFM_CFG_PRE] = 10'(s.pre);
+    v[`DM_IFM_CFG_POST] = 10'(s.post);
+    v[`DM_IFM_CFG_OVL_SET] = 8'(s.ovl_set);
+    v[`DM_IFM_CFG_OVL_CLEAR] = 8'(s.ovl_clear);
+    v[`DM_IFM_CFG_OVL_HOLD] = 8'(s.ovl_hold);
+    v[`DM_IFM_CFG_GAIN_MANUAL] = 12'(s.gain_manual);
+    v[`DM_IFM_CFG_GAIN_THRESHOLD] = 6'(s.gain_threshold);
+    v[`DM_IFM_CFG_GAIN_WINDOW] = 5'(s.gain_window);
+    v[`DM_IFM_CFG_GAIN_TARGET] = 22'(s.gain_target);
+    v[`DM_IFM_CFG_GAIN_HYST] = 22'(s.gain_hyst);
+    // unused bits of the notch words carry the spare pattern, which both sides ignore
+    notch_a = {8'(s.notch_hold), 3'(s.notch_spare), 5'(s.step_trk), 3'(s.notch_spare >> 3),
+               5'(s.step_acq), 4'(s.avg), 4'(s.pole)};
+    notch_b = {16'(s.notch_clear), 16'(s.notch_set)};
+    v[`DM_IFM_CFG_NOTCH] = {notch_b, notch_a};
+    return v;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return ifms_random(low, high);
+  endfunction
+
+  function automatic settings_t random_settings();
+    settings_t s;
+    int w;
+    s = reset_settings();
+    s.blank_mode = pick(0, 3);
+    s.notch_mode = pick(0, 3);
+    s.gain_mode = pick(0, 3);
+    s.record = pick(0, 5) != 0;
+    s.events = pick(0, 5) != 0;
+    s.threshold = pick(0, 3) == 0 ? pick(0, 4095) : pick(150, 1400);
+    s.mult = pick(16, 255);
+    s.mean_shift = pick(0, 15);
+    s.pre = pick(0, 5) == 0 ? pick(0, 1023) : pick(0, 40);
+    s.post = pick(0, 5) == 0 ? pick(0, 1023) : pick(0, 40);
+    s.ovl_set = pick(0, 6) == 0 ? 0 : pick(1, 255);
+    s.ovl_clear = pick(0, 255);
+    s.ovl_hold = pick(0, 6);
+    s.gain_manual = pick(0, 4) == 0 ? pick(0, 4095) : pick(128, 1024);
+    s.gain_threshold = pick(0, 40);
+    w = pick(0, 6) == 0 ? pick(0, 31) : pick(4, 9);
+    s.gain_window = w;
+    w = w < 4 ? 4 : (w > 20 ? 20 : w);
+    s.gain_target = pick(0, 2 << w);
+    s.gain_hyst = pick(0, 8) == 0 ? pick(0, 4194303) : pick(0, 1 << (w - 2));
+    s.pole = pick(0, 15);
+    s.avg = pick(0, 15);
+    s.step_acq = pick(0, 31);
+    s.step_trk = pick(0, 31);
+    s.notch_hold = pick(0, 3) == 0 ? pick(0, 255) : pick(0, 2);
+    s.notch_set = pick(0, 6) == 0 ? pick(-32768, 32767) : pick(-50, 600);
+    s.notch_clear = pick(0, 6) == 0 ? pick(-32768, 32767) : pick(-100, s.notch_set);
+    s.notch_spare = pick(0, 63);
+    return s;
+  endfunction
+
+  // settings that keep the notch close to its recommended use
+  function automatic settings_t tame_settings();
+    settings_t s;
+    s = random_settings();
+    s.pole = pick(6, 10);
+    s.avg = pick(8, 11);
+    s.step_acq = pick(9, 12);
+    s.step_trk = pick(12, 16);
+    s.notch_hold = pick(0, 2);
+    s.notch_set = pick(100, 250);
+    s.notch_clear = pick(40, s.notch_set);
+    return s;
+  endfunction
+
+  bit apply_request = 1'b0;
+  settings_t apply_next;
+  bit stepped = 1'b0;
+
+  task automatic apply_settings(settings_t s);
+    apply_next = s;
+    apply_request = 1'b1;
+  endtask
+
+  // in the drive phase of a cycle; a set written in the first period before the
+  // model's first step would be taken at once by the model only, so it waits
+  task automatic apply_pending();
+    if (!apply_request || (flowing && !stepped) || (!flowing && idle_left < 3)) return;
+    if (lower_pending || cfg_taken || cycle == taken_cycle) return;
+    apply_request = 1'b0;
+    current = apply_next;
+    if (debug) $display("tb_ifm: cycle %0d apply %p", cycle, apply_next);
+    pending_vector = encode(apply_next);
+    pending_now = 1'b1;
+    for (int w = 0; w < CFG_WORDS; w++) ifmm_pending_word(w, int'(pending_vector[32*w+:32]));
+    ifmm_pending_valid(1);
+    if (ifmm_cfg_taken() != 0) taken_cycle = cycle + 1;
+  endtask
+
+  // stimulus of one capture sample
+  task automatic next_sample();
+    if (forced) begin
+      sample_now_i = forced_i;
+      sample_now_q = forced_q;
+    end else begin
+      ifms_next(sample_now_i, sample_now_q);
+    end
+    index_now = next_index;
+    next_index++;
+    window_now = agc_samples >= (1 << (agc_window_setting < 4 ? 4 :
+                                       (agc_window_setting > 20 ? 20 : agc_window_setting))) - 1;
+    agc_samples = window_now ? 0 : agc_samples + 1;
+    samples_in++;
+  endtask
+
+  task automatic clear_expectations();
+    bus_started = 1'b0;
+    expected_bus = '{default: 0};
+    exclude_expected = 1'b0;
+    exclude_pending = 1'b0;
+    status_ready = 1'b0;
+    agc_samples = 0;
+  endtask
+
+  // event port: checks of the cycle's beat and the ready of the cycle
+  task automatic event_port();
+    bit accept;
+    if (previous_valid && !previous_ready) begin
+      if (!m_evt_valid) error("m_evt_valid fell before its beat was accepted");
+      else if (m_evt_data !== previous_data || m_evt_last !== previous_last)
+        error("m_evt_data changed before its beat was accepted");
+    end
+    if (previous_valid && previous_ready && beat != 0 && !m_evt_valid)
+      error($sformatf("beat %0d not shown in the cycle after beat %0d", beat, beat - 1));
+    if (m_evt_valid) begin
+      if (m_evt_last !== (beat == 7)) error($sformatf("m_evt_last %0b on beat %0d", m_evt_last, beat));
+      if (beat == 7 && previous_ready && previous_valid) ifmm_event_leave();
+      idle_with_events = 0;
+    end else if (ifmm_event_count() > 0) begin
+      idle_with_events++;
+      if (idle_with_events == 24) error("an expected event record was not sent");
+    end
+    if (m_evt_valid && beat == 0 && ifmm_event_count() == 0) error("event record not in the model");
+
+    case (ready_mode)
+      READY_ALWAYS: accept = 1'b1;
+      READY_STALL: begin
+        if (stall_left > 0) stall_left--;
+        else if (pick(0, 400) == 0) stall_left = pick(100, 4000);
+        accept = stall_left == 0 && pick(0, 99) < ready_percent;
+      end
+      default: accept = pick(0, 99) < ready_percent;
+    endcase
+    // beat 7 may first show in slots 6 and 7 only, apart from the cycles that queue events
+    if (m_evt_valid && beat == 6 && flowing && !(fe_slot_now == 5 || fe_slot_now == 6)) accept = 1'b0;
+    m_evt_ready = accept;
+
+    if (m_evt_valid && accept) begin
+      beats[beat] = m_evt_data;
+      beat++;
+      if (beat == 8) begin
+        beat = 0;
+        check_event();
+      end
+    end
+    previous_valid = m_evt_valid;
+    previous_ready = accept;
+    previous_data  = m_evt_data;
+    previous_last  = m_evt_last;
+  endtask
+
+  task automatic check_event();
+    if (ifmm_event_count() == 0) begin
+      error($sformatf("unexpected event record code 0x%02x", beats[0][23:16]));
+      return;
+    end
+    events_seen++;
+    if (beats[0][9]) lost_seen++;
+    for (int w = 0; w < 8; w++) begin
+      longint want;
+      want = ifmm_event_word(0, w);
+      checks++;
+      if (beats[w] !== want)
+        error($sformatf("event code 0x%02x word %0d 0x%016x, expected 0x%016x", want[23:16], w, beats[w], want));
+    end
+    ifmm_event_pop();
+  endtask
+
+  // one capture period has ended its slot 7: step the model and compare
+
+  task automatic model_step();
+    logic [STATUS_W-1:0] status_words;
+    stepped = 1'b1;
+    if (debug)
+      $display("tb_ifm: cycle %0d step index %0d in %0d,%0d bus %0d %0d,%0d idx %0d expected %0d %0d,%0d idx %0d",
+               cycle, index_period, sample_period_i, sample_period_q, expected_bus.valid,
+               expected_bus.sample_i, expected_bus.sample_q, expected_bus.index, sample_valid,
+               signed6(sample_i), signed6(sample_q), sample_index);
+    if (debug)
+      $display("tb_ifm:   model s1 %0d rho %0d s2 theta %0d D %0d rho %0d c %0d pin %0d pout %0d | dut freq1 %0d ratio1 %0d freq2 %0d ratio2 %0d det2 %0d",
+               ifmm_probe(3) >> 16, ifmm_probe(12), ifmm_probe(4) >> 16, ifmm_probe(6), ifmm_probe(13), ifmm_probe(15), ifmm_probe(17), ifmm_probe(18),
+               status[`DM_IFM_STATUS_FREQ1], $signed(status[`DM_IFM_STATUS_RATIO1]),
+               status[`DM_IFM_STATUS_FREQ2], $signed(status[`DM_IFM_STATUS_RATIO2]), status[`DM_IFM_STATUS_DETECT2]);
+    if (debug)
+      $display("tb_ifm:   bus blanked %0d ovl %0d count %0d armed %0d", ifmm_probe(24), ifmm_probe(25), ifmm_probe(26), epoch_armed);
+    if (debug)
+      $display("tb_ifm:   s2 g %0d delta %0d shift %0d x %0d,%0d y %0d,%0d v %0d,%0d", ifmm_probe(30), ifmm_probe(31),
+               ifmm_probe(32), ifmm_probe(33), ifmm_probe(34), ifmm_probe(35), ifmm_probe(36), ifmm_probe(37),
+               ifmm_probe(38));
+    expect_value("irq_event pulses", irq_observed, irq_expected);
+    ifmm_fe_window(int'(window_period), agc_window_period);
+    ifmm_fe_state(latch_gain, latch_count, latch_dc_i, latch_dc_q);
+    ifmm_epoch(longint'(epoch_index), int'(epoch_armed));
+    void'(ifmm_step(index_period, sample_period_i, sample_period_q, restart_period, int'(latch_period)));
+    irq_expected += ifmm_irq_pulses();
+    if (ifmm_cfg_taken() != 0) taken_cycle = cycle + 1;
+
+    // exclusion of the next sample, shown from slot 5
+    for (int s = 5; s < 8; s++)
+      expect_value($sformatf("fe_exclude slot %0d", s), exclude_seen[s], ifmm_exclude());
+    exclude_expected = ifmm_exclude() != 0;
+    exclude_pending = 1'b1;
+
+    // front-end record of this period's latch
+    if (latch_period) begin
+      if (ifmm_record_count() == 0) error("no record in the model at the latch");
+      else begin
+        logic [383:0] words;
+        for (int w = 2; w < 8; w++) words[64*(w-2)+:64] = ifmm_record_word(0, w);
+        record_flags_expected = 7'(ifmm_record_flags(0));
+        record_words_expected = words;
+        record_ready = 1'b1;
+        records_seen++;
+        ifmm_record_pop();
+      end
+    end
+    if (record_ready) begin
+      checks++;
+      if (rec_flags !== record_flags_expected)
+        error($sformatf("rec_flags 0x%02x, expected 0x%02x", rec_flags, record_flags_expected));
+      for (int w = 2; w < 8; w++) begin
+        checks++;
+        if (rec_words[64*(w-2)+:64] !== record_words_expected[64*(w-2)+:64])
+          error($sformatf("record word %0d 0x%016x, expected 0x%016x", w, rec_words[64*(w-2)+:64],
+                          record_words_expected[64*(w-2)+:64]));
+      end
+    end
+
+    for (int w = 0; w < STATUS_WORDS; w++) status_words[32*w+:32] = 32'(ifmm_status_word(w));
+    status_expected = status_words;
+    status_bus_valid = ifmm_probe(20) != 0;
+    status_ready = 1'b1;
+    if (status_words[`DM_IFM_STATUS_OVERLOAD]) overload_seen++;
+    if (status_words[`DM_IFM_STATUS_DETECT1] || status_words[`DM_IFM_STATUS_DETECT2]) detect_seen++;
+  endtask
+
+  task automatic status_field(string name, logic [STATUS_W-1:0] seen, int low, int width);
+    longint got, want;
+    got = longint'((seen >> low) & ((longint'(1) << width) - 1));
+    want = longint'((status_expected >> low) & ((longint'(1) << width) - 1));
+    expect_value({"status ", name}, got, want);
+  endtask
+
+  task automatic check_status();
+    logic [STATUS_W-1:0] seen;
+    if (!status_ready) return;
+    seen = status;
+    status_field("OVERLOAD", seen, 0, 1);
+    if (status_bus_valid) begin
+      status_field("DETECT1", seen, 1, 1);
+      status_field("INSERT1", seen, 2, 1);
+      status_field("DETECT2", seen, 3, 1);
+      status_field("INSERT2", seen, 4, 1);
+      status_field("SOURCE", seen, 5, 2);
+      status_field("RECORD", seen, 7, 1);
+      status_field("EVENTS", seen, 8, 1);
+      status_field("GAIN", seen, 10, 12);
+    end
+    status_field("IN_FLIGHT", seen, 9, 1);
+    status_field("FREQ1", seen, 22, 16);
+    status_field("FREQ2", seen, 38, 16);
+    status_field("RATIO1", seen, 54, 16);
+    status_field("RATIO2", seen, 70, 16);
+    status_field("BLANKED", seen, 86, 32);
+    status_field("SATURATED", seen, 118, 32);
+    status_field("LOST", seen, 150, 16);
+  endtask
+
+  task automatic check_bus();
+    bit want_valid;
+    want_valid = bus_started && fe_slot_now == 0 && flowing && expected_bus.valid;
+    expect_value("sample_valid", sample_valid, want_valid);
+    if (!bus_started) begin
+      expect_value("slot before the first bus sample", slot, 0);
+      expect_value("sample_index before the first bus sample", sample_index, 0);
+      expect_value("sample_i before the first bus sample", signed6(sample_i), 0);
+      expect_value("sample_q before the first bus sample", signed6(sample_q), 0);
+      return;
+    end
+    expect_value("slot", slot, fe_slot_now);
+    expect_value("sample_index", sample_index, expected_bus.index);
+    expect_value("sample_i", signed6(sample_i), expected_bus.sample_i);
+    expect_value("sample_q", signed6(sample_q), expected_bus.sample_q);
+  endtask
+
+  // dm_time stand-in, at slot 0 of a period
+  task automatic epoch_period_start();
+    longint shown;
+    latch_now = 1'b0;
+    if (!expected_bus.valid) return;
+    shown = expected_bus.index;
+    if (debug && ((start_request && !running) || stop_request))
+      $display("tb_ifm: cycle %0d epochs start %0d stop %0d at bus %0d lead %0d", cycle, start_request,
+               stop_request, shown, start_lead);
+    if (stop_request) begin
+      running = 1'b0;
+      stop_request = 1'b0;
+    end
+    if (start_request && !running) begin
+      running = 1'b1;
+      next_epoch = shown + start_lead;
+      start_request = 1'b0;
+    end
+    if (running && shown == next_epoch) begin
+      if (debug) $display("tb_ifm: cycle %0d latch at bus %0d", cycle, shown);
+      latch_now = 1'b1;
+      next_epoch = next_epoch + epoch_period;
+    end
+  endtask
+
+  // one cycle, at the falling edge: outputs of the cycle, then the inputs of the cycle
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    if (cycle > max_cycles) begin
+      error("cycle watchdog");
+      finish_test();
+    end
+    if (in_reset) begin
+      m_evt_ready = 1'b1;
+      return;
+    end
+    if (irq_event) irq_observed++;
+    if (debug && irq_event) $display("tb_ifm: cycle %0d irq_event in slot %0d", cycle, fe_slot_now + 1);
+
+    // dm_regs lowers the pending level in the cycle after cfg_taken
+    if (lower_pending) begin
+      lower_pending = 1'b0;
+      pending_now = 1'b0;
+      ifmm_pending_valid(0);
+    end
+    expect_value("cfg_taken", cfg_taken, cycle == taken_cycle);
+    if (cfg_taken) begin
+      if (debug) $display("tb_ifm: cycle %0d cfg_taken", cycle);
+      lower_pending = 1'b1;
+      taken_seen++;
+    end
+
+    // capture timeline of this cycle
+    if (flowing) fe_slot_now = (fe_slot_now + 1) % SLOTS;
+    else if (idle_left > 0) idle_left--;
+    else begin
+      flowing = 1'b1;
+      fe_slot_now = 0;
+    end
+
+    // realign in a slot of 0 to 6
+    if (realign_request && flowing && fe_slot_now == realign_slot) begin
+      realign_request = 1'b0;
+      fe_realign = 1'b1;
+    end else begin
+      fe_realign = 1'b0;
+    end
+
+    if (flowing && fe_slot_now == 0) begin
+      next_sample();
+      window_period = window_now;
+      agc_window_period = agc_window_setting;
+      index_period = index_now;
+      sample_period_i = sample_now_i;
+      sample_period_q = sample_now_q;
+      latch_gain = int'(fe_agc_gain);
+      latch_count = int'(fe_agc_count);
+      latch_dc_i = int'(fe_dc_i);
+      latch_dc_q = int'(fe_dc_q);
+      if (exclude_pending) exclude_pending = 1'b0;
+      // bus of this period
+      expected_bus.valid = ifmm_probe(20) != 0;
+      expected_bus.sample_i = int'(ifmm_probe(21));
+      expected_bus.sample_q = int'(ifmm_probe(22));
+      expected_bus.index = ifmm_probe(23);
+      if (expected_bus.valid) begin
+        bus_started = 1'b1;
+        bus_samples++;
+      end
+      epoch_period_start();
+      latch_period = latch_now;
+      restart_period = 0;
+      restart_slot = -1;
+      if (restart_request != 0) begin
+        restart_bits = restart_request;
+        restart_request = 0;
+        restart_slot = pick(0, 6);
+        restarts++;
+        if (debug) $display("tb_ifm: cycle %0d restart %0d in slot %0d", cycle, restart_bits, restart_slot);
+      end
+    end
+
+    // outputs of this cycle
+    check_bus();
+    if (flowing && fe_slot_now >= 5) exclude_seen[fe_slot_now] = fe_exclude;
+    else expect_value("fe_exclude", fe_exclude, flowing ? exclude_expected : 0);
+    if (flowing && fe_slot_now == 3) check_status();
+    event_port();
+
+    // inputs of this cycle
+    fe_sample_valid = flowing && fe_slot_now == 0;
+    fe_slot = flowing ? 3'(fe_slot_now) : 3'd0;
+    fe_sample_index = flowing ? index_now : 64'd0;
+    if (flowing) begin
+      fe_sample_i = 6'(sample_now_i);
+      fe_sample_q = 6'(sample_now_q);
+    end
+    fe_agc_window_event = flowing && fe_slot_now == 0 && window_now;
+    fe_agc_window = 5'(agc_window_setting);
+    if (flowing && fe_slot_now != 0 && pick(0, 300) == 0) begin
+      fe_agc_gain  = 6'(pick(0, 63));
+      fe_agc_count = 22'(pick(0, 4194303));
+      fe_dc_i      = 6'(pick(-16, 14));
+      fe_dc_q      = 6'(pick(-16, 14));
+    end
+    if (!pending_now || flowing) apply_pending();
+    cfg_pending = pending_vector;
+    cfg_pending_valid = pending_now;
+    epoch_armed = running;
+    epoch_index = next_epoch;
+    latch_epoch = flowing && latch_period;
+    notch_restart = (flowing && fe_slot_now == restart_slot) ? 2'(restart_bits) : 2'd0;
+    if (flowing && fe_slot_now == restart_slot) restart_period = restart_bits;
+
+    if (fe_realign) begin
+      ifmm_realign();
+      realigns++;
+      flowing = 1'b0;
+      idle_left = pick(gap_low, gap_high);
+      next_index = first_index;
+      clear_expectations();
+      stepped = 1'b0;
+      return;
+    end
+    if (flowing && fe_slot_now == 7) model_step();
+  endtask
+
+  task automatic run(longint cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic run_samples(longint samples);
+    longint target;
+    target = samples_in + samples;
+    while (samples_in < target) tick();
+  endtask
+
+  task automatic reset_dut(int cycles, bit keep_pending);
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    flowing = 1'b0;
+    fe_sample_valid = 1'b0;
+    fe_slot = 3'd0;
+    fe_sample_index = 64'd0;
+    fe_realign = 1'b0;
+    fe_agc_window_event = 1'b0;
+    notch_restart = 2'd0;
+    latch_epoch = 1'b0;
+    epoch_armed = 1'b0;
+    run(cycles);
+    ifmm_reset();
+    resets++;
+    running = 1'b0;
+    latch_period = 1'b0;
+    start_request = 1'b0;
+    stop_request = 1'b0;
+    restart_request = 0;
+    realign_request = 1'b0;
+    apply_request = 1'b0;
+    stepped = 1'b0;
+    beat = 0;
+    previous_valid = 1'b0;
+    previous_ready = 1'b0;
+    idle_with_events = 0;
+    record_ready = 1'b0;
+    irq_expected = 0;
+    irq_observed = 0;
+    taken_cycle = -1;
+    lower_pending = 1'b0;
+    next_index = first_index;
+    clear_expectations();
+    // the edge after this cycle is the first one out of reset
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    idle_left = pick(gap_low, gap_high);
+    if (keep_pending && pending_now) begin
+      for (int w = 0; w < CFG_WORDS; w++) ifmm_pending_word(w, int'(pending_vector[32*w+:32]));
+      ifmm_pending_valid(1);
+      if (ifmm_cfg_taken() != 0) taken_cycle = cycle + 1;
+      cfg_pending_valid = 1'b1;
+    end else begin
+      pending_now = 1'b0;
+      cfg_pending_valid = 1'b0;
+    end
+  endtask
+
+  task automatic apply_and_wait(settings_t s);
+    apply_settings(s);
+    while (apply_request || pending_now) tick();
+  endtask
+
+  task automatic start_epochs(longint period, longint lead);
+    epoch_period = period;
+    start_lead = lead;
+    start_request = 1'b1;
+  endtask
+
+  task automatic stop_epochs();
+    stop_request = 1'b1;
+  endtask
+
+  task automatic realign_now();
+    realign_request = 1'b1;
+    realign_slot = pick(0, 6);
+    while (realign_request) tick();
+  endtask
+
+  task automatic drain();
+    ready_mode = READY_ALWAYS;
+    run(400);
+    if (ifmm_event_count() != 0) error($sformatf("%0d event records never sent", ifmm_event_count()));
+    expect_value("irq_event pulses at the end", irq_observed, irq_expected);
+  endtask
+
+  task automatic finish_test();
+    $display("tb_ifm: %s seed %0d: %0d cycles, %0d checks, %0d samples in, %0d on the bus", test, seed,
+             cycle, checks, samples_in, bus_samples);
+    $display("tb_ifm: %0d events, %0d lost flags, %0d records, %0d sets taken, %0d restarts, %0d realigns, %0d resets",
+             events_seen, lost_seen, records_seen, taken_seen, restarts, realigns, resets);
+    $display("tb_ifm: %0d periods with overload, %0d with a detection, errors %0d", overload_seen, detect_seen,
+             errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("tb_ifm failed");
+    $finish;
+  endtask
+
+  task automatic require(bit condition, string text);
+    if (!condition) error($sformatf("too little activity: %s", text));
+  endtask
+
+  // stimulus helpers
+  task automatic noise_only(real sigma);
+    for (int t = 0; t < 4; t++) ifms_tone_enable(t, 0);
+    ifms_pulses(0.0, 0, 0);
+    ifms_noise(sigma, 0, 0);
+  endtask
+
+  function automatic real frequency();
+    return real'(pick(-450000, 450000)) / 1.0e6;
+  endfunction
+
+  function automatic settings_t notch_settings(int notch_mode);
+    settings_t s;
+    s = reset_settings();
+    s.notch_mode = notch_mode;
+    s.record = 1;
+    s.events = 1;
+    s.notch_hold = 1;
+    return s;
+  endfunction
+
+  // scenarios
+  task automatic test_bypass();
+    ifms_range(-32, 31);
+    ifms_noise(9.0, 1, -2);
+    ifms_tone(0, 12.0, 0.137, 0.0, 0.0);
+    ifms_pulses(40.0, 20, 700);
+    run_samples(3000);
+    ready_mode = READY_RANDOM;
+    start_epochs(1500, 200);
+    run_samples(5000);
+    stop_epochs();
+    run_samples(200);
+    realign_now();
+    run_samples(2500);
+    drain();
+    require(events_seen == 0, "no events with every stage off");
+    require(bus_samples > 8000, "bus samples");
+  endtask
+
+  task automatic test_random();
+    for (int round = 0; round < 24; round++) begin
+      settings_t s;
+      s = pick(0, 2) == 0 ? random_settings() : tame_settings();
+      if (pick(0, 3) == 0) noise_only(real'(pick(20, 80)) / 10.0);
+      if (pick(0, 2) == 0) ifms_tone(pick(0, 1), real'(pick(0, 200)) / 10.0, frequency(), 0.0, 0.0);
+      if (pick(0, 3) == 0) ifms_tone_enable(pick(0, 1), 0);
+      if (pick(0, 2) == 0) ifms_pulses(real'(pick(50, 300)) / 10.0, pick(1, 60), pick(100, 2000));
+      ready_percent = pick(5, 100);
+      ready_mode = pick(0, 4) == 0 ? READY_STALL : READY_RANDOM;
+      if (!running && pick(0, 1) == 0) start_epochs(pick(1100, 4000), pick(2, 2500));
+      if (running && pick(0, 4) == 0) stop_epochs();
+      apply_settings(s);
+      for (int part = 0; part < 4; part++) begin
+        run_samples(pick(200, 900));
+        if (pick(0, 3) == 0) restart_request = pick(1, 3);
+        if (pick(0, 2) == 0) apply_settings(pick(0, 1) ? tame_settings() : random_settings());
+      end
+      if (pick(0, 9) == 0) begin
+        stop_epochs();
+        run_samples(2);
+        realign_now();
+      end
+    end
+    drain();
+    require(records_seen > 5 && events_seen > 5 && taken_seen > 20, "records, events or sets");
+    require(detect_seen > 0 && overload_seen > 0, "detections or overloads");
+  endtask
+
+  task automatic test_modes();
+    int order[64];
+    settings_t s;
+    for (int c = 0; c < 64; c++) order[c] = c;
+    for (int c = 63; c > 0; c--) begin
+      int j, t;
+      j = pick(0, c);
+      t = order[c];
+      order[c] = order[j];
+      order[j] = t;
+    end
+    ifms_noise(5.0, 0, 0);
+    ifms_tone(0, 10.0, 0.21, 0.0, 0.0);
+    ifms_tone(1, 6.0, -0.33, 0.0, 0.0);
+    ifms_pulses(25.0, 12, 900);
+    ready_mode = READY_RANDOM;
+    for (int c = 0; c < 64; c++) begin
+      s = tame_settings();
+      s.blank_mode = order[c] & 3;
+      s.notch_mode = (order[c] >> 2) & 3;
+      s.gain_mode = (order[c] >> 4) & 3;
+      s.threshold = pick(300, 900);
+      s.gain_window = pick(4, 6);
+      s.gain_target = pick(2, 20);
+      s.gain_hyst = pick(0, 3);
+      s.record = 1;
+      s.events = 1;
+      // half of the changes at epochs, half at once
+      if (c == 32) begin
+        stop_epochs();
+        run_samples(2);
+      end
+      if (c == 0) start_epochs(1100 + pick(0, 200), 1500);
+      apply_settings(s);
+      run_samples(c < 32 ? 1200 : 500);
+    end
+    drain();
+    require(taken_seen >= 60 && records_seen > 20, "mode changes or records");
+  endtask
+
+  task automatic test_gaps();
+    settings_t s;
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 9.0, 0.0731, 0.0, 0.0);
+    ifms_pulses(28.0, 20, 400);
+    ready_mode = READY_RANDOM;
+    start_epochs(2000, 1500);
+    for (int round = 0; round < 6; round++) begin
+      s = notch_settings(round < 3 ? 3 : 2);
+      s.blank_mode = round % 2 == 0 ? 1 : 2;
+      s.threshold = 500;
+      s.mult = 128;
+      s.pre = pick(0, 30);
+      s.post = pick(0, 60);
+      s.ovl_set = 0;
+      s.gain_mode = pick(0, 2);
+      s.gain_window = 6;
+      s.gain_target = 10;
+      s.gain_hyst = 2;
+      apply_settings(s);
+      run_samples(6000);
+    end
+    drain();
+    require(detect_seen > 0, "a detection under blanking");
+  endtask
+
+  task automatic test_tones();
+    settings_t s;
+    ifms_noise(4.0, 0, 0);
+    ready_mode = READY_RANDOM;
+    start_epochs(2500, 1500);
+    s = notch_settings(3);
+    apply_settings(s);
+    // two tones starting together
+    ifms_tone(0, 12.0, 0.19, 0.0, 0.0);
+    ifms_tone(1, 10.0, -0.27, 0.0, 0.0);
+    run_samples(20000);
+    ifms_tone_enable(0, 0);
+    ifms_tone_enable(1, 0);
+    run_samples(8000);
+    // and apart, the second drifting
+    ifms_tone(0, 12.0, -0.05, 0.0, 0.0);
+    run_samples(8000);
+    ifms_tone(1, 9.0, 0.31, 2.0e-7, 0.0);
+    run_samples(14000);
+    ifms_tone_enable(0, 0);
+    run_samples(6000);
+    drain();
+    require(detect_seen > 0, "a detection");
+  endtask
+
+  task automatic test_restart();
+    settings_t s;
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 11.0, 0.11, 0.0, 0.0);
+    ifms_tone(1, 8.0, -0.4, 0.0, 0.0);
+    ifms_pulses(26.0, 5, 300);
+    s = notch_settings(3);
+    s.blank_mode = 1;
+    s.threshold = 600;
+    s.pre = 3;
+    s.post = 4;
+    apply_settings(s);
+    start_epochs(1800, 1500);
+    for (int r = 0; r < 40; r++) begin
+      run_samples(pick(1, 1500));
+      restart_request = pick(1, 3);
+    end
+    run_samples(3000);
+    drain();
+    require(restarts >= 38, "restarts");
+  endtask
+
+  task automatic test_realign();
+    settings_t s;
+    ifms_noise(5.0, 0, 0);
+    ifms_tone(0, 10.0, 0.3, 0.0, 0.0);
+    ifms_pulses(30.0, 8, 500);
+    for (int r = 0; r < 14; r++) begin
+      s = tame_settings();
+      s.events = 1;
+      apply_settings(s);
+      gap_low = 0;
+      gap_high = r % 3 == 0 ? 0 : 30;
+      run_samples(pick(20, 2500));
+      if (r % 4 == 1) begin
+        reset_dut(pick(1, 4), 1'b1);
+        restart_request = pick(0, 3);
+      end else begin
+        if (pick(0, 1) == 0) apply_settings(tame_settings());
+        realign_now();
+      end
+      // a set and a restart right at the first sample after it
+      if (pick(0, 1) == 0) apply_settings(tame_settings());
+      if (pick(0, 1) == 0) restart_request = pick(1, 3);
+      if (pick(0, 2) == 0) start_epochs(pick(1100, 2000), pick(2, 1500));
+    end
+    run_samples(3000);
+    drain();
+    require(realigns >= 9 && resets >= 4, "realigns or resets");
+  endtask
+
+  task automatic test_full();
+    settings_t s;
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 4.0, 0.2, 0.0, 0.0);
+    ifms_pulses(30.0, 6, 60);
+    s = notch_settings(3);
+    s.blank_mode = 1;
+    s.threshold = 400;
+    s.pre = 2;
+    s.post = 2;
+    s.ovl_set = 20;
+    s.ovl_clear = 10;
+    s.ovl_hold = 0;
+    s.notch_hold = 0;
+    s.notch_set = 25;
+    s.notch_clear = 20;
+    agc_window_setting = 4;
+    apply_settings(s);
+    ready_mode = READY_STALL;
+    ready_percent = 50;
+    run_samples(25000);
+    // epochs limit the events to one per kind
+    start_epochs(1100, 1500);
+    run_samples(25000);
+    drain();
+    require(lost_seen > 0 && events_seen > 50, "lost records under a stall");
+  endtask
+
+  // detection and overload exactly at their thresholds, found by a run of the model alone
+  longint found_peak;
+  int found_value;
+
+  task automatic model_prerun(settings_t s, int samples, bit want_ratio);
+    logic [CFG_W-1:0] v;
+    int i, q;
+    longint window;
+    ifmm_reset();
+    v = encode(s);
+    for (int w = 0; w < CFG_WORDS; w++) ifmm_pending_word(w, int'(v[32*w+:32]));
+    ifmm_pending_valid(1);
+    ifmm_pending_valid(0);
+    found_value = -100000;
+    window = 0;
+    for (int n = 0; n < samples; n++) begin
+      bit closes;
+      ifms_next(i, q);
+      closes = window >= 15;
+      window = closes ? 0 : window + 1;
+      ifmm_fe_window(int'(closes), 4);
+      void'(ifmm_step(n, i, q, 0, 0));
+      if (want_ratio && ifmm_probe(12) > found_value) begin
+        found_value = int'(ifmm_probe(12));
+        found_peak = n;
+      end
+      if (!want_ratio && closes && ifmm_probe(14) > found_value) begin
+        found_value = int'(ifmm_probe(14));
+        found_peak = n;
+      end
+    end
+  endtask
+
+  task automatic test_thresholds();
+    settings_t s;
+    // detection: SET equal to the largest ratio of the run
+    s = notch_settings(1);
+    s.notch_set = 32767;
+    s.notch_clear = -32768;
+    ifms_reset(seed);
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 3.0, 0.17, 0.0, 0.0);
+    model_prerun(s, 6000, 1);
+    $display("tb_ifm: largest ratio %0d at sample %0d", found_value, found_peak);
+    s.notch_set = found_value;
+    s.notch_clear = found_value - 1;
+    ifms_reset(seed);
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 3.0, 0.17, 0.0, 0.0);
+    reset_dut(3, 1'b0);
+    apply_settings(s);
+    agc_window_setting = 4;
+    run_samples(6000 + LATENCY + 10);
+    require(detect_seen > 0, "the detection at its threshold");
+
+    // overload: SET so that the fullest window just reaches it, then one below
+    for (int pass = 0; pass < 2; pass++) begin
+      s = reset_settings();
+      s.blank_mode = 1;
+      s.threshold = 300;
+      s.pre = 1;
+      s.post = 1;
+      s.ovl_set = 255;
+      s.ovl_clear = 0;
+      s.events = 1;
+      ifms_reset(seed + 1);
+      ifms_noise(4.0, 0, 0);
+      ifms_pulses(30.0, 1, 37);
+      model_prerun(s, 4000, 0);
+      // B x 256 > SET x 16 starts overload: B x 16 = SET is the largest SET that does
+      s.ovl_set = found_value * 16 - pass;
+      $display("tb_ifm: fullest window %0d blanked, SET %0d", found_value, s.ovl_set);
+      if (s.ovl_set > 255 || s.ovl_set < 1) error("fullest window out of the SET range");
+      ifms_reset(seed + 1);
+      ifms_noise(4.0, 0, 0);
+      ifms_pulses(30.0, 1, 37);
+      reset_dut(3, 1'b0);
+      overload_seen = 0;
+      apply_settings(s);
+      run_samples(4000 + LATENCY + 10);
+      if (pass == 0) require(overload_seen == 0, "no overload at exactly SET");
+      else require(overload_seen > 0, "overload one above SET");
+    end
+    drain();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000000;
+    debug = $test$plusargs("debug");
+    if (!$value$plusargs("options=%d", model_options)) model_options = 0;
+    ifmm_options(model_options);
+    if (ifmm_cfg_width() != CFG_W || ifmm_status_width() != STATUS_W) begin
+      $display("tb_ifm: FAIL model widths %0d, %0d against %0d, %0d", ifmm_cfg_width(), ifmm_status_width(),
+               CFG_W, STATUS_W);
+      errors++;
+      finish_test();
+    end
+    ifms_reset(seed);
+    void'(ifms_random(0, 1));
+    current = reset_settings();
+    pending_vector = encode(current);
+    fe_sample_i = 6'd0;
+    fe_sample_q = 6'd0;
+    fe_agc_gain = 6'd32;
+    fe_agc_count = 22'd0;
+    fe_dc_i = 6'd0;
+    fe_dc_q = 6'd0;
+    fe_agc_window = 5'd4;
+    m_evt_ready = 1'b1;
+    cfg_pending = pending_vector;
+    cfg_pending_valid = 1'b0;
+    epoch_index = 64'd0;
+    ifms_noise(5.0, 0, 0);
+    agc_window_setting = pick(4, 8);
+    reset_dut(4, 1'b0);
+    case (test)
+      "bypass": test_bypass();
+      "random": test_random();
+      "modes": test_modes();
+      "gaps": test_gaps();
+      "tones": test_tones();
+      "restart": test_restart();
+      "realign": test_realign();
+      "full": test_full();
+      "thresholds": test_thresholds();
+      default: error($sformatf("unknown test %s", test));
+    endcase
+    finish_test();
+  end
+endmodule
