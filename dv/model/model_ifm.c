@@ -139,6 +139,9 @@ typedef struct {
   uint32_t total_blanked, total_sat;
 
   /* events */
+  bus_t candidate;
+  int candidate_kind[KINDS];
+  int candidate_count;
   int sent[KINDS];
   int left_out[KINDS];
   int queue_fill;
@@ -162,6 +165,8 @@ typedef struct {
 } model_t;
 
 static model_t m;
+
+static void queue_events(void);
 
 /* arithmetic */
 
@@ -498,7 +503,12 @@ void ifmm_reset(void) {
   clear_alignment();
 }
 
-void ifmm_realign(void) { clear_alignment(); }
+void ifmm_realign(void) {
+  m.irq_pulses = 0;
+  m.cfg_taken = 0;
+  queue_events();
+  clear_alignment();
+}
 
 void ifmm_fe_window(int window_event, int window) {
   m.window_event = window_event != 0;
@@ -575,14 +585,29 @@ static void push_event(int kind, int code, int channel, const entry_t *e, const 
   m.lost_flag = 0;
 }
 
+/* transitions of the sample that enters the bus register; the unit queues them
+   late in the next period, after a latch in that period has cleared the sent flags */
 static void raise_events(const bus_t *now, const bus_t *before) {
+  m.candidate_count = 0;
   if (!now->events) return;
-  if (now->d1 && !before->d1) push_event(0, IFMM_EVT_TONE_DETECTED, 1, 0, now);
-  if (!now->d1 && before->d1) push_event(1, IFMM_EVT_TONE_CLEARED, 1, 0, now);
-  if (now->d2 && !before->d2) push_event(2, IFMM_EVT_TONE_DETECTED, 2, 0, now);
-  if (!now->d2 && before->d2) push_event(3, IFMM_EVT_TONE_CLEARED, 2, 0, now);
-  if (now->ovl && !before->ovl) push_event(4, IFMM_EVT_OVERLOAD_START, 0, 0, now);
-  if (!now->ovl && before->ovl) push_event(5, IFMM_EVT_OVERLOAD_END, 0, 0, now);
+  m.candidate = *now;
+  if (now->d1 && !before->d1) m.candidate_kind[m.candidate_count++] = 0;
+  if (!now->d1 && before->d1) m.candidate_kind[m.candidate_count++] = 1;
+  if (now->d2 && !before->d2) m.candidate_kind[m.candidate_count++] = 2;
+  if (!now->d2 && before->d2) m.candidate_kind[m.candidate_count++] = 3;
+  if (now->ovl && !before->ovl) m.candidate_kind[m.candidate_count++] = 4;
+  if (!now->ovl && before->ovl) m.candidate_kind[m.candidate_count++] = 5;
+}
+
+static void queue_events(void) {
+  static const int code[KINDS] = {IFMM_EVT_TONE_DETECTED, IFMM_EVT_TONE_CLEARED, IFMM_EVT_TONE_DETECTED,
+                                  IFMM_EVT_TONE_CLEARED,  IFMM_EVT_OVERLOAD_START, IFMM_EVT_OVERLOAD_END};
+  static const int channel[KINDS] = {1, 1, 2, 2, 0, 0};
+  for (int c = 0; c < m.candidate_count; c++) {
+    int kind = m.candidate_kind[c];
+    push_event(kind, code[kind], channel[kind], 0, &m.candidate);
+  }
+  m.candidate_count = 0;
 }
 
 static int64_t add_saturated(int64_t count, int bits) {
@@ -841,6 +866,7 @@ int ifmm_step(long long index, int sample_i, int sample_q, int restart, int latc
   }
 
   if (latch) latch_record();
+  queue_events();
 
   input_stage(k, index, sample_i, sample_q);
   blank_stage(k - TAP_STAGE);

@@ -74,7 +74,7 @@ int ifmm_cfg_taken(void);
 int ifmm_irq_pulses(void);
 
 /* live state for the registers after the step, as the status vector shows it in
-   slots 0 to 3 of the next period, 32 bits per word */
+   slot 0 of the next period, 32 bits per word */
 int ifmm_status_word(int word);
 int ifmm_status_width(void);
 

@@ -29,6 +29,7 @@ typedef struct {
 
 typedef struct {
   uint64_t state;
+  uint64_t choice;
   double sigma;
   int dc_i, dc_q;
   int low, high;
@@ -41,14 +42,16 @@ typedef struct {
 
 static stim_t s;
 
-static uint64_t next_random(void) {
-  uint64_t x = s.state;
+static uint64_t xorshift(uint64_t *state) {
+  uint64_t x = *state;
   x ^= x >> 12;
   x ^= x << 25;
   x ^= x >> 27;
-  s.state = x;
+  *state = x;
   return x * 0x2545f4914f6cdd1dULL;
 }
+
+static uint64_t next_random(void) { return xorshift(&s.state); }
 
 static double uniform(void) { return (double)(next_random() >> 11) * (1.0 / 9007199254740992.0); }
 
@@ -76,17 +79,20 @@ static int quantize(double value) {
   return (int)rounded;
 }
 
+/* the samples restart from the seed; the stream of ifms_random is seeded once */
 void ifms_reset(long long seed) {
+  uint64_t choice = s.choice;
   memset(&s, 0, sizeof(s));
   s.state = 0x9e3779b97f4a7c15ULL ^ (uint64_t)seed;
   if (s.state == 0) s.state = 1;
+  s.choice = choice != 0 ? choice : (0x6a09e667f3bcc909ULL ^ ((uint64_t)seed << 17));
   s.low = -STIM_LIMIT;
   s.high = STIM_LIMIT;
 }
 
 int ifms_random(int low, int high) {
   if (high <= low) return low;
-  return low + (int)(next_random() % (uint64_t)(high - low + 1));
+  return low + (int)(xorshift(&s.choice) % (uint64_t)(high - low + 1));
 }
 
 void ifms_noise(double sigma, int dc_i, int dc_q) {

@@ -523,7 +523,6 @@ module tb_ifm;
       idle_with_events++;
       if (idle_with_events == 24) error("an expected event record was not sent");
     end
-    if (m_evt_valid && beat == 0 && ifmm_event_count() == 0) error("event record not in the model");
 
     case (ready_mode)
       READY_ALWAYS: accept = 1'b1;
@@ -534,10 +533,14 @@ module tb_ifm;
       end
       default: accept = pick(0, 99) < ready_percent;
     endcase
-    // beat 7 may first show in slots 6 and 7 only, apart from the cycles that queue events
-    if (m_evt_valid && beat == 6 && flowing && !(fe_slot_now == 5 || fe_slot_now == 6)) accept = 1'b0;
+    // the unit queues the events of a sample in slots 1 to 7 of the next period, so
+    // beat 7 may first show in slot 0 only, where the order of leave and queue is known
+    if (m_evt_valid && beat == 6 && flowing && fe_slot_now != 7) accept = 1'b0;
     m_evt_ready = accept;
 
+    if (debug && (m_evt_valid || ifmm_probe(7) != 0))
+      $display("tb_ifm: cycle %0d slot %0d evt valid %0d beat %0d ready %0d fill %0d listed %0d", cycle, fe_slot_now,
+               m_evt_valid, beat, accept, ifmm_probe(7), ifmm_event_count());
     if (m_evt_valid && accept) begin
       beats[beat] = m_evt_data;
       beat++;
@@ -590,12 +593,12 @@ module tb_ifm;
       $display("tb_ifm:   s2 g %0d delta %0d shift %0d x %0d,%0d y %0d,%0d v %0d,%0d", ifmm_probe(30), ifmm_probe(31),
                ifmm_probe(32), ifmm_probe(33), ifmm_probe(34), ifmm_probe(35), ifmm_probe(36), ifmm_probe(37),
                ifmm_probe(38));
-    expect_value("irq_event pulses", irq_observed, irq_expected);
     ifmm_fe_window(int'(window_period), agc_window_period);
     ifmm_fe_state(latch_gain, latch_count, latch_dc_i, latch_dc_q);
     ifmm_epoch(longint'(epoch_index), int'(epoch_armed));
     void'(ifmm_step(index_period, sample_period_i, sample_period_q, restart_period, int'(latch_period)));
     irq_expected += ifmm_irq_pulses();
+    expect_value("irq_event pulses", irq_observed, irq_expected);
     if (ifmm_cfg_taken() != 0) taken_cycle = cycle + 1;
 
     // exclusion of the next sample, shown from slot 5
@@ -793,7 +796,7 @@ module tb_ifm;
     check_bus();
     if (flowing && fe_slot_now >= 5) exclude_seen[fe_slot_now] = fe_exclude;
     else expect_value("fe_exclude", fe_exclude, flowing ? exclude_expected : 0);
-    if (flowing && fe_slot_now == 3) check_status();
+    if (flowing && fe_slot_now == 0) check_status();
     event_port();
 
     // inputs of this cycle
@@ -813,6 +816,11 @@ module tb_ifm;
       fe_dc_q      = 6'(pick(-16, 14));
     end
     if (!pending_now || flowing) apply_pending();
+    // without samples since the alignment, a pending set is taken in any cycle
+    if (!flowing && pending_now && !lower_pending && taken_cycle < cycle) begin
+      ifmm_pending_valid(1);
+      if (ifmm_cfg_taken() != 0) taken_cycle = cycle + 1;
+    end
     cfg_pending = pending_vector;
     cfg_pending_valid = pending_now;
     epoch_armed = running;
@@ -823,12 +831,14 @@ module tb_ifm;
 
     if (fe_realign) begin
       ifmm_realign();
+      irq_expected += ifmm_irq_pulses();
       realigns++;
       flowing = 1'b0;
       idle_left = pick(gap_low, gap_high);
       next_index = first_index;
       clear_expectations();
       stepped = 1'b0;
+      if (debug) $display("tb_ifm: cycle %0d realign in slot %0d, gap %0d, pending %0d", cycle, fe_slot_now, idle_left, pending_now);
       return;
     end
     if (flowing && fe_slot_now == 7) model_step();
@@ -882,6 +892,7 @@ module tb_ifm;
     rst_n = 1'b1;
     in_reset = 1'b0;
     idle_left = pick(gap_low, gap_high);
+    if (debug) $display("tb_ifm: cycle %0d out of reset, pending %0d", cycle, pending_now);
     if (keep_pending && pending_now) begin
       for (int w = 0; w < CFG_WORDS; w++) ifmm_pending_word(w, int'(pending_vector[32*w+:32]));
       ifmm_pending_valid(1);
@@ -1039,11 +1050,11 @@ module tb_ifm;
         run_samples(2);
       end
       if (c == 0) start_epochs(1100 + pick(0, 200), 1500);
-      apply_settings(s);
+      apply_and_wait(s);
       run_samples(c < 32 ? 1200 : 500);
     end
     drain();
-    require(taken_seen >= 60 && records_seen > 20, "mode changes or records");
+    require(taken_seen >= 64 && records_seen > 20, "mode changes or records");
   endtask
 
   task automatic test_gaps();
@@ -1121,16 +1132,22 @@ module tb_ifm;
 
   task automatic test_realign();
     settings_t s;
-    ifms_noise(5.0, 0, 0);
-    ifms_tone(0, 10.0, 0.3, 0.0, 0.0);
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 12.0, 0.3, 0.0, 0.0);
     ifms_pulses(30.0, 8, 500);
     for (int r = 0; r < 14; r++) begin
       s = tame_settings();
       s.events = 1;
+      s.pole = 8;
+      s.avg = 10;
+      s.step_acq = 11;
+      s.step_trk = 15;
+      s.notch_set = 170;
+      s.notch_clear = 85;
       apply_settings(s);
       gap_low = 0;
       gap_high = r % 3 == 0 ? 0 : 30;
-      run_samples(pick(20, 2500));
+      run_samples(r % 2 == 0 ? pick(20, 1000) : pick(2500, 5000));
       if (r % 4 == 1) begin
         reset_dut(pick(1, 4), 1'b1);
         restart_request = pick(0, 3);
@@ -1141,11 +1158,11 @@ module tb_ifm;
       // a set and a restart right at the first sample after it
       if (pick(0, 1) == 0) apply_settings(tame_settings());
       if (pick(0, 1) == 0) restart_request = pick(1, 3);
-      if (pick(0, 2) == 0) start_epochs(pick(1100, 2000), pick(2, 1500));
+      if (pick(0, 1) == 0) start_epochs(pick(1100, 2000), pick(2, 1500));
     end
     run_samples(3000);
     drain();
-    require(realigns >= 9 && resets >= 4, "realigns or resets");
+    require(realigns >= 9 && resets >= 4 && records_seen > 0 && detect_seen > 0, "realigns, resets, records or detections");
   endtask
 
   task automatic test_full();
@@ -1180,6 +1197,8 @@ module tb_ifm;
   longint found_peak;
   int found_value;
 
+  int tone_stop = -1;
+
   task automatic model_prerun(settings_t s, int samples, bit want_ratio);
     logic [CFG_W-1:0] v;
     int i, q;
@@ -1197,6 +1216,7 @@ module tb_ifm;
       closes = window >= 15;
       window = closes ? 0 : window + 1;
       ifmm_fe_window(int'(closes), 4);
+      if (n == tone_stop) ifms_tone_enable(0, 0);
       void'(ifmm_step(n, i, q, 0, 0));
       if (want_ratio && ifmm_probe(12) > found_value) begin
         found_value = int'(ifmm_probe(12));
@@ -1217,18 +1237,22 @@ module tb_ifm;
     s.notch_clear = -32768;
     ifms_reset(seed);
     ifms_noise(4.0, 0, 0);
-    ifms_tone(0, 3.0, 0.17, 0.0, 0.0);
+    ifms_tone(0, 6.0, 0.17, 0.0, 0.0);
+    tone_stop = 4500;
     model_prerun(s, 6000, 1);
+    tone_stop = -1;
     $display("tb_ifm: largest ratio %0d at sample %0d", found_value, found_peak);
     s.notch_set = found_value;
     s.notch_clear = found_value - 1;
     ifms_reset(seed);
     ifms_noise(4.0, 0, 0);
-    ifms_tone(0, 3.0, 0.17, 0.0, 0.0);
+    ifms_tone(0, 6.0, 0.17, 0.0, 0.0);
     reset_dut(3, 1'b0);
     apply_settings(s);
     agc_window_setting = 4;
-    run_samples(6000 + LATENCY + 10);
+    run_samples(4500);
+    ifms_tone_enable(0, 0);
+    run_samples(1500 + LATENCY + 10);
     require(detect_seen > 0, "the detection at its threshold");
 
     // overload: SET so that the fullest window just reaches it, then one below
