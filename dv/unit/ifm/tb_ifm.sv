@@ -257,9 +257,8 @@ module tb_ifm;
   int sample_now_i = 0;
   int sample_now_q = 0;
   longint index_now = 0;
-  bit forced = 1'b0;
-  int forced_i = 0;
-  int forced_q = 0;
+  longint spike_at = -1;
+  int spike_value = 25;
   int gap_low = 16;
   int gap_high = 40;
   int latch_gain = 0;
@@ -482,11 +481,10 @@ module tb_ifm;
 
   // stimulus of one capture sample
   task automatic next_sample();
-    if (forced) begin
-      sample_now_i = forced_i;
-      sample_now_q = forced_q;
-    end else begin
-      ifms_next(sample_now_i, sample_now_q);
+    ifms_next(sample_now_i, sample_now_q);
+    if (next_index == spike_at) begin
+      sample_now_i = spike_value;
+      sample_now_q = -spike_value;
     end
     index_now = next_index;
     next_index++;
@@ -578,7 +576,7 @@ module tb_ifm;
     logic [STATUS_W-1:0] status_words;
     stepped = 1'b1;
     if (debug)
-      $display("tb_ifm: cycle %0d step index %0d in %0d,%0d bus %0d %0d,%0d idx %0d expected %0d %0d,%0d idx %0d",
+      $display("tb_ifm: cycle %0d step index %0d in %0d,%0d model %0d %0d,%0d idx %0d unit %0d %0d,%0d idx %0d",
                cycle, index_period, sample_period_i, sample_period_q, expected_bus.valid,
                expected_bus.sample_i, expected_bus.sample_q, expected_bus.index, sample_valid,
                signed6(sample_i), signed6(sample_q), sample_index);
@@ -1286,6 +1284,50 @@ module tb_ifm;
     drain();
   endtask
 
+  // a hot sample closer to the alignment than PRE still blanks itself and its post-window
+  task automatic test_blank_start();
+    settings_t s;
+    ifms_noise(3.0, 0, 0);
+    s = reset_settings();
+    s.blank_mode = 1;
+    s.threshold = 400;
+    s.pre = 50;
+    s.post = 5;
+    s.record = 1;
+    s.ovl_set = 0;
+    apply_settings(s);
+    for (int r = 0; r < 4; r++) begin
+      spike_at = 10 + 12 * r;
+      run_samples(LATENCY + 200);
+      if (r % 2 == 0) realign_now();
+      else reset_dut(2, 1'b1);
+    end
+    run_samples(LATENCY + 200);
+    drain();
+    require(realigns >= 2 && resets >= 2, "realigns and resets");
+  endtask
+
+  // every bus sample of an interval is made with one setting, section 2 included
+  task automatic test_section2_cfg();
+    settings_t s;
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 10.0, 0.13, 0.0, 0.0);
+    ifms_tone(1, 8.0, -0.21, 0.0, 0.0);
+    start_epochs(1500, 1500);
+    for (int r = 0; r < 8; r++) begin
+      s = notch_settings(2);
+      s.pole = r % 2 == 0 ? 6 : 10;
+      s.step_acq = r % 2 == 0 ? 9 : 12;
+      s.step_trk = r % 2 == 0 ? 12 : 16;
+      s.avg = r % 2 == 0 ? 8 : 11;
+      apply_and_wait(s);
+      run_samples(200);
+    end
+    run_samples(3000);
+    drain();
+    require(taken_seen >= 8 && records_seen >= 6, "sets taken at epochs");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1327,6 +1369,8 @@ module tb_ifm;
       "realign": test_realign();
       "full": test_full();
       "thresholds": test_thresholds();
+      "blank_start": test_blank_start();
+      "section2_cfg": test_section2_cfg();
       default: error($sformatf("unknown test %s", test));
     endcase
     finish_test();
