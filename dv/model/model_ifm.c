@@ -548,6 +548,8 @@ void ifmm_pending_valid(int valid) {
 
 int ifmm_cfg_width(void) { return CFG_BITS; }
 
+int ifmm_pending_get(int word) { return (word >= 0 && word < CFG_WORDS) ? (int)m.pending[word] : 0; }
+
 void ifmm_use_registers(int on) { m.registers = on != 0; }
 
 void ifmm_options(int options) { m.options = options; }
@@ -950,7 +952,7 @@ static const struct {
   uint32_t mask;
 } shadow_map[] = {
     {0x10100, REG_MODE, 0x000000ffu},    {0x10104, REG_BLANK, 0xfff00fffu},  {0x10108, REG_WINDOW, 0x03ff03ffu},
-    {0x1010c, REG_OVERLOAD, 0x00ffffffu}, {0x10110, REG_NOTCH_A, 0xffffffffu}, {0x10114, REG_NOTCH_B, 0xffffffffu},
+    {0x1010c, REG_OVERLOAD, 0x00ffffffu}, {0x10110, REG_NOTCH_A, 0xff1f1fffu}, {0x10114, REG_NOTCH_B, 0xffffffffu},
     {0x10120, REG_GAIN, 0x1f3f0fffu},    {0x10124, REG_TARGET, 0x003fffffu},
 };
 

@@ -52,6 +52,7 @@ void ifmm_epoch(long long epoch_index, int epoch_armed);
 void ifmm_pending_word(int word, int value);
 void ifmm_pending_valid(int valid);
 int ifmm_cfg_width(void);
+int ifmm_pending_get(int word);
 
 /* register mode (the top-level model): the pending set, its valid level and the
    restart pulses come from ifmm_reg_write instead; returns 0, or 1 for SLVERR */

@@ -99,6 +99,18 @@ module tb_ifm;
   import "DPI-C" function void ifmm_record_pop();
   import "DPI-C" function longint ifmm_probe(input int what);
   import "DPI-C" function int ifmm_cfg_width();
+  import "DPI-C" function int ifmm_pending_get(input int word);
+  import "DPI-C" function void ifmm_use_registers(input int on);
+  import "DPI-C" function int ifmm_reg_write(
+    input int     address,
+    input int     data,
+    input int     strb,
+    input longint bus_index
+  );
+  import "DPI-C" function int ifmm_reg_read(
+    input  int address,
+    output int data
+  );
   import "DPI-C" function void ifmm_options(input int options);
   import "DPI-C" function int ifmm_status_width();
 
@@ -1015,9 +1027,32 @@ module tb_ifm;
     require(detect_seen > 0 && overload_seen > 0, "detections or overloads");
   endtask
 
+  // every ordered pair of values of a two-bit field, as a de Bruijn sequence
+  localparam int PAIRS[17] = '{0, 0, 1, 0, 2, 0, 3, 1, 1, 2, 1, 3, 2, 2, 3, 3, 0};
+  bit mode_pair[3][4][4];
+
+  task automatic mode_set(int blank_mode, int notch_mode, int gain_mode, int samples);
+    settings_t s;
+    s = tame_settings();
+    mode_pair[0][current.blank_mode][blank_mode] = 1'b1;
+    mode_pair[1][current.notch_mode][notch_mode] = 1'b1;
+    mode_pair[2][current.gain_mode][gain_mode] = 1'b1;
+    s.blank_mode = blank_mode;
+    s.notch_mode = notch_mode;
+    s.gain_mode = gain_mode;
+    s.threshold = pick(300, 900);
+    s.gain_window = pick(4, 6);
+    s.gain_target = pick(2, 20);
+    s.gain_hyst = pick(0, 3);
+    s.record = 1;
+    s.events = 1;
+    apply_and_wait(s);
+    run_samples(samples);
+  endtask
+
   task automatic test_modes();
     int order[64];
-    settings_t s;
+    int pairs_seen;
     for (int c = 0; c < 64; c++) order[c] = c;
     for (int c = 63; c > 0; c--) begin
       int j, t;
@@ -1031,28 +1066,25 @@ module tb_ifm;
     ifms_tone(1, 6.0, -0.33, 0.0, 0.0);
     ifms_pulses(25.0, 12, 900);
     ready_mode = READY_RANDOM;
+    // every combination, the first half changed at epochs and the second at once
+    start_epochs(1100 + pick(0, 200), 1500);
     for (int c = 0; c < 64; c++) begin
-      s = tame_settings();
-      s.blank_mode = order[c] & 3;
-      s.notch_mode = (order[c] >> 2) & 3;
-      s.gain_mode = (order[c] >> 4) & 3;
-      s.threshold = pick(300, 900);
-      s.gain_window = pick(4, 6);
-      s.gain_target = pick(2, 20);
-      s.gain_hyst = pick(0, 3);
-      s.record = 1;
-      s.events = 1;
-      // half of the changes at epochs, half at once
       if (c == 32) begin
         stop_epochs();
         run_samples(2);
       end
-      if (c == 0) start_epochs(1100 + pick(0, 200), 1500);
-      apply_and_wait(s);
-      run_samples(c < 32 ? 1200 : 500);
+      mode_set(order[c] & 3, (order[c] >> 2) & 3, (order[c] >> 4) & 3, c < 32 ? 1200 : 500);
     end
+    // every change of each field, the other two fields at random
+    start_epochs(1100 + pick(0, 200), 1500);
+    for (int f = 0; f < 3; f++)
+      for (int c = 0; c < 17; c++)
+        mode_set(f == 0 ? PAIRS[c] : pick(0, 3), f == 1 ? PAIRS[c] : pick(0, 3), f == 2 ? PAIRS[c] : pick(0, 3), 600);
     drain();
-    require(taken_seen >= 64 && records_seen > 20, "mode changes or records");
+    pairs_seen = 0;
+    foreach (mode_pair[f, a, b]) pairs_seen += mode_pair[f][a][b];
+    require(pairs_seen == 48, $sformatf("mode changes, %0d of 48 ordered pairs", pairs_seen));
+    require(taken_seen >= 115 && records_seen > 20, "sets taken or records");
   endtask
 
   task automatic test_gaps();
@@ -1328,6 +1360,87 @@ module tb_ifm;
     require(taken_seen >= 8 && records_seen >= 6, "sets taken at epochs");
   endtask
 
+  // the model's register map, which the top-level model uses, against the settings
+  // encoding of this bench and the reset values of the register table
+  function automatic int reg_mask(int address);
+    case (address)
+      'h10100: return 'h000000ff;
+      'h10104: return 'hfff00fff;
+      'h10108: return 'h03ff03ff;
+      'h1010c: return 'h00ffffff;
+      'h10110: return 'hff1f1fff;
+      'h10114: return 'hffffffff;
+      'h10120: return 'h1f3f0fff;
+      'h10124, 'h10128: return 'h003fffff;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int reg_reset(int address);
+    case (address)
+      'h10104: return 'hca000200;
+      'h1010c: return 'h00042040;
+      'h10110: return 'h370f0ba8;
+      'h10114: return 'h005500aa;
+      'h10120: return 'h0c0c0100;
+      'h10124: return 'h00000100;
+      'h10128: return 'h00000020;
+      'h10144: return 'h00000100;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic write_settings(settings_t s);
+    int words[9];
+    int addresses[9] = '{'h10100, 'h10104, 'h10108, 'h1010c, 'h10110, 'h10114, 'h10120, 'h10124, 'h10128};
+    words[0] = s.blank_mode | (s.notch_mode << 2) | (s.gain_mode << 4) | (s.record << 6) | (s.events << 7);
+    words[1] = s.threshold | (s.mult << 20) | (s.mean_shift << 28);
+    words[2] = s.pre | (s.post << 16);
+    words[3] = s.ovl_set | (s.ovl_clear << 8) | (s.ovl_hold << 16);
+    words[4] = s.pole | (s.avg << 4) | (s.step_acq << 8) | (s.step_trk << 16) | (s.notch_hold << 24);
+    words[5] = (s.notch_set & 'hffff) | (s.notch_clear << 16);
+    words[6] = s.gain_manual | (s.gain_threshold << 16) | (s.gain_window << 24);
+    words[7] = s.gain_target;
+    words[8] = s.gain_hyst;
+    for (int r = 0; r < 9; r++) begin
+      int data;
+      // a write in two halves, with junk in the bytes not written
+      expect_value("register write response", ifmm_reg_write(addresses[r], words[r] | 'h0000ffff, 'hc, 0), 0);
+      expect_value("register write response", ifmm_reg_write(addresses[r], words[r] | 'hffff0000, 'h3, 0), 0);
+      void'(ifmm_reg_read(addresses[r], data));
+      expect_value($sformatf("register 0x%05x read back", addresses[r]), data, words[r] & reg_mask(addresses[r]));
+    end
+  endtask
+
+  task automatic test_registers();
+    int data;
+    settings_t s;
+    logic [CFG_W-1:0] want;
+    ifmm_use_registers(1);
+    ifmm_reset();
+    for (int address = 'h10100; address < 'h10180; address += 4) begin
+      expect_value($sformatf("read response 0x%05x", address), ifmm_reg_read(address, data), 0);
+      expect_value($sformatf("reset value 0x%05x", address), data, reg_reset(address));
+    end
+    expect_value("write outside the block", ifmm_reg_write('h10180, 1, 'hf, 0), 1);
+    expect_value("read outside the block", ifmm_reg_read('h100fc, data), 1);
+    for (int r = 0; r < 200; r++) begin
+      s = r == 0 ? reset_settings() : random_settings();
+      s.notch_spare = 0;
+      write_settings(s);
+      // the first sample makes the next APPLY wait for the apply rule
+      if (r == 1) void'(ifmm_step(0, 0, 0, 0, 0));
+      void'(ifmm_reg_write('h10130, 1, 'h1, 0));
+      want = encode(s);
+      for (int w = 0; w < CFG_WORDS; w++)
+        expect_value($sformatf("pending set word %0d", w), longint'({32'd0, ifmm_pending_get(w)}), want[32*w+:32]);
+      void'(ifmm_reg_read('h10130, data));
+      expect_value("IFM_CTRL PENDING", data, r == 0 ? 0 : 'h100);
+    end
+    ifmm_use_registers(0);
+    ifmm_reset();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1371,6 +1484,7 @@ module tb_ifm;
       "thresholds": test_thresholds();
       "blank_start": test_blank_start();
       "section2_cfg": test_section2_cfg();
+      "registers": test_registers();
       default: error($sformatf("unknown test %s", test));
     endcase
     finish_test();
