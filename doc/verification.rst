@@ -50,6 +50,99 @@ Testbenches
    * - ``tb_ram_tiles``
      - ``dm_ram_tiles``
      - a behavioral RAM
+   * - ``tb_ifm``
+     - ``dm_ifm``
+     - stand-ins of ``dm_fe``, ``dm_regs`` and ``dm_time``, tones and pulses
+       from ``dv/unit/ifm/ifm_stim.c``; the model of ``dv/model/model_ifm.c``
+
+Interference mitigation unit
+----------------------------
+
+``tb_ifm`` compares ``dm_ifm`` with its C model in every cycle: every bus
+sample with its index and slot, ``fe_exclude`` in the eight cycles that show
+each value, ``cfg_taken``, the status vector in slot 0 of every period, the
+front-end record at every latch and between latches, every beat of every
+event record and the count of ``irq_event`` pulses. The event port is held
+back at random or for long stalls, and beat 7 of a record may first show only
+in slot 0, because the unit queues the events of a sample in slots 1 to 7 of
+the next period and the queue's fill decides which record is lost. The
+checker of ``dv/checkers/dm_ifm_checker.sv`` is bound, and a cycle limit
+ends a run that hangs.
+
+The model is written from ``ifm.rst`` and ``ifm_notch.rst``. Where they
+leave a choice, it takes these readings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading of the model
+   * - blank stage with no valid sample in stage 1,025
+     - the window counter still runs, so a hot sample *j* < PRE after an
+       alignment blanks samples 0 to *j* + POST
+   * - restart of section 2
+     - the section restarts with the sample that enters its own input stage
+       (1,028) at the step
+   * - notch settings of section 2
+     - the settings that came with the sample in the section, as for section
+       1, so every bus sample of an interval is made with one setting
+   * - window of the automatic gain
+     - counted in every GAIN_MODE, stepping *Ga* only in mode 2
+   * - events of the epoch sample
+     - judged after the latch in the period that shows the sample has cleared
+       the sent flags, so they count in the new interval
+   * - a record that finds the queue full
+     - lost without setting the kind's sent flag or clearing its count of
+       transitions left out
+   * - bus sample shown when a realign comes
+     - not counted, because no step replaces it
+
+The unit differs from the first and third readings, and the tests
+``ifm_blank_start`` and ``ifm_section2_cfg`` fail on them
+(``dv/known_issues.list``). The tests ``ifm_random_dev``, ``ifm_modes_dev``,
+``ifm_thresholds_dev`` and ``ifm_realign_dev`` run the scenarios that these
+two differences break with the model's ``options`` bits set to follow the
+unit (bit 0 the blank stage, bit 1 the section 2 settings), so that the rest
+of each scenario is still checked. The same scenarios without the options
+stay in the suite as known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+   * - ``ifm_bypass``
+     - reset settings with tones, pulses and the full input range; the bus
+       equals the input *L* samples later, and no event is written
+   * - ``ifm_random``
+     - random settings taken at epochs and at once, restarts, realigns,
+       epochs started and stopped, random and stalled event port
+   * - ``ifm_modes``
+     - every combination of BLANK_MODE, NOTCH_MODE and GAIN_MODE, and every
+       ordered change of each field, at epochs and at once
+   * - ``ifm_gaps``
+     - blanked pulses under a tone in both blanker modes, sections inserted
+   * - ``ifm_tones``
+     - two tones starting together, then apart with the second drifting
+   * - ``ifm_thresholds``
+     - DETECT rising on a ratio exactly at SET, and no overload with a
+       window exactly at SET against overload one blanked sample above it,
+       the thresholds found by a run of the model alone
+   * - ``ifm_restart``
+     - 40 restarts of one or both sections at random samples and slots
+   * - ``ifm_realign``
+     - realigns and resets in mid-traffic, with a set, a restart and a sample
+       in the first cycle after them
+   * - ``ifm_full``
+     - the four-record queue full under stalls, lost records and the rate
+       limit with and without epochs
+   * - ``ifm_blank_start``
+     - a hot sample 10 to 46 samples after an alignment with PRE = 50
+   * - ``ifm_section2_cfg``
+     - notch settings changed at epochs with section 2 on the bus
+   * - ``ifm_registers``
+     - the model's register map, reset values and APPLY against the settings
+       encoding of the bench (model only)
 
 ``make test`` runs every line of ``dv/tests.list`` in the simulator, and
 ``make stats`` the long statistical runs of ``dv/stats.list``. A test passes
@@ -233,6 +326,9 @@ checks.
      - none
    * - RAM wrapper tiles of the macro build
      - ``ram_tiles`` (unit)
+     - none
+   * - Interference mitigation: blanking, overload, notch sections, source selection, gain, settings apply, front-end record, events, realign and reset
+     - ``ifm_bypass``, ``ifm_random`` (known issue), ``ifm_modes`` (known issue), ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds`` (known issue), ``ifm_restart``, ``ifm_realign`` (known issue), ``ifm_full``, ``ifm_blank_start`` (known issue), ``ifm_section2_cfg`` (known issue), ``ifm_registers`` and the ``_dev`` runs of four of them (unit)
      - none
    * - The front-end driver and the C models' own checks
      - *models* (``tb_models``)

@@ -167,6 +167,7 @@ typedef struct {
 static model_t m;
 
 static void queue_events(void);
+static void take_idle(void);
 
 /* arithmetic */
 
@@ -508,6 +509,9 @@ void ifmm_realign(void) {
   m.cfg_taken = 0;
   queue_events();
   clear_alignment();
+  /* dm_fe shows no sample for over 2,000 cycles after a realign, so a pending set
+     is taken at once */
+  if (m.registers) take_idle();
 }
 
 void ifmm_fe_window(int window_event, int window) {

@@ -79,7 +79,10 @@ int ifmm_irq_pulses(void);
 int ifmm_status_word(int word);
 int ifmm_status_width(void);
 
-/* event records in queue order: count, words 0 to 7 of the oldest, pop */
+/* event records in queue order: count, words 0 to 7 of the oldest, pop; the
+   transitions of the sample that a step loads into the bus register are queued
+   by the next step (the unit queues them in slots 1 to 7 of the next period) or
+   by a realign */
 int ifmm_event_count(void);
 long long ifmm_event_word(int event, int word);
 void ifmm_event_pop(void);
@@ -101,7 +104,9 @@ void ifmm_record_pop(void);
 #define IFMM_OPTION_SECTION2_EARLY_CFG 0x2
 void ifmm_options(int options);
 
-/* internal state for debugging and coverage; unknown names return 0 */
+/* internal state for debugging and coverage, unknown names return 0; 20 to 23
+   are the bus register after the last step (valid, i, q, index), which the next
+   period shows */
 long long ifmm_probe(int what);
 
 #ifdef __cplusplus
