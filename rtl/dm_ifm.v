@@ -51,8 +51,8 @@ module dm_ifm #(
 
   // time base
   reg seen_reg;
+  reg step;
   wire run = seen_reg || fe_sample_valid;
-  wire step = seen_reg && (fe_slot == 3'd7);
   wire idle = !seen_reg && !fe_sample_valid;
 
   // settings in force per stage
@@ -182,6 +182,15 @@ module dm_ifm #(
       seen_reg <= 1'b0;
     end else if (fe_sample_valid) begin
       seen_reg <= 1'b1;
+    end
+  end
+
+  // the step enables every stage register, so it leaves a flop
+  always @(posedge clk) begin
+    if (!rst_n || fe_realign) begin
+      step <= 1'b0;
+    end else begin
+      step <= seen_reg && (fe_slot == 3'd6);
     end
   end
 
@@ -531,8 +540,14 @@ module dm_ifm #(
     end
   end
 
+  // section values of the last valid bus sample, for records and events
   always @(posedge clk) begin
-    if (step) begin
+    if (!rst_n) begin
+      bus_freq1_reg  <= 16'd0;
+      bus_ratio1_reg <= 16'd0;
+      bus_freq2_reg  <= 16'd0;
+      bus_ratio2_reg <= 16'd0;
+    end else if (step && select_valid_reg) begin
       bus_freq1_reg  <= select_freq1_reg;
       bus_ratio1_reg <= select_ratio1_reg;
       bus_freq2_reg  <= select_freq2_reg;
