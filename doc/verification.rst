@@ -64,8 +64,8 @@ each value, ``cfg_taken``, the status vector in slot 0 of every period, the
 front-end record at every latch and between latches, every beat of every
 event record and the count of ``irq_event`` pulses. The event port is held
 back at random or for long stalls, and beat 7 of a record may first show only
-in slot 0, because the unit queues the events of a sample in slots 1 to 7 of
-the next period and the queue's fill decides which record is lost. The
+in slot 0, because the unit queues the events of a bus sample in slots 1 to
+6 of its bus period and the queue's fill decides which record is lost. The
 checker of ``dv/checkers/dm_ifm_checker.sv`` is bound, and a cycle limit
 ends a run that hangs.
 
@@ -88,12 +88,6 @@ leave a choice, it takes these readings:
        1, so every bus sample of an interval is made with one setting
    * - window of the automatic gain
      - counted in every GAIN_MODE, stepping *Ga* only in mode 2
-   * - events of the epoch sample
-     - judged after the latch in the period that shows the sample has cleared
-       the sent flags, so they count in the new interval
-   * - a record that finds the queue full
-     - lost without setting the kind's sent flag or clearing its count of
-       transitions left out
    * - bus sample shown when a realign comes
      - not counted, because no step replaces it
 

@@ -34,7 +34,7 @@ typedef struct {
   int ovl_set, ovl_clear, ovl_hold;
   int gain_manual, gain_threshold, gain_window;
   int64_t gain_target, gain_hyst;
-  int pole, avg, step_acq, step_trk, notch_hold;
+  int pole, pole_acq, avg, step_acq, step_trk, notch_hold;
   int notch_set, notch_clear;
 } cfg_t;
 
@@ -58,7 +58,7 @@ typedef struct {
   uint32_t theta;
   uint32_t history[3];
   int qi, qq;
-  int wi, wq, ui, uq;
+  int wai, waq, wbi, wbq;
   uint32_t pin, pout;
   int rho, detect;
   int clear_count;
@@ -68,7 +68,7 @@ typedef struct {
   long long last_position;
   int has_last;
   int64_t last_g, last_delta;
-  int last_shift, last_x[2], last_y[2], last_v[2];
+  int last_shift;
 } section_t;
 
 typedef struct {
@@ -210,7 +210,7 @@ static const int32_t cordic_angle[16] = {2097152, 1238021, 654136, 332050, 16666
                                          652,     326,     163,    81};
 
 static void coefficient(uint32_t theta, int *qi, int *qq) {
-  const int64_t start = 159179;
+  const int64_t start = 159188;
   int64_t x, y, z;
   int64_t t = sign_extend(theta >> 8, 24);
   switch (theta >> 30) {
@@ -281,6 +281,8 @@ static void decode(const uint32_t *words, cfg_t *c) {
   c->gain_target = cfg_bits(words, 99, 22);
   c->gain_hyst = cfg_bits(words, 121, 22);
   c->pole = (int)(notch_a & 15u);
+  if (c->pole == 15) c->pole = 14;
+  c->pole_acq = (int)((notch_a >> 13) & 7u);
   c->avg = (int)((notch_a >> 4) & 15u);
   c->step_acq = (int)((notch_a >> 8) & 31u);
   c->step_trk = (int)((notch_a >> 16) & 31u);
@@ -382,37 +384,45 @@ static void section_restart(section_t *s, entry_t *previous, int which) {
   }
 }
 
+static int predict_i(int qi, int qq, int wi, int wq) { return rnd((int64_t)qi * wi - (int64_t)qq * wq); }
+
+static int predict_q(int qi, int qq, int wi, int wq) { return rnd((int64_t)qi * wq + (int64_t)qq * wi); }
+
 static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int blank, int *yi_out,
                            int *yq_out, int *detect, int *freq, int *ratio) {
-  int qi, qq, pi, pq, vi, vq, yi, yq, ei, eq;
+  int qi, qq, pai, paq, pbi, pbq, yai, yaq, ybi, ybq, eai, eaq, ebi, ebq;
+  int detect_before = s->detect;
   coefficient(s->history[2], &qi, &qq);
   s->qi = qi;
   s->qq = qq;
 
-  pi = rnd((int64_t)qi * s->wi - (int64_t)qq * s->wq);
-  pq = rnd((int64_t)qi * s->wq + (int64_t)qq * s->wi);
-  vi = rnd((int64_t)qi * s->ui - (int64_t)qq * s->uq);
-  vq = rnd((int64_t)qi * s->uq + (int64_t)qq * s->ui);
-
+  /* output filter (a) and acquisition filter (b) */
+  pai = predict_i(qi, qq, s->wai, s->waq);
+  paq = predict_q(qi, qq, s->wai, s->waq);
+  pbi = predict_i(qi, qq, s->wbi, s->wbq);
+  pbq = predict_q(qi, qq, s->wbi, s->wbq);
   if (!blank) {
-    yi = sat16((int64_t)xi - pi);
-    yq = sat16((int64_t)xq - pq);
-    ei = xi;
-    eq = xq;
+    yai = sat16((int64_t)xi - pai);
+    yaq = sat16((int64_t)xq - paq);
+    ybi = sat16((int64_t)xi - pbi);
+    ybq = sat16((int64_t)xq - pbq);
+    eai = ebi = xi;
+    eaq = ebq = xq;
   } else {
-    yi = 0;
-    yq = 0;
-    ei = pi;
-    eq = pq;
+    yai = yaq = ybi = ybq = 0;
+    eai = pai;
+    eaq = paq;
+    ebi = pbi;
+    ebq = pbq;
   }
-  s->wi = sat16((int64_t)ei - yi + floor_shift(yi, c->pole));
-  s->wq = sat16((int64_t)eq - yq + floor_shift(yq, c->pole));
-  s->ui = ei;
-  s->uq = eq;
+  s->wai = sat16((int64_t)eai - yai + floor_shift(yai, c->pole));
+  s->waq = sat16((int64_t)eaq - yaq + floor_shift(yaq, c->pole));
+  s->wbi = sat16((int64_t)ebi - ybi + floor_shift(ybi, c->pole_acq));
+  s->wbq = sat16((int64_t)ebq - ybq + floor_shift(ybq, c->pole_acq));
 
   if (!blank) {
     uint32_t sx = (uint32_t)((int64_t)xi * xi + (int64_t)xq * xq);
-    uint32_t sy = (uint32_t)((int64_t)yi * yi + (int64_t)yq * yq);
+    uint32_t sy = (uint32_t)((int64_t)ybi * ybi + (int64_t)ybq * ybq);
     int64_t g, delta;
     int shift;
     s->pin = (uint32_t)((int64_t)s->pin + floor_shift((int64_t)sx - (int64_t)s->pin, c->avg));
@@ -433,8 +443,14 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
     } else {
       s->clear_count = 0;
     }
-    g = (int64_t)yq * vi - (int64_t)yi * vq;
-    shift = (lambda(s->pin) >> 8) + (s->detect ? c->step_trk : c->step_acq);
+    /* the narrow filter adapts once a tone is detected, the wide one before */
+    if (detect_before) {
+      g = (int64_t)yaq * pai - (int64_t)yai * paq;
+      shift = (lambda(s->pin) >> 8) + c->step_trk;
+    } else {
+      g = (int64_t)ybq * pbi - (int64_t)ybi * pbq;
+      shift = (lambda(s->pin) >> 8) + c->step_acq;
+    }
     delta = floor_shift(g * ((int64_t)1 << 30), shift);
     if (delta < -(1 << 24)) delta = -(1 << 24);
     if (delta > (1 << 24) - 1) delta = (1 << 24) - 1;
@@ -442,19 +458,13 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
     s->last_g = g;
     s->last_delta = delta;
     s->last_shift = shift;
-    s->last_x[0] = xi;
-    s->last_x[1] = xq;
-    s->last_y[0] = yi;
-    s->last_y[1] = yq;
-    s->last_v[0] = vi;
-    s->last_v[1] = vq;
   }
   s->history[2] = s->history[1];
   s->history[1] = s->history[0];
   s->history[0] = s->theta;
 
-  *yi_out = yi;
-  *yq_out = yq;
+  *yi_out = yai;
+  *yq_out = yaq;
   *detect = s->detect;
   *freq = sign_extend(s->theta >> 16, 16);
   *ratio = s->rho;
@@ -956,7 +966,7 @@ static const struct {
   uint32_t mask;
 } shadow_map[] = {
     {0x10100, REG_MODE, 0x000000ffu},    {0x10104, REG_BLANK, 0xfff00fffu},  {0x10108, REG_WINDOW, 0x03ff03ffu},
-    {0x1010c, REG_OVERLOAD, 0x00ffffffu}, {0x10110, REG_NOTCH_A, 0xff1f1fffu}, {0x10114, REG_NOTCH_B, 0xffffffffu},
+    {0x1010c, REG_OVERLOAD, 0x00ffffffu}, {0x10110, REG_NOTCH_A, 0xff1fffffu}, {0x10114, REG_NOTCH_B, 0xffffffffu},
     {0x10120, REG_GAIN, 0x1f3f0fffu},    {0x10124, REG_TARGET, 0x003fffffu},
 };
 
@@ -1046,12 +1056,6 @@ long long ifmm_probe(int what) {
   case 30: return m.section[1].last_g;
   case 31: return m.section[1].last_delta;
   case 32: return m.section[1].last_shift;
-  case 33: return m.section[1].last_x[0];
-  case 34: return m.section[1].last_x[1];
-  case 35: return m.section[1].last_y[0];
-  case 36: return m.section[1].last_y[1];
-  case 37: return m.section[1].last_v[0];
-  case 38: return m.section[1].last_v[1];
   case 17: return m.section[1].pin;
   case 18: return m.section[1].pout;
   case 20: return m.bus.valid;

@@ -215,6 +215,7 @@ module tb_ifm;
     int gain_target;
     int gain_hyst;
     int pole;
+    int pole_acq;
     int avg;
     int step_acq;
     int step_trk;
@@ -373,6 +374,7 @@ module tb_ifm;
     s.gain_target = 256;
     s.gain_hyst = 32;
     s.pole = 8;
+    s.pole_acq = 0;
     s.avg = 10;
     s.step_acq = 11;
     s.step_trk = 15;
@@ -407,8 +409,8 @@ module tb_ifm;
     v[`DM_IFM_CFG_GAIN_TARGET] = 22'(s.gain_target);
     v[`DM_IFM_CFG_GAIN_HYST] = 22'(s.gain_hyst);
     // unused bits of the notch words carry the spare pattern, which both sides ignore
-    notch_a = {8'(s.notch_hold), 3'(s.notch_spare), 5'(s.step_trk), 3'(s.notch_spare >> 3),
-               5'(s.step_acq), 4'(s.avg), 4'(s.pole)};
+    notch_a = {8'(s.notch_hold), 3'(s.notch_spare), 5'(s.step_trk), 3'(s.pole_acq), 5'(s.step_acq),
+               4'(s.avg), 4'(s.pole)};
     notch_b = {16'(s.notch_clear), 16'(s.notch_set)};
     v[`DM_IFM_CFG_NOTCH] = {notch_b, notch_a};
     return v;
@@ -443,6 +445,7 @@ module tb_ifm;
     s.gain_target = pick(0, 2 << w);
     s.gain_hyst = pick(0, 8) == 0 ? pick(0, 4194303) : pick(0, 1 << (w - 2));
     s.pole = pick(0, 15);
+    s.pole_acq = pick(0, 7);
     s.avg = pick(0, 15);
     s.step_acq = pick(0, 31);
     s.step_trk = pick(0, 31);
@@ -458,8 +461,9 @@ module tb_ifm;
     settings_t s;
     s = random_settings();
     s.pole = pick(6, 10);
+    s.pole_acq = pick(2, 4);
     s.avg = pick(8, 11);
-    s.step_acq = pick(9, 12);
+    s.step_acq = pick(6, 9);
     s.step_trk = pick(12, 16);
     s.notch_hold = pick(0, 2);
     s.notch_set = pick(100, 250);
@@ -599,10 +603,6 @@ module tb_ifm;
                status[`DM_IFM_STATUS_FREQ2], $signed(status[`DM_IFM_STATUS_RATIO2]), status[`DM_IFM_STATUS_DETECT2]);
     if (debug)
       $display("tb_ifm:   bus blanked %0d ovl %0d count %0d armed %0d", ifmm_probe(24), ifmm_probe(25), ifmm_probe(26), epoch_armed);
-    if (debug)
-      $display("tb_ifm:   s2 g %0d delta %0d shift %0d x %0d,%0d y %0d,%0d v %0d,%0d", ifmm_probe(30), ifmm_probe(31),
-               ifmm_probe(32), ifmm_probe(33), ifmm_probe(34), ifmm_probe(35), ifmm_probe(36), ifmm_probe(37),
-               ifmm_probe(38));
     ifmm_fe_window(int'(window_period), agc_window_period);
     ifmm_fe_state(latch_gain, latch_count, latch_dc_i, latch_dc_q);
     ifmm_epoch(longint'(epoch_index), int'(epoch_armed));
@@ -976,6 +976,8 @@ module tb_ifm;
     s.record = 1;
     s.events = 1;
     s.notch_hold = 1;
+    s.pole_acq = 3;
+    s.step_acq = 7;
     return s;
   endfunction
 
@@ -1169,8 +1171,9 @@ module tb_ifm;
       s = tame_settings();
       s.events = 1;
       s.pole = 8;
+      s.pole_acq = 3;
       s.avg = 10;
-      s.step_acq = 11;
+      s.step_acq = 7;
       s.step_trk = 15;
       s.notch_set = 170;
       s.notch_clear = 85;
@@ -1349,7 +1352,8 @@ module tb_ifm;
     for (int r = 0; r < 8; r++) begin
       s = notch_settings(2);
       s.pole = r % 2 == 0 ? 6 : 10;
-      s.step_acq = r % 2 == 0 ? 9 : 12;
+      s.pole_acq = r % 2 == 0 ? 2 : 4;
+      s.step_acq = r % 2 == 0 ? 6 : 8;
       s.step_trk = r % 2 == 0 ? 12 : 16;
       s.avg = r % 2 == 0 ? 8 : 11;
       apply_and_wait(s);
@@ -1368,7 +1372,7 @@ module tb_ifm;
       'h10104: return 'hfff00fff;
       'h10108: return 'h03ff03ff;
       'h1010c: return 'h00ffffff;
-      'h10110: return 'hff1f1fff;
+      'h10110: return 'hff1fffff;
       'h10114: return 'hffffffff;
       'h10120: return 'h1f3f0fff;
       'h10124, 'h10128: return 'h003fffff;
@@ -1397,7 +1401,8 @@ module tb_ifm;
     words[1] = s.threshold | (s.mult << 20) | (s.mean_shift << 28);
     words[2] = s.pre | (s.post << 16);
     words[3] = s.ovl_set | (s.ovl_clear << 8) | (s.ovl_hold << 16);
-    words[4] = s.pole | (s.avg << 4) | (s.step_acq << 8) | (s.step_trk << 16) | (s.notch_hold << 24);
+    words[4] = s.pole | (s.avg << 4) | (s.step_acq << 8) | (s.pole_acq << 13) | (s.step_trk << 16) |
+               (s.notch_hold << 24);
     words[5] = (s.notch_set & 'hffff) | (s.notch_clear << 16);
     words[6] = s.gain_manual | (s.gain_threshold << 16) | (s.gain_window << 24);
     words[7] = s.gain_target;
