@@ -983,6 +983,9 @@ module tb_ifm;
 
   // scenarios
   task automatic test_bypass();
+    // the index runs across the carry into its upper half
+    first_index = 64'h00000000_ffffff00;
+    next_index = first_index;
     ifms_range(-32, 31);
     ifms_noise(9.0, 1, -2);
     ifms_tone(0, 12.0, 0.137, 0.0, 0.0);
@@ -1010,6 +1013,9 @@ module tb_ifm;
       if (pick(0, 2) == 0) ifms_pulses(real'(pick(50, 300)) / 10.0, pick(1, 60), pick(100, 2000));
       ready_percent = pick(5, 100);
       ready_mode = pick(0, 4) == 0 ? READY_STALL : READY_RANDOM;
+      if (pick(0, 3) == 0) agc_window_setting = pick(0, 12);
+      if (pick(0, 4) == 0) ifms_range(-32, 31);
+      else ifms_range(-30, 30);
       if (!running && pick(0, 1) == 0) start_epochs(pick(1100, 4000), pick(2, 2500));
       if (running && pick(0, 4) == 0) stop_epochs();
       apply_settings(s);
