@@ -22,7 +22,6 @@ extern "C" {
 #define TAP_STAGE 1025
 #define SECTION1_STAGE 1025
 #define SECTION2_STAGE 1027
-#define SELECT_STAGE 1030
 #define GAIN_STAGE 1031
 
 /* section 2 restarts with the sample that enters its own input at the step */
@@ -47,7 +46,7 @@ typedef struct {
   /* blank stage */
   int blanked, bi, bq;
   /* sections: output, detect, frequency, ratio */
-  int s1_valid, s1i, s1q, s1_blank, d1, f1, r1;
+  int s1i, s1q, d1, f1, r1;
   int s2i, s2q, d2, f2, r2;
   /* select and gain */
   int src, ins1, ins2;
@@ -72,7 +71,7 @@ typedef struct {
 } section_t;
 
 typedef struct {
-  int valid, index_valid;
+  int valid;
   int64_t index;
   int zi, zq;
   int ovl, d1, ins1, d2, ins2, src, gain, blanked, sat;
@@ -113,7 +112,7 @@ typedef struct {
 
   /* input stage */
   uint32_t mean;
-  int post_count, overload_count, blank_count, clear_run;
+  int post_count, overload_count, clear_run;
   int64_t window_blanked;
   int64_t last_window_blanked;
   int overload;
@@ -160,7 +159,7 @@ typedef struct {
   int options;
 
   /* registers */
-  uint32_t shadow[8];
+  uint32_t shadow[9];
   int restart_request;
 } model_t;
 
@@ -299,11 +298,8 @@ static void put_bits(uint32_t *words, int low, int width, uint32_t value) {
   }
 }
 
-/* shadow registers in address order: MODE, BLANK, BLANK_WINDOW, OVERLOAD,
-   NOTCH_A, NOTCH_B, GAIN, GAIN_TARGET and GAIN_HYST share the last slot pair */
-enum { REG_MODE, REG_BLANK, REG_WINDOW, REG_OVERLOAD, REG_NOTCH_A, REG_NOTCH_B, REG_GAIN, REG_TARGET };
-
-static uint32_t shadow_hyst;
+/* shadow registers in address order */
+enum { REG_MODE, REG_BLANK, REG_WINDOW, REG_OVERLOAD, REG_NOTCH_A, REG_NOTCH_B, REG_GAIN, REG_TARGET, REG_HYST };
 
 static void shadow_to_words(uint32_t *words) {
   memset(words, 0, sizeof(uint32_t) * CFG_WORDS);
@@ -320,7 +316,7 @@ static void shadow_to_words(uint32_t *words) {
   put_bits(words, 88, 6, m.shadow[REG_GAIN] >> 16);
   put_bits(words, 94, 5, m.shadow[REG_GAIN] >> 24);
   put_bits(words, 99, 22, m.shadow[REG_TARGET]);
-  put_bits(words, 121, 22, shadow_hyst);
+  put_bits(words, 121, 22, m.shadow[REG_HYST]);
   put_bits(words, 143, 32, m.shadow[REG_NOTCH_A]);
   put_bits(words, 175, 32, m.shadow[REG_NOTCH_B]);
 }
@@ -333,7 +329,7 @@ static void shadow_reset(void) {
   m.shadow[REG_NOTCH_B] = 0x005500AAu;
   m.shadow[REG_GAIN] = 0x0C0C0100u;
   m.shadow[REG_TARGET] = 0x100u;
-  shadow_hyst = 0x20u;
+  m.shadow[REG_HYST] = 0x20u;
 }
 
 static int new_set(const uint32_t *words) {
@@ -967,7 +963,7 @@ static const struct {
 } shadow_map[] = {
     {0x10100, REG_MODE, 0x000000ffu},    {0x10104, REG_BLANK, 0xfff00fffu},  {0x10108, REG_WINDOW, 0x03ff03ffu},
     {0x1010c, REG_OVERLOAD, 0x00ffffffu}, {0x10110, REG_NOTCH_A, 0xff1fffffu}, {0x10114, REG_NOTCH_B, 0xffffffffu},
-    {0x10120, REG_GAIN, 0x1f3f0fffu},    {0x10124, REG_TARGET, 0x003fffffu},
+    {0x10120, REG_GAIN, 0x1f3f0fffu},    {0x10124, REG_TARGET, 0x003fffffu},  {0x10128, REG_HYST, 0x003fffffu},
 };
 
 static uint32_t merge_strobe(uint32_t old, uint32_t data, int strb, uint32_t mask) {
@@ -987,9 +983,7 @@ int ifmm_reg_write(int address, int data, int strb, long long bus_index) {
           merge_strobe(m.shadow[shadow_map[r].slot], value, strb, shadow_map[r].mask);
       return 0;
     }
-  if (address == 0x10128) {
-    shadow_hyst = merge_strobe(shadow_hyst, value, strb, 0x003fffffu);
-  } else if (address == 0x10130 && (strb & 1)) {
+  if (address == 0x10130 && (strb & 1)) {
     if (value & 1u) {
       shadow_to_words(m.pending);
       m.pending_valid = 1;
@@ -1011,7 +1005,6 @@ int ifmm_reg_read(int address, int *data) {
     if (shadow_map[r].address == address) value = m.shadow[shadow_map[r].slot];
   status_words(words);
   switch (address) {
-  case 0x10128: value = shadow_hyst; break;
   case 0x10130: value = (uint32_t)m.pending_valid << 8; break;
   case 0x10140:
     value = (words[0] & 0x1fu) | (((words[0] >> 5) & 3u) << 8) | (((words[0] >> 7) & 1u) << 16) |

@@ -104,9 +104,12 @@ void ifmm_record_pop(void);
 #define IFMM_OPTION_SECTION2_EARLY_CFG 0x2
 void ifmm_options(int options);
 
-/* internal state for debugging and coverage, unknown names return 0; 20 to 23
-   are the bus register after the last step (valid, i, q, index), which the next
-   period shows */
+/* internal state for debugging and coverage, unknown names return 0; the bus
+   register after the last step is the sample that the next period shows */
+#define IFMM_PROBE_BUS_VALID 20
+#define IFMM_PROBE_BUS_I 21
+#define IFMM_PROBE_BUS_Q 22
+#define IFMM_PROBE_BUS_INDEX 23
 long long ifmm_probe(int what);
 
 #ifdef __cplusplus
