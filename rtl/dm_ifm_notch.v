@@ -48,7 +48,6 @@ module dm_ifm_notch (
   localparam signed [VEC_W-1:0] CORDIC_X0 = 20'sd159188;
   localparam signed [SAMPLE_W-1:0] COEF_MAX = 16'sd32767;
   localparam signed [SAMPLE_W-1:0] COEF_INIT = 16'sd32767;
-  localparam signed [ANGLE_W-1:0] QUARTER = 24'sd4194304;
 
   // settings fields
   localparam POLE_LSB = 0;
@@ -76,8 +75,13 @@ module dm_ifm_notch (
   reg         [            LATE_CFG_W-1:0] cfg_late_reg;
 
   // output filter (a) and acquisition filter (b)
+  reg signed  [              SAMPLE_W-1:0] operand_a0_reg;
+  reg signed  [              SAMPLE_W-1:0] operand_b0_reg;
+  reg signed  [              SAMPLE_W-1:0] operand_a1_reg;
+  reg signed  [              SAMPLE_W-1:0] operand_b1_reg;
   reg signed  [                PROD_W-1:0] product0_reg;
   reg signed  [                PROD_W-1:0] product1_reg;
+  reg signed  [                   SUM_W:0] biased_reg;
   reg signed  [              SAMPLE_W-1:0] coef_i_reg;
   reg signed  [              SAMPLE_W-1:0] coef_q_reg;
   reg signed  [              SAMPLE_W-1:0] pred_a_i_reg;
@@ -116,6 +120,7 @@ module dm_ifm_notch (
 
   // adaptation
   reg signed  [                 SUM_W-1:0] grad_reg;
+  reg signed  [              SCALED_W-1:0] shifted_reg;
   reg signed  [               DELTA_W-1:0] delta_reg;
   reg         [               THETA_W-1:0] theta_reg;
 
@@ -129,6 +134,7 @@ module dm_ifm_notch (
   reg signed  [                 VEC_W-1:0] vec_x_reg;
   reg signed  [                 VEC_W-1:0] vec_y_reg;
   reg signed  [               ANGLE_W-1:0] vec_z_reg;
+  reg         [                       2:0] pair_reg;
 
   wire                                     start = in_valid && (slot == 3'd0);
   wire                                     flush = !rst_n || clear;
@@ -160,16 +166,6 @@ module dm_ifm_notch (
       end else begin
         saturate = value[SAMPLE_W-1:0];
       end
-    end
-  endfunction
-
-  function signed [SAMPLE_W-1:0] round_coef;
-    input signed [SUM_W-1:0] sum;
-    reg signed [SUM_W:0] biased;
-    begin
-      biased = {sum[SUM_W-1], sum} +
-          $signed({{(SUM_W - COEF_FRAC + 1) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
-      round_coef = saturate(biased >>> COEF_FRAC);
     end
   endfunction
 
@@ -238,9 +234,11 @@ module dm_ifm_notch (
   function [2*VEC_W+ANGLE_W-1:0] seed_of;
     input signed [ANGLE_W-1:0] turn;
     begin
+      // the quarter turn is taken off by rewriting the top two bits of the
+      // angle, which keeps an adder out of the angle update
       case (turn[ANGLE_W-1:ANGLE_W-2])
-        2'd1: seed_of = {{VEC_W{1'b0}}, CORDIC_X0, turn - QUARTER};
-        2'd2: seed_of = {{VEC_W{1'b0}}, -CORDIC_X0, turn + QUARTER};
+        2'd1: seed_of = {{VEC_W{1'b0}}, CORDIC_X0, 2'b00, turn[ANGLE_W-3:0]};
+        2'd2: seed_of = {{VEC_W{1'b0}}, -CORDIC_X0, 2'b11, turn[ANGLE_W-3:0]};
         default: seed_of = {CORDIC_X0, {VEC_W{1'b0}}, turn};
       endcase
     end
@@ -286,69 +284,6 @@ module dm_ifm_notch (
     end
   end
 
-  // shared multipliers, detect before this sample's update picks the gradient
-  wire signed [SAMPLE_W-1:0] grad_y_i = detect_reg ? y_a_i_reg : y_b_i_reg;
-  wire signed [SAMPLE_W-1:0] grad_y_q = detect_reg ? y_a_q_reg : y_b_q_reg;
-  wire signed [SAMPLE_W-1:0] grad_p_i = detect_reg ? pred_a_i_reg : pred_b_i_reg;
-  wire signed [SAMPLE_W-1:0] grad_p_q = detect_reg ? pred_a_q_reg : pred_b_q_reg;
-  reg signed  [SAMPLE_W-1:0] mul0_a;
-  reg signed  [SAMPLE_W-1:0] mul0_b;
-  reg signed  [SAMPLE_W-1:0] mul1_a;
-  reg signed  [SAMPLE_W-1:0] mul1_b;
-
-  always @(*) begin
-    mul0_a = coef_i_reg;
-    mul0_b = {SAMPLE_W{1'b0}};
-    mul1_a = coef_q_reg;
-    mul1_b = {SAMPLE_W{1'b0}};
-    case (1'b1)
-      stage_reg[1]: begin
-        mul0_b = w_a_i_reg;
-        mul1_b = w_a_q_reg;
-      end
-      stage_reg[2]: begin
-        mul0_b = w_a_q_reg;
-        mul1_b = w_a_i_reg;
-      end
-      stage_reg[3]: begin
-        mul0_b = w_b_i_reg;
-        mul1_b = w_b_q_reg;
-      end
-      stage_reg[4]: begin
-        mul0_b = w_b_q_reg;
-        mul1_b = w_b_i_reg;
-      end
-      stage_reg[5]: begin
-        mul0_a = x_i_reg;
-        mul0_b = x_i_reg;
-        mul1_a = x_q_reg;
-        mul1_b = x_q_reg;
-      end
-      stage_reg[6]: begin
-        mul0_a = y_b_i_reg;
-        mul0_b = y_b_i_reg;
-        mul1_a = grad_y_i;
-        mul1_b = grad_p_q;
-      end
-      stage_reg[7]: begin
-        mul0_a = grad_y_q;
-        mul0_b = grad_p_i;
-        mul1_a = y_b_q_reg;
-        mul1_b = y_b_q_reg;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    product0_reg <= mul0_a * mul0_b;
-    product1_reg <= mul1_a * mul1_b;
-  end
-
-  wire signed [SUM_W-1:0] product_diff = {product0_reg[PROD_W-1], product0_reg} - {product1_reg[PROD_W-1], product1_reg};
-  wire signed [SUM_W-1:0] product_sum = {product0_reg[PROD_W-1], product0_reg} + {product1_reg[PROD_W-1], product1_reg};
-
   // predictions and outputs of both filters
   function signed [WIDE_W-1:0] widen;
     input signed [SAMPLE_W-1:0] value;
@@ -364,37 +299,132 @@ module dm_ifm_notch (
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (stage_reg[2]) begin
-      pred_a_i_reg <= round_coef(product_diff);
+  // product sum with the rounding constant, carry-save
+  function signed [SUM_W:0] add_biased;
+    input signed [SUM_W:0] first;
+    input signed [SUM_W:0] second;
+    input signed [SUM_W:0] constant;
+    reg [SUM_W:0] partial;
+    reg [SUM_W:0] carry;
+    begin
+      partial = first ^ second ^ constant;
+      carry = (first & second) | (first & constant) | (second & constant);
+      add_biased = partial + {carry[SUM_W-1:0], 1'b0};
     end
+  endfunction
+
+  localparam signed [SUM_W:0] ROUND_BIAS = $signed(
+      {{(SUM_W - COEF_FRAC + 1) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}}
+  );
+  localparam signed [SUM_W:0] DIFF_BIAS = ROUND_BIAS + 1;
+
+  wire signed [SUM_W:0] product0_wide = {{2{product0_reg[PROD_W-1]}}, product0_reg};
+  wire signed [SUM_W:0] product1_wide = {{2{product1_reg[PROD_W-1]}}, product1_reg};
+  wire signed [SUM_W:0] diff_biased = add_biased(product0_wide, ~product1_wide, DIFF_BIAS);
+  wire signed [SUM_W:0] sum_biased = add_biased(product0_wide, product1_wide, ROUND_BIAS);
+
+  always @(posedge clk) begin
+    biased_reg <= (stage_reg[2] || stage_reg[4]) ? diff_biased : sum_biased;
+  end
+
+  wire signed [SAMPLE_W-1:0] pred = saturate(biased_reg >>> COEF_FRAC);
+  wire signed [SAMPLE_W-1:0] y_i_next = blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
+      widen(x_i_reg) - widen(pred)
+  );
+  wire signed [SAMPLE_W-1:0] y_q_next = blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
+      widen(x_q_reg) - widen(pred)
+  );
+
+  always @(posedge clk) begin
     if (stage_reg[3]) begin
-      pred_a_q_reg <= round_coef(product_sum);
-      y_a_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
-          widen(x_i_reg) - widen(pred_a_i_reg)
-      );
-      eff_a_i_reg <= blank_reg ? pred_a_i_reg : x_i_reg;
+      pred_a_i_reg <= pred;
+      y_a_i_reg <= y_i_next;
+      eff_a_i_reg <= blank_reg ? pred : x_i_reg;
     end
     if (stage_reg[4]) begin
-      pred_b_i_reg <= round_coef(product_diff);
-      y_a_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
-          widen(x_q_reg) - widen(pred_a_q_reg)
-      );
-      eff_a_q_reg <= blank_reg ? pred_a_q_reg : x_q_reg;
+      pred_a_q_reg <= pred;
+      y_a_q_reg <= y_q_next;
+      eff_a_q_reg <= blank_reg ? pred : x_q_reg;
     end
     if (stage_reg[5]) begin
-      pred_b_q_reg <= round_coef(product_sum);
-      y_b_i_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
-          widen(x_i_reg) - widen(pred_b_i_reg)
-      );
-      eff_b_i_reg <= blank_reg ? pred_b_i_reg : x_i_reg;
+      pred_b_i_reg <= pred;
+      y_b_i_reg <= y_i_next;
+      eff_b_i_reg <= blank_reg ? pred : x_i_reg;
     end
     if (stage_reg[6]) begin
-      y_b_q_reg <= blank_reg ? {SAMPLE_W{1'b0}} : saturate_wide(
-          widen(x_q_reg) - widen(pred_b_q_reg)
-      );
-      eff_b_q_reg <= blank_reg ? pred_b_q_reg : x_q_reg;
+      pred_b_q_reg <= pred;
+      y_b_q_reg <= y_q_next;
+      eff_b_q_reg <= blank_reg ? pred : x_q_reg;
     end
+  end
+
+  // shared multipliers, operands loaded the cycle before
+  // Detect before this sample's update picks the gradient. The gradient
+  // products take the cycles after the squares of yb, and yb q is taken from
+  // its adder in the cycle that writes it.
+  wire signed [SAMPLE_W-1:0] coef_i_next;
+  wire signed [SAMPLE_W-1:0] coef_q_next;
+  wire signed [SAMPLE_W-1:0] grad_y_i = detect_reg ? y_a_i_reg : y_b_i_reg;
+  wire signed [SAMPLE_W-1:0] grad_y_q = detect_reg ? y_a_q_reg : y_q_next;
+  wire signed [SAMPLE_W-1:0] grad_p_i = detect_reg ? pred_a_i_reg : pred_b_i_reg;
+  wire signed [SAMPLE_W-1:0] grad_p_q = detect_reg ? pred_a_q_reg : pred_b_q_reg;
+
+  always @(posedge clk) begin
+    case (1'b1)
+      stage_reg[1]: begin
+        operand_a0_reg <= coef_i_reg;
+        operand_b0_reg <= w_a_q_reg;
+        operand_a1_reg <= coef_q_reg;
+        operand_b1_reg <= w_a_i_reg;
+      end
+      stage_reg[2]: begin
+        operand_a0_reg <= coef_i_reg;
+        operand_b0_reg <= w_b_i_reg;
+        operand_a1_reg <= coef_q_reg;
+        operand_b1_reg <= w_b_q_reg;
+      end
+      stage_reg[3]: begin
+        operand_a0_reg <= coef_i_reg;
+        operand_b0_reg <= w_b_q_reg;
+        operand_a1_reg <= coef_q_reg;
+        operand_b1_reg <= w_b_i_reg;
+      end
+      stage_reg[4]: begin
+        operand_a0_reg <= x_i_reg;
+        operand_b0_reg <= x_i_reg;
+        operand_a1_reg <= x_q_reg;
+        operand_b1_reg <= x_q_reg;
+      end
+      stage_reg[5]: begin
+        operand_a0_reg <= y_i_next;
+        operand_b0_reg <= y_i_next;
+        operand_a1_reg <= {SAMPLE_W{1'b0}};
+        operand_b1_reg <= {SAMPLE_W{1'b0}};
+      end
+      stage_reg[6]: begin
+        operand_a0_reg <= grad_y_q;
+        operand_b0_reg <= grad_p_i;
+        operand_a1_reg <= y_q_next;
+        operand_b1_reg <= y_q_next;
+      end
+      stage_reg[7]: begin
+        operand_a0_reg <= {SAMPLE_W{1'b0}};
+        operand_b0_reg <= {SAMPLE_W{1'b0}};
+        operand_a1_reg <= grad_y_i;
+        operand_b1_reg <= grad_p_q;
+      end
+      default: begin
+        operand_a0_reg <= coef_i_next;
+        operand_b0_reg <= w_a_i_reg;
+        operand_a1_reg <= coef_q_next;
+        operand_b1_reg <= w_a_q_reg;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    product0_reg <= operand_a0_reg * operand_b0_reg;
+    product1_reg <= operand_a1_reg * operand_b1_reg;
   end
 
   // recursion states
@@ -441,14 +471,14 @@ module dm_ifm_notch (
     end
     if (stage_reg[7]) begin
       square_part_reg <= product0_reg;
-      grad_part_reg <= product1_reg;
       pin_step_reg <= pin_diff >>> avg;
     end
     if (stage_reg[8]) begin
-      power_y_reg <= square_part_reg + product1_reg;
-      grad_reg <= {product0_reg[PROD_W-1], product0_reg} - {grad_part_reg[PROD_W-1], grad_part_reg};
+      power_y_reg   <= square_part_reg + product1_reg;
+      grad_part_reg <= product0_reg;
     end
     if (stage_reg[9]) begin
+      grad_reg <= {grad_part_reg[PROD_W-1], grad_part_reg} - {product1_reg[PROD_W-1], product1_reg};
       pout_step_reg <= pout_diff >>> avg_late;
     end
   end
@@ -523,15 +553,18 @@ module dm_ifm_notch (
     if (stage_reg[8]) begin
       tracking_late_reg <= detect_reg;
     end
+    if (stage_reg[13]) begin
+      shifted_reg <= grad_shifted;
+    end
     if (stage_reg[14]) begin
       if (!live_reg[14]) begin
         delta_reg <= {DELTA_W{1'b0}};
-      end else if (grad_shifted > DELTA_HIGH) begin
+      end else if (shifted_reg > DELTA_HIGH) begin
         delta_reg <= DELTA_HIGH[DELTA_W-1:0];
-      end else if (grad_shifted < DELTA_LOW) begin
+      end else if (shifted_reg < DELTA_LOW) begin
         delta_reg <= DELTA_LOW[DELTA_W-1:0];
       end else begin
-        delta_reg <= grad_shifted[DELTA_W-1:0];
+        delta_reg <= shifted_reg[DELTA_W-1:0];
       end
     end
   end
@@ -553,28 +586,24 @@ module dm_ifm_notch (
   end
 
   // coefficient cordic, two iterations a cycle
+  // The cordic runs in every period from slot 0, and its pair count and seed
+  // select come from registers, so the slot input stays out of the
+  // iterations. Only a sample's own run reaches its coefficient, in stage 8.
   // A sample still in stages 1 to 15 has not added its step yet, so the
   // current seed is the angle that the coefficient needs. Otherwise the seed
   // from before the last step is.
   wire busy = |stage_reg;
-  reg [2:0] pair;
+  wire seeding = (pair_reg == 3'd0);
   reg signed [VEC_W-1:0] iter_x;
   reg signed [VEC_W-1:0] iter_y;
   reg signed [ANGLE_W-1:0] iter_z;
 
+  always @(posedge clk) begin
+    pair_reg <= slot + 3'd1;
+  end
+
   always @(*) begin
-    pair = 3'd0;
-    case (1'b1)
-      stage_reg[1]: pair = 3'd1;
-      stage_reg[2]: pair = 3'd2;
-      stage_reg[3]: pair = 3'd3;
-      stage_reg[4]: pair = 3'd4;
-      stage_reg[5]: pair = 3'd5;
-      stage_reg[6]: pair = 3'd6;
-      stage_reg[7]: pair = 3'd7;
-      default: pair = 3'd0;
-    endcase
-    if (start) begin
+    if (seeding) begin
       iter_x = busy ? seed_x_reg : seed_prev_x_reg;
       iter_y = busy ? seed_y_reg : seed_prev_y_reg;
       iter_z = busy ? seed_z_reg : seed_prev_z_reg;
@@ -585,8 +614,8 @@ module dm_ifm_notch (
     end
   end
 
-  wire [3:0] first_index = {pair, 1'b0};
-  wire [3:0] second_index = {pair, 1'b1};
+  wire [3:0] first_index = {pair_reg, 1'b0};
+  wire [3:0] second_index = {pair_reg, 1'b1};
   wire signed [ANGLE_W-1:0] first_atan = atan_step(first_index);
   wire signed [ANGLE_W-1:0] second_atan = atan_step(second_index);
   wire signed [VEC_W-1:0] half_x = iter_x - (iter_z[ANGLE_W-1] ? -(iter_y >>> first_index) : (iter_y >>> first_index));
@@ -597,21 +626,21 @@ module dm_ifm_notch (
   wire signed [ANGLE_W-1:0] full_z = half_z[ANGLE_W-1] ? half_z + second_atan : half_z - second_atan;
 
   always @(posedge clk) begin
-    if (start || (|stage_reg[7:1])) begin
-      vec_x_reg <= full_x;
-      vec_y_reg <= full_y;
-      vec_z_reg <= full_z;
-    end
+    vec_x_reg <= full_x;
+    vec_y_reg <= full_y;
+    vec_z_reg <= full_z;
   end
 
+  // the multipliers take the coefficient in the cycle that loads it
+  wire signed [SAMPLE_W-1:0] coef_i_loaded = coef_from_vector(vec_x_reg);
+  wire signed [SAMPLE_W-1:0] coef_q_loaded = coef_from_vector(vec_y_reg);
+
+  assign coef_i_next = (flush || restart) ? COEF_INIT : kept_reg[8] ? coef_i_loaded : coef_i_reg;
+  assign coef_q_next = (flush || restart) ? {SAMPLE_W{1'b0}} : kept_reg[8] ? coef_q_loaded : coef_q_reg;
+
   always @(posedge clk) begin
-    if (flush || restart) begin
-      coef_i_reg <= COEF_INIT;
-      coef_q_reg <= {SAMPLE_W{1'b0}};
-    end else if (kept_reg[8]) begin
-      coef_i_reg <= coef_from_vector(vec_x_reg);
-      coef_q_reg <= coef_from_vector(vec_y_reg);
-    end
+    coef_i_reg <= coef_i_next;
+    coef_q_reg <= coef_q_next;
   end
 
   // outputs at the step two periods after the input
