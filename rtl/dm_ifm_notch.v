@@ -27,6 +27,8 @@ module dm_ifm_notch (
 
   localparam SAMPLE_W = `DM_IFM_SEC_W;
   localparam PROD_W = 2 * SAMPLE_W;
+  localparam HALF_W = SAMPLE_W / 2;
+  localparam PARTIAL_W = SAMPLE_W + HALF_W;
   localparam SUM_W = PROD_W + 1;
   localparam WIDE_W = SAMPLE_W + 2;
   localparam COEF_FRAC = 15;
@@ -79,8 +81,13 @@ module dm_ifm_notch (
   reg signed  [              SAMPLE_W-1:0] operand_b0_reg;
   reg signed  [              SAMPLE_W-1:0] operand_a1_reg;
   reg signed  [              SAMPLE_W-1:0] operand_b1_reg;
+  reg signed  [             PARTIAL_W-1:0] partial_high0_reg;
+  reg signed  [             PARTIAL_W-1:0] partial_low0_reg;
+  reg signed  [             PARTIAL_W-1:0] partial_high1_reg;
+  reg signed  [             PARTIAL_W-1:0] partial_low1_reg;
   reg signed  [                PROD_W-1:0] product0_reg;
   reg signed  [                PROD_W-1:0] product1_reg;
+  reg                                      subtract_reg;
   reg signed  [                   SUM_W:0] biased_reg;
   reg signed  [              SAMPLE_W-1:0] coef_i_reg;
   reg signed  [              SAMPLE_W-1:0] coef_q_reg;
@@ -106,8 +113,8 @@ module dm_ifm_notch (
   // power, ratio and detection
   reg         [               POWER_W-1:0] power_x_reg;
   reg         [               POWER_W-1:0] power_y_reg;
-  reg         [               POWER_W-1:0] square_part_reg;
-  reg signed  [                PROD_W-1:0] grad_part_reg;
+  reg signed  [                DIFF_W-1:0] pin_diff_reg;
+  reg signed  [                DIFF_W-1:0] pout_diff_reg;
   reg signed  [                DIFF_W-1:0] pin_step_reg;
   reg signed  [                DIFF_W-1:0] pout_step_reg;
   reg         [               POWER_W-1:0] pin_reg;
@@ -131,6 +138,9 @@ module dm_ifm_notch (
   reg signed  [                 VEC_W-1:0] seed_prev_x_reg;
   reg signed  [                 VEC_W-1:0] seed_prev_y_reg;
   reg signed  [               ANGLE_W-1:0] seed_prev_z_reg;
+  reg signed  [                 VEC_W-1:0] seed_pick_x_reg;
+  reg signed  [                 VEC_W-1:0] seed_pick_y_reg;
+  reg signed  [               ANGLE_W-1:0] seed_pick_z_reg;
   reg signed  [                 VEC_W-1:0] vec_x_reg;
   reg signed  [                 VEC_W-1:0] vec_y_reg;
   reg signed  [               ANGLE_W-1:0] vec_z_reg;
@@ -274,13 +284,11 @@ module dm_ifm_notch (
         cfg[CLEAR_LSB+:16]
       };
     end
-    if (stage_reg[7]) begin
+    if (stage_reg[8]) begin
       blank_late_reg <= blank_reg;
       y_late_i_reg   <= y_a_i_reg;
       y_late_q_reg   <= y_a_q_reg;
-    end
-    if (stage_reg[8]) begin
-      cfg_late_reg <= cfg_late;
+      cfg_late_reg   <= cfg_late;
     end
   end
 
@@ -324,7 +332,8 @@ module dm_ifm_notch (
   wire signed [SUM_W:0] sum_biased = add_biased(product0_wide, product1_wide, ROUND_BIAS);
 
   always @(posedge clk) begin
-    biased_reg <= (stage_reg[2] || stage_reg[4]) ? diff_biased : sum_biased;
+    subtract_reg <= stage_reg[2] || stage_reg[4];
+    biased_reg   <= subtract_reg ? diff_biased : sum_biased;
   end
 
   wire signed [SAMPLE_W-1:0] pred = saturate(biased_reg >>> COEF_FRAC);
@@ -336,58 +345,57 @@ module dm_ifm_notch (
   );
 
   always @(posedge clk) begin
-    if (stage_reg[3]) begin
-      pred_a_i_reg <= pred;
-      y_a_i_reg <= y_i_next;
-      eff_a_i_reg <= blank_reg ? pred : x_i_reg;
-    end
     if (stage_reg[4]) begin
-      pred_a_q_reg <= pred;
-      y_a_q_reg <= y_q_next;
-      eff_a_q_reg <= blank_reg ? pred : x_q_reg;
-    end
-    if (stage_reg[5]) begin
       pred_b_i_reg <= pred;
       y_b_i_reg <= y_i_next;
       eff_b_i_reg <= blank_reg ? pred : x_i_reg;
     end
-    if (stage_reg[6]) begin
+    if (stage_reg[5]) begin
       pred_b_q_reg <= pred;
       y_b_q_reg <= y_q_next;
       eff_b_q_reg <= blank_reg ? pred : x_q_reg;
     end
+    if (stage_reg[6]) begin
+      pred_a_i_reg <= pred;
+      y_a_i_reg <= y_i_next;
+      eff_a_i_reg <= blank_reg ? pred : x_i_reg;
+    end
+    if (stage_reg[7]) begin
+      pred_a_q_reg <= pred;
+      y_a_q_reg <= y_q_next;
+      eff_a_q_reg <= blank_reg ? pred : x_q_reg;
+    end
   end
 
   // shared multipliers, operands loaded the cycle before
-  // Detect before this sample's update picks the gradient. The gradient
-  // products take the cycles after the squares of yb, and yb q is taken from
-  // its adder in the cycle that writes it.
+  // Detect before this sample's update picks the gradient. The output
+  // filter's q values of the gradient are taken in the cycle that writes them.
   wire signed [SAMPLE_W-1:0] coef_i_next;
   wire signed [SAMPLE_W-1:0] coef_q_next;
   wire signed [SAMPLE_W-1:0] grad_y_i = detect_reg ? y_a_i_reg : y_b_i_reg;
-  wire signed [SAMPLE_W-1:0] grad_y_q = detect_reg ? y_a_q_reg : y_q_next;
+  wire signed [SAMPLE_W-1:0] grad_y_q = detect_reg ? y_q_next : y_b_q_reg;
   wire signed [SAMPLE_W-1:0] grad_p_i = detect_reg ? pred_a_i_reg : pred_b_i_reg;
-  wire signed [SAMPLE_W-1:0] grad_p_q = detect_reg ? pred_a_q_reg : pred_b_q_reg;
+  wire signed [SAMPLE_W-1:0] grad_p_q = detect_reg ? pred : pred_b_q_reg;
 
   always @(posedge clk) begin
     case (1'b1)
       stage_reg[1]: begin
         operand_a0_reg <= coef_i_reg;
-        operand_b0_reg <= w_a_q_reg;
-        operand_a1_reg <= coef_q_reg;
-        operand_b1_reg <= w_a_i_reg;
-      end
-      stage_reg[2]: begin
-        operand_a0_reg <= coef_i_reg;
-        operand_b0_reg <= w_b_i_reg;
-        operand_a1_reg <= coef_q_reg;
-        operand_b1_reg <= w_b_q_reg;
-      end
-      stage_reg[3]: begin
-        operand_a0_reg <= coef_i_reg;
         operand_b0_reg <= w_b_q_reg;
         operand_a1_reg <= coef_q_reg;
         operand_b1_reg <= w_b_i_reg;
+      end
+      stage_reg[2]: begin
+        operand_a0_reg <= coef_i_reg;
+        operand_b0_reg <= w_a_i_reg;
+        operand_a1_reg <= coef_q_reg;
+        operand_b1_reg <= w_a_q_reg;
+      end
+      stage_reg[3]: begin
+        operand_a0_reg <= coef_i_reg;
+        operand_b0_reg <= w_a_q_reg;
+        operand_a1_reg <= coef_q_reg;
+        operand_b1_reg <= w_a_i_reg;
       end
       stage_reg[4]: begin
         operand_a0_reg <= x_i_reg;
@@ -396,35 +404,45 @@ module dm_ifm_notch (
         operand_b1_reg <= x_q_reg;
       end
       stage_reg[5]: begin
-        operand_a0_reg <= y_i_next;
-        operand_b0_reg <= y_i_next;
-        operand_a1_reg <= {SAMPLE_W{1'b0}};
-        operand_b1_reg <= {SAMPLE_W{1'b0}};
-      end
-      stage_reg[6]: begin
-        operand_a0_reg <= grad_y_q;
-        operand_b0_reg <= grad_p_i;
+        operand_a0_reg <= y_b_i_reg;
+        operand_b0_reg <= y_b_i_reg;
         operand_a1_reg <= y_q_next;
         operand_b1_reg <= y_q_next;
       end
-      stage_reg[7]: begin
+      stage_reg[6]: begin
         operand_a0_reg <= {SAMPLE_W{1'b0}};
         operand_b0_reg <= {SAMPLE_W{1'b0}};
+        operand_a1_reg <= {SAMPLE_W{1'b0}};
+        operand_b1_reg <= {SAMPLE_W{1'b0}};
+      end
+      stage_reg[7]: begin
+        operand_a0_reg <= grad_y_q;
+        operand_b0_reg <= grad_p_i;
         operand_a1_reg <= grad_y_i;
         operand_b1_reg <= grad_p_q;
       end
       default: begin
         operand_a0_reg <= coef_i_next;
-        operand_b0_reg <= w_a_i_reg;
+        operand_b0_reg <= w_b_i_reg;
         operand_a1_reg <= coef_q_next;
-        operand_b1_reg <= w_a_q_reg;
+        operand_b1_reg <= w_b_q_reg;
       end
     endcase
   end
 
+  // two-cycle multiply, by the high and low bytes of the second operand
+  wire signed [  HALF_W:0] operand_low0 = $signed({1'b0, operand_b0_reg[HALF_W-1:0]});
+  wire signed [  HALF_W:0] operand_low1 = $signed({1'b0, operand_b1_reg[HALF_W-1:0]});
+  wire signed [HALF_W-1:0] operand_high0 = operand_b0_reg[SAMPLE_W-1:HALF_W];
+  wire signed [HALF_W-1:0] operand_high1 = operand_b1_reg[SAMPLE_W-1:HALF_W];
+
   always @(posedge clk) begin
-    product0_reg <= operand_a0_reg * operand_b0_reg;
-    product1_reg <= operand_a1_reg * operand_b1_reg;
+    partial_high0_reg <= operand_a0_reg * operand_high0;
+    partial_low0_reg <= operand_a0_reg * operand_low0;
+    partial_high1_reg <= operand_a1_reg * operand_high1;
+    partial_low1_reg <= operand_a1_reg * operand_low1;
+    product0_reg <= {partial_high0_reg, {HALF_W{1'b0}}} + {{HALF_W{partial_low0_reg[PARTIAL_W-1]}}, partial_low0_reg};
+    product1_reg <= {partial_high1_reg, {HALF_W{1'b0}}} + {{HALF_W{partial_low1_reg[PARTIAL_W-1]}}, partial_low1_reg};
   end
 
   // recursion states
@@ -440,23 +458,25 @@ module dm_ifm_notch (
       w_b_i_reg <= {SAMPLE_W{1'b0}};
       w_b_q_reg <= {SAMPLE_W{1'b0}};
     end else begin
-      if (stage_reg[4]) begin
-        w_a_i_reg <= saturate_wide(widen(eff_a_i_reg) - widen(y_a_i_reg) + widen(y_a_i_shifted));
-      end
       if (stage_reg[5]) begin
-        w_a_q_reg <= saturate_wide(widen(eff_a_q_reg) - widen(y_a_q_reg) + widen(y_a_q_shifted));
-      end
-      if (stage_reg[6]) begin
         w_b_i_reg <= saturate_wide(widen(eff_b_i_reg) - widen(y_b_i_reg) + widen(y_b_i_shifted));
       end
-      if (stage_reg[7]) begin
+      if (stage_reg[6]) begin
         w_b_q_reg <= saturate_wide(widen(eff_b_q_reg) - widen(y_b_q_reg) + widen(y_b_q_shifted));
+      end
+      if (stage_reg[7]) begin
+        w_a_i_reg <= saturate_wide(widen(eff_a_i_reg) - widen(y_a_i_reg) + widen(y_a_i_shifted));
+      end
+      // a restart at the step of stage 7 keeps this write out
+      if (kept_reg[8]) begin
+        w_a_q_reg <= saturate_wide(widen(eff_a_q_reg) - widen(y_a_q_reg) + widen(y_a_q_shifted));
       end
     end
   end
 
   // power averages and gradient
   wire [POWER_W-1:0] square_sum = product0_reg + product1_reg;
+  wire signed [PROD_W:0] grad_diff = {product0_reg[PROD_W-1], product0_reg} - {product1_reg[PROD_W-1], product1_reg};
   wire signed [DIFF_W-1:0] pin_diff = $signed({1'b0, power_x_reg}) - $signed({1'b0, pin_reg});
   wire signed [DIFF_W-1:0] pout_diff = $signed({1'b0, power_y_reg}) - $signed({1'b0, pout_reg});
   // an average never exceeds 2^31, so the top bit of the sum is always zero
@@ -466,20 +486,20 @@ module dm_ifm_notch (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (stage_reg[6]) begin
+    if (stage_reg[7]) begin
       power_x_reg <= square_sum;
     end
-    if (stage_reg[7]) begin
-      square_part_reg <= product0_reg;
-      pin_step_reg <= pin_diff >>> avg;
-    end
     if (stage_reg[8]) begin
-      power_y_reg   <= square_part_reg + product1_reg;
-      grad_part_reg <= product0_reg;
+      power_y_reg  <= square_sum;
+      pin_diff_reg <= pin_diff;
     end
     if (stage_reg[9]) begin
-      grad_reg <= {grad_part_reg[PROD_W-1], grad_part_reg} - {product1_reg[PROD_W-1], product1_reg};
-      pout_step_reg <= pout_diff >>> avg_late;
+      pin_step_reg  <= pin_diff_reg >>> avg_late;
+      pout_diff_reg <= pout_diff;
+    end
+    if (stage_reg[10]) begin
+      grad_reg <= grad_diff;
+      pout_step_reg <= pout_diff_reg >>> avg_late;
     end
   end
 
@@ -491,19 +511,17 @@ module dm_ifm_notch (
       log_out_reg <= {LOG_W{1'b0}};
       rho_reg <= {RHO_W{1'b0}};
     end else begin
-      if (live_reg[8]) begin
+      if (live_reg[10]) begin
         pin_reg <= pin_next[POWER_W-1:0];
       end
-      if (live_reg[9]) begin
-        log_in_reg <= log2_power(pin_reg);
-      end
-      if (live_reg[10]) begin
-        pout_reg <= pout_next[POWER_W-1:0];
-      end
       if (live_reg[11]) begin
-        log_out_reg <= log2_power(pout_reg);
+        log_in_reg <= log2_power(pin_reg);
+        pout_reg   <= pout_next[POWER_W-1:0];
       end
       if (live_reg[12]) begin
+        log_out_reg <= log2_power(pout_reg);
+      end
+      if (live_reg[13]) begin
         rho_reg <= $signed({1'b0, log_in_reg}) - $signed({1'b0, log_out_reg});
       end
     end
@@ -517,7 +535,7 @@ module dm_ifm_notch (
     if (flush || restart) begin
       detect_reg <= 1'b0;
       count_reg  <= {COUNT_W{1'b0}};
-    end else if (live_reg[13]) begin
+    end else if (live_reg[14]) begin
       if (!detect_reg) begin
         if (rho_wide >= set_level) begin
           detect_reg <= 1'b1;
@@ -571,6 +589,17 @@ module dm_ifm_notch (
 
   wire [THETA_W-1:0] theta_next = theta_reg + {{(THETA_W - DELTA_W) {delta_reg[DELTA_W-1]}}, delta_reg};
   wire [2*VEC_W+ANGLE_W-1:0] seed_zero = seed_of({ANGLE_W{1'b0}});
+  wire [2*VEC_W+ANGLE_W-1:0] seed_now = {seed_x_reg, seed_y_reg, seed_z_reg};
+  wire [2*VEC_W+ANGLE_W-1:0] seed_prev = {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg};
+  wire [2*VEC_W+ANGLE_W-1:0] seed_next = kept_reg[15] ? seed_of(
+      theta_next[THETA_W-1:THETA_W-ANGLE_W]
+  ) : seed_now;
+  wire [2*VEC_W+ANGLE_W-1:0] seed_prev_next = kept_reg[15] ? seed_now : seed_prev;
+
+  // A sample still in stages 1 to 15 has not added its step yet, so the
+  // current seed is the angle that its coefficient needs. Otherwise the seed
+  // from before the last step is. The pick is made a cycle ahead.
+  wire busy_next = (|stage_reg[LAST_STAGE-1:1]) || start;
 
   // the seeds follow theta at the edge that changes it
   always @(posedge clk) begin
@@ -578,21 +607,21 @@ module dm_ifm_notch (
       theta_reg <= {THETA_W{1'b0}};
       {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_zero;
       {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= seed_zero;
-    end else if (kept_reg[15]) begin
-      theta_reg <= theta_next;
-      {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_of(theta_next[THETA_W-1:THETA_W-ANGLE_W]);
-      {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= {seed_x_reg, seed_y_reg, seed_z_reg};
+      {seed_pick_x_reg, seed_pick_y_reg, seed_pick_z_reg} <= seed_zero;
+    end else begin
+      if (kept_reg[15]) begin
+        theta_reg <= theta_next;
+      end
+      {seed_x_reg, seed_y_reg, seed_z_reg} <= seed_next;
+      {seed_prev_x_reg, seed_prev_y_reg, seed_prev_z_reg} <= seed_prev_next;
+      {seed_pick_x_reg, seed_pick_y_reg, seed_pick_z_reg} <= busy_next ? seed_next : seed_prev_next;
     end
   end
 
   // coefficient cordic, two iterations a cycle
   // The cordic runs in every period from slot 0, and its pair count and seed
-  // select come from registers, so the slot input stays out of the
-  // iterations. Only a sample's own run reaches its coefficient, in stage 8.
-  // A sample still in stages 1 to 15 has not added its step yet, so the
-  // current seed is the angle that the coefficient needs. Otherwise the seed
-  // from before the last step is.
-  wire busy = |stage_reg;
+  // come from registers, so the slot input stays out of the iterations. Only
+  // a sample's own run reaches its coefficient, in stage 8.
   wire seeding = (pair_reg == 3'd0);
   reg signed [VEC_W-1:0] iter_x;
   reg signed [VEC_W-1:0] iter_y;
@@ -604,9 +633,9 @@ module dm_ifm_notch (
 
   always @(*) begin
     if (seeding) begin
-      iter_x = busy ? seed_x_reg : seed_prev_x_reg;
-      iter_y = busy ? seed_y_reg : seed_prev_y_reg;
-      iter_z = busy ? seed_z_reg : seed_prev_z_reg;
+      iter_x = seed_pick_x_reg;
+      iter_y = seed_pick_y_reg;
+      iter_z = seed_pick_z_reg;
     end else begin
       iter_x = vec_x_reg;
       iter_y = vec_y_reg;
