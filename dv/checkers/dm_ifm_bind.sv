@@ -37,5 +37,22 @@ bind dm_ifm dm_ifm_checker #(
     .m_evt_last       (m_evt_last),
     .irq_event        (irq_event),
     .queue_used       (u_evt.used_reg),
-    .lost_count       (lost_count)
+    .lost_count       (lost_count),
+    .step             (step),
+    .sec_start        ({u_section2.start, u_section1.start}),
+    .sec_pair         ({u_section2.pair_reg, u_section1.pair_reg}),
+    .sec_restart      ({u_section2.restart, u_section1.restart}),
+    .sec_out_valid    ({u_section2.out_valid, u_section1.out_valid}),
+    .sec_out_i        ({u_section2.out_i, u_section1.out_i}),
+    .sec_out_q        ({u_section2.out_q, u_section1.out_q}),
+    .sec_out_blank    ({u_section2.out_blank, u_section1.out_blank}),
+    .sec_out_detect   ({u_section2.detect, u_section1.detect}),
+    .sec_out_freq     ({u_section2.freq, u_section1.freq}),
+    .sec_out_ratio    ({u_section2.ratio, u_section1.ratio}),
+    .sec_coef_i       ({u_section2.coef_i_reg, u_section1.coef_i_reg}),
+    .sec_coef_q       ({u_section2.coef_q_reg, u_section1.coef_q_reg}),
+    .sec_pin          ({u_section2.pin_reg, u_section1.pin_reg}),
+    .sec_pout         ({u_section2.pout_reg, u_section1.pout_reg}),
+    .sec_detect       ({u_section2.detect_reg, u_section1.detect_reg}),
+    .sec_count        ({u_section2.count_reg, u_section1.count_reg})
 );

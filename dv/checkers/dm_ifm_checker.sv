@@ -1,43 +1,60 @@
 module dm_ifm_checker #(
     parameter LATENCY = 1032
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        fe_realign,
-    input logic        fe_sample_valid,
-    input logic [63:0] fe_sample_index,
-    input logic [ 2:0] fe_slot,
-    input logic        fe_exclude,
-    input logic        sample_valid,
-    input logic [ 5:0] sample_i,
-    input logic [ 5:0] sample_q,
-    input logic [63:0] sample_index,
-    input logic [ 2:0] slot,
-    input logic        bus_shown,
-    input logic        bus_blanked,
-    input logic        bus_overload,
-    input logic        bus_detect1,
-    input logic        bus_detect2,
-    input logic [ 1:0] bus_source,
-    input logic        bus_saturated,
-    input logic        prev_overload,
-    input logic        prev_detect1,
-    input logic        prev_detect2,
-    input logic [ 1:0] blank_mode,
-    input logic [ 1:0] notch_mode,
-    input logic [ 1:0] gain_mode,
-    input logic        cfg_pending_valid,
-    input logic        cfg_taken,
-    input logic        in_flight,
-    input logic [ 1:0] notch_restart,
-    input logic        latch_epoch,
-    input logic        m_evt_valid,
-    input logic        m_evt_ready,
-    input logic [63:0] m_evt_data,
-    input logic        m_evt_last,
-    input logic        irq_event,
-    input logic [ 2:0] queue_used,
-    input logic [15:0] lost_count
+    input logic              clk,
+    input logic              rst_n,
+    input logic              fe_realign,
+    input logic              fe_sample_valid,
+    input logic [63:0]       fe_sample_index,
+    input logic [ 2:0]       fe_slot,
+    input logic              fe_exclude,
+    input logic              sample_valid,
+    input logic [ 5:0]       sample_i,
+    input logic [ 5:0]       sample_q,
+    input logic [63:0]       sample_index,
+    input logic [ 2:0]       slot,
+    input logic              bus_shown,
+    input logic              bus_blanked,
+    input logic              bus_overload,
+    input logic              bus_detect1,
+    input logic              bus_detect2,
+    input logic [ 1:0]       bus_source,
+    input logic              bus_saturated,
+    input logic              prev_overload,
+    input logic              prev_detect1,
+    input logic              prev_detect2,
+    input logic [ 1:0]       blank_mode,
+    input logic [ 1:0]       notch_mode,
+    input logic [ 1:0]       gain_mode,
+    input logic              cfg_pending_valid,
+    input logic              cfg_taken,
+    input logic              in_flight,
+    input logic [ 1:0]       notch_restart,
+    input logic              latch_epoch,
+    input logic              m_evt_valid,
+    input logic              m_evt_ready,
+    input logic [63:0]       m_evt_data,
+    input logic              m_evt_last,
+    input logic              irq_event,
+    input logic [ 2:0]       queue_used,
+    input logic [15:0]       lost_count,
+    input logic              step,
+    input logic [ 1:0]       sec_start,
+    input logic [ 1:0][ 2:0] sec_pair,
+    input logic [ 1:0]       sec_restart,
+    input logic [ 1:0]       sec_out_valid,
+    input logic [ 1:0][15:0] sec_out_i,
+    input logic [ 1:0][15:0] sec_out_q,
+    input logic [ 1:0]       sec_out_blank,
+    input logic [ 1:0]       sec_out_detect,
+    input logic [ 1:0][15:0] sec_out_freq,
+    input logic [ 1:0][15:0] sec_out_ratio,
+    input logic [ 1:0][15:0] sec_coef_i,
+    input logic [ 1:0][15:0] sec_coef_q,
+    input logic [ 1:0][31:0] sec_pin,
+    input logic [ 1:0][31:0] sec_pout,
+    input logic [ 1:0]       sec_detect,
+    input logic [ 1:0][17:0] sec_count
 );
 
   default clocking cb @(posedge clk);
@@ -107,6 +124,51 @@ module dm_ifm_checker #(
   a_blanked_zero :
   assert property (disable iff (!rst_n) sample_valid && bus_blanked |-> sample_i == 6'd0 &&
       sample_q == 6'd0);
+
+  // notch sections
+  for (genvar n = 0; n < 2; n++) begin : g_sections
+    a_start_gap :
+    assert property (disable iff (!rst_n) sec_start[n] |=> !sec_start[n] [* 7]);
+
+    a_start_pair :
+    assert property (disable iff (!rst_n) sec_start[n] |-> sec_pair[n] == 3'd0);
+
+    a_restart_step :
+    assert property (disable iff (!rst_n) sec_restart[n] |-> step);
+
+    a_outputs_held :
+    assert property (disable iff (!rst_n) !$stable(
+        {
+          sec_out_valid[n],
+          sec_out_i[n],
+          sec_out_q[n],
+          sec_out_blank[n],
+          sec_out_detect[n],
+          sec_out_freq[n],
+          sec_out_ratio[n]
+        }
+    ) |-> $past(
+        step
+    ) || $past(
+        fe_realign
+    ) || !$past(
+        rst_n
+    ));
+
+    a_blanked_zero :
+    assert property (disable iff (!rst_n) sec_out_valid[n] && sec_out_blank[n] |->
+        sec_out_i[n] == 16'd0 && sec_out_q[n] == 16'd0);
+
+    a_coef_range :
+    assert property (disable iff (!rst_n) sec_coef_i[n] != 16'h8000 && sec_coef_q[n] != 16'h8000);
+
+    a_power_bound :
+    assert property (disable iff (!rst_n) sec_pin[n] <= 32'h8000_0000 &&
+        sec_pout[n] <= 32'h8000_0000);
+
+    a_hold_count :
+    assert property (disable iff (!rst_n) !sec_detect[n] |-> sec_count[n] == 18'd0);
+  end
 
   // cover points
   for (genvar m = 0; m < 3; m++) begin : g_modes
