@@ -145,6 +145,9 @@ module dm_ifm_notch (
   reg signed  [                 VEC_W-1:0] vec_y_reg;
   reg signed  [               ANGLE_W-1:0] vec_z_reg;
   reg         [                       2:0] pair_reg;
+  reg                                      seeding_reg;
+  reg signed  [               ANGLE_W-1:0] first_atan_reg;
+  reg signed  [               ANGLE_W-1:0] second_atan_reg;
 
   wire                                     start = in_valid && (slot == 3'd0);
   wire                                     flush = !rst_n || clear;
@@ -622,17 +625,21 @@ module dm_ifm_notch (
   // The cordic runs in every period from slot 0, and its pair count and seed
   // come from registers, so the slot input stays out of the iterations. Only
   // a sample's own run reaches its coefficient, in stage 8.
-  wire seeding = (pair_reg == 3'd0);
   reg signed [VEC_W-1:0] iter_x;
   reg signed [VEC_W-1:0] iter_y;
   reg signed [ANGLE_W-1:0] iter_z;
 
+  wire [2:0] pair_next = slot + 3'd1;
+
   always @(posedge clk) begin
-    pair_reg <= slot + 3'd1;
+    pair_reg <= pair_next;
+    seeding_reg <= (pair_next == 3'd0);
+    first_atan_reg <= atan_step({pair_next, 1'b0});
+    second_atan_reg <= atan_step({pair_next, 1'b1});
   end
 
   always @(*) begin
-    if (seeding) begin
+    if (seeding_reg) begin
       iter_x = seed_pick_x_reg;
       iter_y = seed_pick_y_reg;
       iter_z = seed_pick_z_reg;
@@ -645,14 +652,12 @@ module dm_ifm_notch (
 
   wire [3:0] first_index = {pair_reg, 1'b0};
   wire [3:0] second_index = {pair_reg, 1'b1};
-  wire signed [ANGLE_W-1:0] first_atan = atan_step(first_index);
-  wire signed [ANGLE_W-1:0] second_atan = atan_step(second_index);
-  wire signed [VEC_W-1:0] half_x = iter_x - (iter_z[ANGLE_W-1] ? -(iter_y >>> first_index) : (iter_y >>> first_index));
-  wire signed [VEC_W-1:0] half_y = iter_y + (iter_z[ANGLE_W-1] ? -(iter_x >>> first_index) : (iter_x >>> first_index));
-  wire signed [ANGLE_W-1:0] half_z = iter_z[ANGLE_W-1] ? iter_z + first_atan : iter_z - first_atan;
-  wire signed [VEC_W-1:0] full_x = half_x - (half_z[ANGLE_W-1] ? -(half_y >>> second_index) : (half_y >>> second_index));
-  wire signed [VEC_W-1:0] full_y = half_y + (half_z[ANGLE_W-1] ? -(half_x >>> second_index) : (half_x >>> second_index));
-  wire signed [ANGLE_W-1:0] full_z = half_z[ANGLE_W-1] ? half_z + second_atan : half_z - second_atan;
+  wire signed [VEC_W-1:0] half_x = iter_z[ANGLE_W-1] ? iter_x + (iter_y >>> first_index) : iter_x - (iter_y >>> first_index);
+  wire signed [VEC_W-1:0] half_y = iter_z[ANGLE_W-1] ? iter_y - (iter_x >>> first_index) : iter_y + (iter_x >>> first_index);
+  wire signed [ANGLE_W-1:0] half_z = iter_z[ANGLE_W-1] ? iter_z + first_atan_reg : iter_z - first_atan_reg;
+  wire signed [VEC_W-1:0] full_x = half_z[ANGLE_W-1] ? half_x + (half_y >>> second_index) : half_x - (half_y >>> second_index);
+  wire signed [VEC_W-1:0] full_y = half_z[ANGLE_W-1] ? half_y - (half_x >>> second_index) : half_y + (half_x >>> second_index);
+  wire signed [ANGLE_W-1:0] full_z = half_z[ANGLE_W-1] ? half_z + second_atan_reg : half_z - second_atan_reg;
 
   always @(posedge clk) begin
     vec_x_reg <= full_x;
