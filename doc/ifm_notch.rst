@@ -278,8 +278,12 @@ Outputs and timing
 
 Cycle 0 of sample *n* is the slot-0 cycle of the period in which ``in_valid``
 is high with the sample at the input. The section uses two 16 x 16
-multipliers with registered products and one CORDIC that runs two
-iterations per cycle.
+multipliers and one CORDIC that runs two iterations per cycle. A multiplier
+takes its operands from registers that are loaded in the cycle before, forms
+two 16 x 8 partial products in its first cycle and adds them in its second,
+so a product listed in cycle *k* is ready in cycle *k* + 2. A sum of two
+products is formed with the rounding constant in the cycle that the products
+are ready, and it is rounded and saturated in the next.
 
 .. list-table::
    :header-rows: 1
@@ -289,48 +293,59 @@ iterations per cycle.
      - Other work
    * - 0
      -
-     - CORDIC start and iterations 0, 1 for *q(n+1)*
+     - CORDIC iterations 0, 1 for *q(n+1)*, from the seed picked in cycle -1
    * - 1
-     - *qi wai*, *qq waq*
+     - *qi wbi*, *qq wbq*
      - CORDIC iterations 2 to 15 in cycles 1 to 7
    * - 2
-     - *qi waq*, *qq wai*
-     - *pai*
-   * - 3
-     - *qi wbi*, *qq wbq*
-     - *paq*, *yai*, *eai*
-   * - 4
      - *qi wbq*, *qq wbi*
-     - *pbi*, *yaq*, *eaq*, *wai*
+     -
+   * - 3
+     - *qi wai*, *qq waq*
+     - sum for *pbi*
+   * - 4
+     - *qi waq*, *qq wai*
+     - *pbi*, *ybi*, *ebi*
    * - 5
      - *xi xi*, *xq xq*
-     - *pbq*, *ybi*, *ebi*, *waq*
+     - *pbq*, *ybq*, *ebq*, *wbi*
    * - 6
-     - *ybi ybi*, *yi pq*
-     - *sx*, *ybq*, *ebq*, *wbi*
+     - *ybi ybi*, *ybq ybq*
+     - *pai*, *yai*, *eai*, *wbq*
    * - 7
-     - *yq pi*, *ybq ybq*
-     - *wbq*, *Pin* difference
-   * - 8
      -
-     - *Pin*, *sy*, *g*, *q(n+1)* loaded
+     - *paq*, *yaq*, *eaq*, *wai*, *sx*
+   * - 8
+     - *yq pi*, *yi pq*
+     - *waq*, *sy*, *Pin* difference, *q(n+1)* loaded
    * - 9, 10
      -
-     - lambda(*Pin*), *Pout* difference, *Pout*
-   * - 11, 12, 13
+     - *Pin* shift, *Pin*, *Pout* difference, *Pout* shift, *g*
+   * - 11, 12
      -
-     - lambda(*Pout*), rho, detection
-   * - 14, 15
+     - lambda(*Pin*), *Pout*, lambda(*Pout*)
+   * - 13, 14
      -
-     - Delta, Theta
+     - rho, detection, Delta shift and clamp
+   * - 15
+     -
+     - Theta
 
-The output filter's recursion closes from *wa(n-1)* in cycles 4 and 5 of
-sample *n* - 1 to its use in cycles 1 and 2 of sample *n*, and the
-acquisition filter's in the same way two cycles later. A sample is in cycles
-8 to 15 while the next one is in cycles 0 to 7, so every register of the
-later cycles is written once per sample. *D0* is read in cycles 6 to 8,
-before the sample's own detection in cycle 13. ``in_valid`` rises at most
-once in eight cycles. A longer gap changes nothing in the results.
+The operands of *ybq ybq* are taken from the adder of *ybq* in cycle 5, and
+those of *yq* and *pq* of the output filter from the adders of *yaq* and
+*paq* in cycle 7, in the cycles that write them. The acquisition filter's
+recursion closes from *wb(n-1)* in cycles 5 and 6 of sample *n* - 1 to its
+use in cycles 1 and 2 of sample *n*, and the output filter's from cycles 7
+and 8 to cycles 3 and 4. A sample is in cycles 8 to 15 while the next one is
+in cycles 0 to 7, so every register of the later cycles is written once per
+sample. *D0* is read in cycles 7 and 8, after the detection of sample *n* - 1
+in its cycle 14 and before the sample's own. ``in_valid`` rises at most once
+in eight cycles. A longer gap changes nothing in the results.
+
+The CORDIC runs in every period, with its seed picked and its iteration
+count taken from ``slot`` in the cycle before, so ``slot`` must count 0 to 7
+without a gap while ``in_valid`` can be high. Only the run that starts with a
+sample reaches a coefficient.
 
 The outputs are registered at the step that ends cycle 15 and are held for
 the period that follows, the period in which the sample is in the output
