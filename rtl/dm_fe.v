@@ -18,6 +18,7 @@ module dm_fe (
     input             fe_agc_freeze,
     input             fe_agc_manual,
     input      [ 5:0] fe_agc_manual_gain,
+    input             fe_exclude,
     output reg        sample_valid,
     output     [ 5:0] sample_i,
     output     [ 5:0] sample_q,
@@ -206,6 +207,11 @@ module dm_fe (
 
   assign fe_aligned = (state_reg == STATE_RUN);
 
+  // A sample in an open blanking window still leaves with the estimate
+  // removed, but it neither moves the estimate nor counts in the AGC window.
+  wire dc_hold = dc_freeze_reg || fe_exclude;
+  wire agc_take = start_reg && !fe_exclude;
+
   // dc removal
   dm_fe_dc u_dc_i (
       .clk     (clk),
@@ -213,7 +219,7 @@ module dm_fe (
       .start   (start_reg && !fe_realign),
       .x       (raw_i_reg),
       .enable  (dc_enable_reg),
-      .freeze  (dc_freeze_reg),
+      .freeze  (dc_hold),
       .shift   (dc_shift_reg),
       .y       (sample_i),
       .estimate(fe_dc_i)
@@ -225,7 +231,7 @@ module dm_fe (
       .start   (start_reg && !fe_realign),
       .x       (raw_q_reg),
       .enable  (dc_enable_reg),
-      .freeze  (dc_freeze_reg),
+      .freeze  (dc_hold),
       .shift   (dc_shift_reg),
       .y       (sample_q),
       .estimate(fe_dc_q)
@@ -235,7 +241,7 @@ module dm_fe (
   dm_fe_agc u_agc (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (start_reg),
+      .start      (agc_take),
       .restart    (fe_realign),
       .x_i        (raw_i_reg),
       .x_q        (raw_q_reg),

@@ -349,6 +349,7 @@ module dm_top #(
       .fe_agc_freeze      (fe_agc_freeze),
       .fe_agc_manual      (fe_agc_manual),
       .fe_agc_manual_gain (fe_agc_manual_gain),
+      .fe_exclude         (1'b0),
       .sample_valid       (sample_valid),
       .sample_i           (sample_i),
       .sample_q           (sample_q),

@@ -50,6 +50,7 @@ typedef struct {
 } model_t;
 
 static model_t m;
+static long long excluded_total; /* over every reset of the run */
 
 static int sign4(int v) { return (v & 8) ? (v & 15) - 16 : (v & 15); }
 
@@ -79,8 +80,12 @@ static void restart_alignment(void) {
 
 static int magnitude(int x) { return x < 0 ? -x : x; }
 
-/* one captured sample, presented at this edge with the configuration of its capture cycle */
-static void process_sample(int pins, const sample_config_t *c) {
+/*
+ * one captured sample, presented at this edge with the configuration of its
+ * capture cycle; an excluded sample keeps the DC estimate and is not seen by
+ * the AGC window at all
+ */
+static void process_sample(int pins, const sample_config_t *c, int exclude) {
   int k;
   int big;
   int shift = c->shift > 24 ? 24 : c->shift;
@@ -96,7 +101,7 @@ static void process_sample(int pins, const sample_config_t *c) {
     y[k] = c->enable ? 2 * x[k] - m.rounded[k] : 2 * x[k];
     if (!c->enable)
       a = 0;
-    else if (!c->freeze)
+    else if (!c->freeze && !exclude)
       a = a + floor_shift(target - a, shift);
     m.estimate[k] = a;
     m.pending_round[k] = (int)floor_shift(a + ((int64_t)1 << (FRAC_BITS - 1)), FRAC_BITS);
@@ -109,6 +114,10 @@ static void process_sample(int pins, const sample_config_t *c) {
   m.sample_i = y[0];
   m.sample_q = y[1];
 
+  if (exclude) {
+    excluded_total++;
+    return;
+  }
   big = (magnitude(x[0]) >= c->threshold) + (magnitude(x[1]) >= c->threshold);
   if (m.window_samples + 1 >= (1LL << window)) {
     long long lower = (long long)c->target - c->hysteresis;
@@ -134,7 +143,7 @@ static void process_sample(int pins, const sample_config_t *c) {
  */
 void fem_edge(int pins, int realign, int phase, int dc_enable, int dc_freeze, int dc_shift,
               int agc_window, int agc_threshold, int agc_target, int agc_hysteresis, int gain_min,
-              int gain_max, int agc_freeze, int manual, int manual_gain) {
+              int gain_max, int agc_freeze, int manual, int manual_gain, int exclude) {
   static int captured_pins;
   static long long captured_edge = -100;
   static sample_config_t captured_config;
@@ -189,7 +198,7 @@ void fem_edge(int pins, int realign, int phase, int dc_enable, int dc_freeze, in
     captured_config = c;
   }
   if (m.aligned && captured_edge == m.edge - 2) {
-    process_sample(captured_pins, &captured_config);
+    process_sample(captured_pins, &captured_config, exclude);
   }
 
   if (m.edge >= 1 && m.edge <= MEASURE_EDGES && pins != m.previous_pins) {
@@ -232,6 +241,7 @@ long long fem_get(int what) {
     case 11: return m.aligned_pulse;
     case 12: return m.window_pulse;
     case 13: return active;
+    case 14: return excluded_total;
     default: return -1;
   }
 }

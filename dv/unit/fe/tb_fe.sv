@@ -16,7 +16,8 @@ module tb_fe;
     input int gain_max,
     input int agc_freeze,
     input int manual,
-    input int manual_gain
+    input int manual_gain,
+    input int exclude
   );
   import "DPI-C" function longint fem_get(input int what);
   import "DPI-C" function void fem_set_next_index(input longint index);
@@ -40,6 +41,8 @@ module tb_fe;
   logic fe_agc_freeze = 1'b0;
   logic fe_agc_manual = 1'b0;
   logic [5:0] fe_agc_manual_gain = 6'd20;
+  logic fe_exclude = 1'b0;
+  int exclude_pct = 0;
   logic sample_valid;
   logic [5:0] sample_i;
   logic [5:0] sample_q;
@@ -73,6 +76,7 @@ module tb_fe;
       .fe_agc_freeze      (fe_agc_freeze),
       .fe_agc_manual      (fe_agc_manual),
       .fe_agc_manual_gain (fe_agc_manual_gain),
+      .fe_exclude         (fe_exclude),
       .sample_valid       (sample_valid),
       .sample_i           (sample_i),
       .sample_q           (sample_q),
@@ -141,7 +145,7 @@ module tb_fe;
     if (check) begin
       fem_edge(pins, fe_realign, fe_phase, fe_dc_enable, fe_dc_freeze, fe_dc_shift, fe_agc_window,
                fe_agc_threshold, fe_agc_target, fe_agc_hysteresis, fe_agc_gain_min, fe_agc_gain_max,
-               fe_agc_freeze, fe_agc_manual, fe_agc_manual_gain);
+               fe_agc_freeze, fe_agc_manual, fe_agc_manual_gain, fe_exclude);
     end
     @(negedge clk);
     if (check) begin
@@ -175,6 +179,7 @@ module tb_fe;
     end
     if (fe_realign) alignment_base = edge_count + 1;
     fe_realign = 1'b0;
+    fe_exclude = (int'($urandom_range(99, 0)) < exclude_pct);
   endtask
 
   task automatic wait_for_slot(int wanted);
@@ -245,6 +250,7 @@ module tb_fe;
       dc_offset_i = 2;
       dc_offset_q = -3;
       fe_phase = 3'($urandom_range(1, 7));
+      exclude_pct = (run == 0) ? 0 : 25;
       reset_dut(5);
       run_random(24000, run != 0);
       if (fe_change_position != 3'(relative(change_position))) begin
@@ -271,6 +277,8 @@ module tb_fe;
       end
       finish_run(0);
     end
+
+    exclude_pct = 0;
 
     // scenario 2: constant input, no transition
     constant_input = 1;
@@ -355,13 +363,15 @@ module tb_fe;
   end
 
   task automatic finish_run(bit full);
-    if (full && (samples_seen < 5000 || windows_seen < 100 || gain_changes < 4 || realigns < 4)) begin
+    if (full && (samples_seen < 5000 || windows_seen < 100 || gain_changes < 4 || realigns < 4 ||
+                 fem_get(14) < 300)) begin
       errors++;
-      $display("tb_fe: FAIL too little activity (%0d samples, %0d windows, %0d gain steps)",
-               samples_seen, windows_seen, gain_changes);
+      $display(
+          "tb_fe: FAIL too little activity (%0d samples, %0d windows, %0d gain steps, %0d excluded)",
+          samples_seen, windows_seen, gain_changes, fem_get(14));
     end
-    $display("tb_fe: %0d checks, %0d samples, %0d windows, %0d errors", checks, samples_seen,
-             windows_seen, errors);
+    $display("tb_fe: %0d checks, %0d samples, %0d excluded, %0d windows, %0d errors", checks,
+             samples_seen, fem_get(14), windows_seen, errors);
     if (errors == 0) $display("TEST PASSED");
     if (errors != 0) $error("tb_fe failed");
     $finish;
