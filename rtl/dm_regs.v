@@ -1,3 +1,5 @@
+`include "dm_ifm_defs.vh"
+
 module dm_regs #(
     parameter ENGINES    = 4,
     parameter FFT_POINTS = 16384,
@@ -51,6 +53,13 @@ module dm_regs #(
     input  [ 5:0] fe_agc_gain,
     input         fe_aligned_event,
     input         fe_agc_window_event,
+
+    output [   `DM_IFM_CFG_W-1:0] cfg_pending,
+    output                        cfg_pending_valid,
+    input                         cfg_taken,
+    output [                 1:0] notch_restart,
+    input  [`DM_IFM_STATUS_W-1:0] ifm_status,
+    input                         ifm_irq,
 
     output        cm_valid,
     input         cm_ready,
@@ -200,6 +209,9 @@ module dm_regs #(
   wire fe_wr_hit;
   wire [31:0] fe_rd_data;
   wire fe_rd_hit;
+  wire ifm_wr_hit;
+  wire [31:0] ifm_rd_data;
+  wire ifm_rd_hit;
   wire ring_wr_hit;
   wire [31:0] ring_rd_data;
   wire ring_rd_hit;
@@ -215,12 +227,12 @@ module dm_regs #(
   wire global_apply;
 
   wire        wr_hit_any = glob_wr_hit | time_wr_hit | acq_wr_hit | fe_wr_hit | ring_wr_hit
-      | chan_wr_hit | overrun_wr_hit;
+      | chan_wr_hit | overrun_wr_hit | ifm_wr_hit;
   wire wr_error_any = time_wr_error | acq_wr_error | chan_wr_error;
   wire [31:0] rd_data_any = glob_rd_data | time_rd_data | acq_rd_data | fe_rd_data | ring_rd_data
-      | chan_rd_data | overrun_rd_data;
+      | chan_rd_data | overrun_rd_data | ifm_rd_data;
   wire        rd_hit_any = glob_rd_hit | time_rd_hit | acq_rd_hit | fe_rd_hit | ring_rd_hit
-      | chan_rd_hit | overrun_rd_hit;
+      | chan_rd_hit | overrun_rd_hit | ifm_rd_hit;
 
   dm_regs_axil u_axil (
       .clk           (clk),
@@ -299,6 +311,7 @@ module dm_regs #(
       .bj_irq_jump    (bj_irq_jump),
       .bj_irq_fail    (bj_irq_fail),
       .sync_irq       (sync_irq),
+      .ifm_irq        (ifm_irq),
       .coal_clear     (coal_clear),
       .irq            (irq)
   );
@@ -434,6 +447,24 @@ module dm_regs #(
       .fe_agc_gain        (fe_agc_gain),
       .fe_aligned_event   (fe_aligned_event),
       .fe_agc_window_event(fe_agc_window_event)
+  );
+
+  dm_regs_ifm u_ifm (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_wr_valid     (reg_wr_valid),
+      .reg_wr_addr      (reg_wr_addr),
+      .reg_wr_data      (reg_wr_data),
+      .reg_wr_hit       (ifm_wr_hit),
+      .reg_rd_valid     (reg_rd_valid),
+      .reg_rd_addr      (reg_rd_addr),
+      .reg_rd_data      (ifm_rd_data),
+      .reg_rd_hit       (ifm_rd_hit),
+      .cfg_pending      (cfg_pending),
+      .cfg_pending_valid(cfg_pending_valid),
+      .cfg_taken        (cfg_taken),
+      .notch_restart    (notch_restart),
+      .ifm_status       (ifm_status)
   );
 
   dm_regs_ring u_ring (

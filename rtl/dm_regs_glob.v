@@ -36,6 +36,7 @@ module dm_regs_glob #(
     input        bj_irq_jump,
     input        bj_irq_fail,
     input        sync_irq,
+    input        ifm_irq,
     output [3:0] coal_clear,
     output       irq
 );
@@ -76,7 +77,7 @@ module dm_regs_glob #(
   localparam [6:0] OFF_SYNC_CFG = 7'h0d;
 
   // interrupt bits
-  localparam IRQ_BITS = 21;
+  localparam IRQ_BITS = 22;
   localparam IRQ_COAL = 0;
   localparam IRQ_HALT = 4;
   localparam IRQ_SEARCH_DONE = 8;
@@ -92,6 +93,7 @@ module dm_regs_glob #(
   localparam IRQ_BJ_JUMP = 18;
   localparam IRQ_BJ_VERIFY_FAILED = 19;
   localparam IRQ_SYNC_CHANGE = 20;
+  localparam IRQ_IFM = `DM_IRQ_IFM;
 
   localparam SEC_W = `DM_E1_SECONDARY;
 
@@ -149,6 +151,7 @@ module dm_regs_glob #(
     irq_set[IRQ_BJ_JUMP] = bj_irq_jump;
     irq_set[IRQ_BJ_VERIFY_FAILED] = bj_irq_fail;
     irq_set[IRQ_SYNC_CHANGE] = sync_irq;
+    irq_set[IRQ_IFM] = ifm_irq;
   end
 
   wire irq_clear_write = write_to(wr_global, wr_offset, OFF_IRQ_STATUS);

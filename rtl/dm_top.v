@@ -1,3 +1,5 @@
+`include "dm_ifm_defs.vh"
+
 module dm_top #(
     parameter ENGINES    = 4,
     parameter FFT_POINTS = 16384,
@@ -56,6 +58,14 @@ module dm_top #(
 
   wire                   core_rst_n;
 
+  // capture bus of dm_fe
+  wire                   fe_sample_valid;
+  wire [            5:0] fe_sample_i;
+  wire [            5:0] fe_sample_q;
+  wire [           63:0] fe_sample_index;
+  wire [            2:0] fe_slot;
+  wire                   fe_exclude;
+
   // sample bus
   wire                   sample_valid;
   wire [            5:0] sample_i;
@@ -85,6 +95,23 @@ module dm_top #(
   wire [            5:0] fe_dc_q;
   wire                   fe_aligned_event;
   wire                   fe_agc_window_event;
+
+  // interference mitigation
+  wire [ `DM_IFM_CFG_W-1:0] cfg_pending;
+  wire                      cfg_pending_valid;
+  wire                      cfg_taken;
+  wire [               1:0] notch_restart;
+  wire [              63:0] epoch_index;
+  wire                      epoch_armed;
+  wire                      latch_epoch;
+  wire [               6:0] ifm_rec_flags;
+  wire [             383:0] ifm_rec_words;
+  wire                      ifm_evt_valid;
+  wire                      ifm_evt_ready;
+  wire [              63:0] ifm_evt_data;
+  wire                      ifm_evt_last;
+  wire                      ifm_irq;
+  wire [`DM_IFM_STATUS_W-1:0] ifm_status;
 
   // code memory
   wire [    ENGINES-1:0] code_eng_valid;
@@ -349,12 +376,12 @@ module dm_top #(
       .fe_agc_freeze      (fe_agc_freeze),
       .fe_agc_manual      (fe_agc_manual),
       .fe_agc_manual_gain (fe_agc_manual_gain),
-      .fe_exclude         (1'b0),
-      .sample_valid       (sample_valid),
-      .sample_i           (sample_i),
-      .sample_q           (sample_q),
-      .sample_index       (sample_index),
-      .slot               (slot),
+      .fe_exclude         (fe_exclude),
+      .sample_valid       (fe_sample_valid),
+      .sample_i           (fe_sample_i),
+      .sample_q           (fe_sample_q),
+      .sample_index       (fe_sample_index),
+      .slot               (fe_slot),
       .fe_aligned         (fe_aligned),
       .fe_change_position (fe_change_position),
       .fe_agc_count       (fe_agc_count),
@@ -362,6 +389,44 @@ module dm_top #(
       .fe_dc_q            (fe_dc_q),
       .fe_aligned_event   (fe_aligned_event),
       .fe_agc_window_event(fe_agc_window_event)
+  );
+
+  dm_ifm u_ifm (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .fe_sample_valid    (fe_sample_valid),
+      .fe_sample_i        (fe_sample_i),
+      .fe_sample_q        (fe_sample_q),
+      .fe_sample_index    (fe_sample_index),
+      .fe_slot            (fe_slot),
+      .fe_realign         (fe_realign),
+      .fe_exclude         (fe_exclude),
+      .fe_agc_window_event(fe_agc_window_event),
+      .fe_agc_window      (fe_agc_window),
+      .fe_agc_gain        (fe_agc_gain),
+      .fe_agc_count       (fe_agc_count),
+      .fe_dc_i            (fe_dc_i),
+      .fe_dc_q            (fe_dc_q),
+      .cfg_pending        (cfg_pending),
+      .cfg_pending_valid  (cfg_pending_valid),
+      .cfg_taken          (cfg_taken),
+      .epoch_index        (epoch_index),
+      .epoch_armed        (epoch_armed),
+      .notch_restart      (notch_restart),
+      .sample_valid       (sample_valid),
+      .sample_i           (sample_i),
+      .sample_q           (sample_q),
+      .sample_index       (sample_index),
+      .slot               (slot),
+      .latch_epoch        (latch_epoch),
+      .rec_flags          (ifm_rec_flags),
+      .rec_words          (ifm_rec_words),
+      .m_evt_valid        (ifm_evt_valid),
+      .m_evt_ready        (ifm_evt_ready),
+      .m_evt_data         (ifm_evt_data),
+      .m_evt_last         (ifm_evt_last),
+      .irq_event          (ifm_irq),
+      .status             (ifm_status)
   );
 
   dm_codemem #(
@@ -640,14 +705,14 @@ module dm_top #(
   );
 
   dm_rec_mux #(
-      .SOURCES(2)
+      .SOURCES(3)
   ) u_chan_evt_mux (
       .clk    (clk),
       .rst_n  (core_rst_n),
-      .s_valid({sync_rec_valid, bj_evt_valid}),
-      .s_ready({sync_rec_ready, bj_evt_ready}),
-      .s_data ({sync_rec_data, bj_evt_data}),
-      .s_last ({sync_rec_last, bj_evt_last}),
+      .s_valid({ifm_evt_valid, sync_rec_valid, bj_evt_valid}),
+      .s_ready({ifm_evt_ready, sync_rec_ready, bj_evt_ready}),
+      .s_data ({ifm_evt_data, sync_rec_data, bj_evt_data}),
+      .s_last ({ifm_evt_last, sync_rec_last, bj_evt_last}),
       .m_valid(chan_evt_valid),
       .m_ready(chan_evt_ready),
       .m_data (chan_evt_data),
@@ -662,6 +727,8 @@ module dm_top #(
       .sample_valid      (sample_valid),
       .sample_index      (sample_index),
       .slot              (slot),
+      .fe_sample_index   (fe_sample_index),
+      .fe_slot           (fe_slot),
       .meas_start        (meas_start),
       .meas_origin       (meas_origin),
       .meas_index        (meas_index),
@@ -670,6 +737,12 @@ module dm_top #(
       .global_period     (global_period),
       .global_applied    (global_applied),
       .latch_now         (latch_now),
+      .latch_epoch       (latch_epoch),
+      .epoch_index       (epoch_index),
+      .epoch_armed       (epoch_armed),
+      .ifm_record        (ifm_status[`DM_IFM_STATUS_RECORD]),
+      .ifm_rec_flags     (ifm_rec_flags),
+      .ifm_rec_words     (ifm_rec_words),
       .latch_valid       (latch_valid),
       .latch_channel     (latch_channel),
       .latch_sample_index(latch_sample_index),
@@ -864,6 +937,12 @@ module dm_top #(
       .fe_agc_gain         (fe_agc_gain),
       .fe_aligned_event    (fe_aligned_event),
       .fe_agc_window_event (fe_agc_window_event),
+      .cfg_pending         (cfg_pending),
+      .cfg_pending_valid   (cfg_pending_valid),
+      .cfg_taken           (cfg_taken),
+      .notch_restart       (notch_restart),
+      .ifm_status          (ifm_status),
+      .ifm_irq             (ifm_irq),
       .cm_valid            (cm_valid),
       .cm_ready            (cm_ready),
       .cm_write            (cm_write),

@@ -6,4 +6,5 @@ rtl/dm_codemem.v
 rtl/dm_time_pps.v
 rtl/dm_time_mark.v
 rtl/dm_time_evt.v
+rtl/dm_time_rec.v
 rtl/dm_time.v

@@ -19,6 +19,7 @@ rtl/dm_codemem.v
 rtl/dm_time_pps.v
 rtl/dm_time_mark.v
 rtl/dm_time_evt.v
+rtl/dm_time_rec.v
 rtl/dm_time.v
 rtl/dm_nco_slew.v
 rtl/dm_nco_stage.v
@@ -84,6 +85,7 @@ rtl/dm_regs_glob.v
 rtl/dm_regs_time.v
 rtl/dm_regs_acq.v
 rtl/dm_regs_fe.v
+rtl/dm_regs_ifm.v
 rtl/dm_regs_ring.v
 rtl/dm_regs_overrun.v
 rtl/dm_regs.v

@@ -56,5 +56,10 @@ bind dm_regs dm_regs_checker #(
     .global_apply        (global_apply),
     .global_pending      (global_pending),
     .global_applied      (global_applied),
-    .pps_mode            (pps_mode)
+    .pps_mode            (pps_mode),
+    .ifm_apply           (u_ifm.apply),
+    .cfg_pending_valid   (cfg_pending_valid),
+    .cfg_pending         (cfg_pending),
+    .cfg_taken           (cfg_taken),
+    .notch_restart       (notch_restart)
 );

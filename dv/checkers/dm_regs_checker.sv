@@ -1,3 +1,5 @@
+`include "dm_ifm_defs.vh"
+
 module dm_regs_checker #(
     parameter int ENGINES = 4
 ) (
@@ -56,7 +58,12 @@ module dm_regs_checker #(
     input                  global_apply,
     input                  global_pending,
     input                  global_applied,
-    input [           1:0] pps_mode
+    input [           1:0] pps_mode,
+    input                  ifm_apply,
+    input                  cfg_pending_valid,
+    input [`DM_IFM_CFG_W-1:0] cfg_pending,
+    input                  cfg_taken,
+    input [           1:0] notch_restart
 );
 
   localparam int CODE_WORDS = 13824;
@@ -402,5 +409,31 @@ module dm_regs_checker #(
 
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
+  // mitigation settings: the pending set changes only with an APPLY, is taken
+  // only while valid, and leaves only by a take
+  a_ifm_pending_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(cfg_pending) |-> $past(ifm_apply));
+
+  a_ifm_taken_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_taken |-> $past(cfg_pending_valid));
+
+  a_ifm_pending_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(cfg_pending_valid) |-> $past(cfg_taken));
+
+  a_ifm_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) notch_restart != 2'd0 |=> notch_restart == 2'd0);
+
+  c_ifm_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_taken);
+
+  c_ifm_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) ifm_apply && cfg_pending_valid);
+
+  c_ifm_apply_at_take :
+  cover property (@(posedge clk) disable iff (!rst_n) ifm_apply && cfg_taken);
+
+  c_ifm_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) notch_restart != 2'd0);
 
 endmodule

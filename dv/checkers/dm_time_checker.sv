@@ -22,6 +22,12 @@ module dm_time_checker #(
     input logic                  meas_running,
     input logic [          63:0] latched_index,
     input logic [           2:0] slot,
+    input logic [          63:0] fe_sample_index,
+    input logic [           2:0] fe_slot,
+    input logic [          63:0] epoch_index,
+    input logic                  epoch_armed,
+    input logic                  latch_epoch,
+    input logic                  ifm_record,
     input logic [           1:0] pps_mode,
     input logic                  pps_arm,
     input logic                  pps,
@@ -62,7 +68,7 @@ module dm_time_checker #(
   // every channel latched once, at the epoch's sample, soon after the strobe
   logic [CHANNELS-1:0] latched;
   logic [7:0] since_latch;
-  logic [63:0] epoch_index;
+  logic [63:0] strobe_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,7 +78,7 @@ module dm_time_checker #(
       if ($rose(latch_now)) begin
         latched <= '0;
         since_latch <= 8'd0;
-        epoch_index <= sample_index;
+        strobe_index <= sample_index;
       end else begin
         if (since_latch != 8'hff) since_latch <= since_latch + 8'd1;
         for (int e = 0; e < ENGINES; e++) begin
@@ -86,7 +92,7 @@ module dm_time_checker #(
   assert property (disable iff (!rst_n) $rose(latch_now) |-> latched == {CHANNELS{1'b1}});
 
   a_latched_index :
-  assert property (disable iff (!rst_n) $rose(latch_now) |=> latched_index == epoch_index);
+  assert property (disable iff (!rst_n) $rose(latch_now) |=> latched_index == strobe_index);
 
   genvar g;
   generate
@@ -104,21 +110,45 @@ module dm_time_checker #(
 
       a_beat_index :
       assert property (disable iff (!rst_n)
-        latch_valid[g] |-> latch_sample_index[64*g+:64] == epoch_index);
+        latch_valid[g] |-> latch_sample_index[64*g+:64] == strobe_index);
     end
   endgenerate
 
-  // record stream
+  // the epoch that dm_ifm is given is the one being decided
+  a_epoch_index :
+  assert property (disable iff (!rst_n) meas_epoch |-> epoch_armed && epoch_index == sample_index);
+
+  a_latch_epoch :
+  assert property (disable iff (!rst_n) latch_epoch == meas_epoch);
+
+  // record stream: the channels of a bank in order, then at most one
+  // front-end record
   logic [2:0] beat;
   logic [4:0] channel;
+  logic front;
+  logic front_allowed;
+  logic [63:0] bank_index;
+
+  wire record_start = m_rec_valid && beat == 3'd0;
+  wire front_start = record_start && m_rec_data[3:0] == 4'd6;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat <= 3'd0;
       channel <= 5'd0;
+      front <= 1'b0;
+      front_allowed <= 1'b0;
     end else if (m_rec_valid && m_rec_ready) begin
       beat <= beat + 3'd1;
-      if (beat == 3'd7) channel <= (channel == 5'(CHANNELS - 1)) ? 5'd0 : channel + 5'd1;
+      if (beat == 3'd0) begin
+        front <= front_start;
+        front_allowed <= 1'b0;
+      end
+      if (beat == 3'd1 && !front) bank_index <= m_rec_data;
+      if (beat == 3'd7 && !front) begin
+        channel <= (channel == 5'(CHANNELS - 1)) ? 5'd0 : channel + 5'd1;
+        front_allowed <= (channel == 5'(CHANNELS - 1));
+      end
     end
   end
 
@@ -134,12 +164,21 @@ module dm_time_checker #(
 
   a_record_header :
   assert property (disable iff (!rst_n)
-    m_rec_valid && beat == 3'd0 |-> m_rec_data[7:0] == 8'd1 && !m_rec_data[8] &&
-                                    m_rec_data[15:12] == 4'd0 && m_rec_data[23:16] == {3'd0, channel} &&
-                                    m_rec_data[63:24] == 40'd0);
+    record_start && !front_start |-> m_rec_data[7:0] == 8'd1 && !m_rec_data[8] &&
+                                     m_rec_data[15:12] == 4'd0 &&
+                                     m_rec_data[23:16] == {3'd0, channel} &&
+                                     m_rec_data[63:24] == 40'd0);
+
+  a_front_header :
+  assert property (disable iff (!rst_n)
+    front_start |-> front_allowed && m_rec_data[8:4] == 5'd0 && m_rec_data[15] == 1'b0 &&
+                    m_rec_data[17:16] != 2'd3 && m_rec_data[63:18] == 46'd0);
+
+  a_front_index :
+  assert property (disable iff (!rst_n) m_rec_valid && front && beat == 3'd1 |-> m_rec_data == bank_index);
 
   a_record_tail :
-  assert property (disable iff (!rst_n) m_rec_valid && beat == 3'd7 |-> m_rec_data == 64'd0);
+  assert property (disable iff (!rst_n) m_rec_valid && !front && beat == 3'd7 |-> m_rec_data == 64'd0);
 
   // pps commands
   localparam logic [1:0] MODE_FREE = 2'd1;
@@ -204,7 +243,7 @@ module dm_time_checker #(
 
   a_pps_on_edge :
   assert property (disable iff (!rst_n)
-    pps_fired |-> {sample_index, slot} + 67'd2 == {pps_record_index, pps_record_slot});
+    pps_fired |-> {fe_sample_index, fe_slot} + 67'd2 == {pps_record_index, pps_record_slot});
 
   a_pps_low_in_mark_mode :
   assert property (disable iff (!rst_n) pps_mode == MODE_MARK && !mode_changed |-> !pps);
@@ -266,7 +305,7 @@ module dm_time_checker #(
   logic [66:0] command_edge;
   logic command_late;
   logic [2:0] command_age;
-  wire [66:0] position = {sample_index, slot};
+  wire [66:0] position = {fe_sample_index, fe_slot};
 
   // late when bit 66 of X - (R + 16) mod 2^67 is set
   wire [66:0] command_margin = 67'((pps_time + 96'h1000_0000) >> 29) - (position + PPS_LEAD);
@@ -363,6 +402,20 @@ module dm_time_checker #(
 
   c_mark_missed :
   cover property (disable iff (!rst_n) tm_missed != $past(tm_missed));
+
+  c_front_end_record :
+  cover property (disable iff (!rst_n) front_start);
+
+  // the record turned off at an epoch after a front-end record was written
+  logic front_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) front_seen <= 1'b0;
+    else if (front_start) front_seen <= 1'b1;
+  end
+
+  c_front_end_off :
+  cover property (disable iff (!rst_n) meas_epoch && !meas_dropped && !ifm_record && front_seen);
 
   c_event_lost :
   cover property (disable iff (!rst_n) m_evt_valid && event_beat == 3'd0 && m_evt_data[9]);

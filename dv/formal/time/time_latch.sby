@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . dm_ram_model.v dm_ram_sp.v dm_time_pps.v dm_time_mark.v dm_time_evt.v dm_time.v dm_time_latch_formal.sv --top dm_time_latch_formal
+read_slang -I . dm_ram_model.v dm_ram_sp.v dm_time_pps.v dm_time_mark.v dm_time_evt.v dm_time_rec.v dm_time.v dm_time_latch_formal.sv --top dm_time_latch_formal
 prep -top dm_time_latch_formal
 
 [files]
@@ -17,5 +17,6 @@ rtl/dm_ram_sp.v
 rtl/dm_time_pps.v
 rtl/dm_time_mark.v
 rtl/dm_time_evt.v
+rtl/dm_time_rec.v
 rtl/dm_time.v
 dv/formal/time/dm_time_latch_formal.sv

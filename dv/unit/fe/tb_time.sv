@@ -29,6 +29,14 @@ module tb_time;
   logic [64*ENGINES-1:0] latch_sample_index = '0;
   logic [256*ENGINES-1:0] latch_data = '0;
   logic [16*CHANNELS-1:0] trk_status = '0;
+  logic [63:0] fe_sample_index = 64'd0;
+  logic [2:0] fe_slot = 3'd0;
+  logic latch_epoch;
+  logic [63:0] epoch_index;
+  logic epoch_armed;
+  logic ifm_record = 1'b0;
+  logic [6:0] ifm_rec_flags = 7'd0;
+  logic [383:0] ifm_rec_words = '0;
   logic m_rec_valid;
   logic m_rec_ready = 1'b1;
   logic [63:0] m_rec_data;
@@ -61,6 +69,8 @@ module tb_time;
       .sample_valid      (sample_valid),
       .sample_index      (sample_index),
       .slot              (slot),
+      .fe_sample_index   (fe_sample_index),
+      .fe_slot           (fe_slot),
       .meas_start        (meas_start),
       .meas_origin       (meas_origin),
       .meas_index        (meas_index),
@@ -69,6 +79,12 @@ module tb_time;
       .global_period     (global_period),
       .global_applied    (global_applied),
       .latch_now         (latch_now),
+      .latch_epoch       (latch_epoch),
+      .epoch_index       (epoch_index),
+      .epoch_armed       (epoch_armed),
+      .ifm_record        (ifm_record),
+      .ifm_rec_flags     (ifm_rec_flags),
+      .ifm_rec_words     (ifm_rec_words),
       .latch_valid       (latch_valid),
       .latch_channel     (latch_channel),
       .latch_sample_index(latch_sample_index),
@@ -116,6 +132,9 @@ module tb_time;
     int unsigned period;
     logic [255:0] data[CHANNELS];
     logic [15:0] status[CHANNELS];
+    bit front;
+    logic [6:0] front_flags;
+    logic [383:0] front_words;
   } epoch_t;
 
   epoch_t accepted[$];
@@ -153,6 +172,14 @@ module tb_time;
   int cancelled_seen = 0;
   int stopped_in_latch_seen = 0;
   int taken_at_epoch_seen = 0;
+  int front_seen = 0;
+  int front_skipped = 0;
+  longint decision_cycle = -100;
+
+  // dm_ifm stand-in: RECORD at random, and new record fields at every epoch
+  int record_pct = 50;
+  bit front_latch = 0;
+  bit front_accepted = 0;
 
   // record collection
   logic [63:0] beats[8];
@@ -198,6 +225,20 @@ module tb_time;
   function automatic logic [63:0] expected_word(int w, epoch_t ep, int channel, bit flag);
     logic [255:0] d = ep.data[channel];
     logic [ 63:0] word = 64'd0;
+    // front-end record after the channels of its epoch
+    if (channel == CHANNELS) begin
+      case (w)
+        0: begin
+          word[3:0] = 4'd6;
+          word[9] = flag;
+          word[14:10] = ep.front_flags[4:0];
+          word[17:16] = ep.front_flags[6:5];
+        end
+        1: word = ep.index;
+        default: word = ep.front_words[64*(w-2)+:64];
+      endcase
+      return word;
+    end
     case (w)
       0: begin
         word[3:0] = 4'd1;
@@ -291,7 +332,16 @@ module tb_time;
       else if (latch_now_before && latch_high != 8)
         fail($sformatf("latch_now high %0d cycles", latch_high));
       if (!latch_now) latch_high = 0;
+      if (latch_epoch != meas_epoch) fail("latch_epoch");
+      if (epoch_armed != meas_running) fail("epoch_armed");
+      if (model_running && epoch_armed && cycle > decision_cycle + 3 && epoch_index != next_epoch)
+        fail($sformatf("epoch_index %0d wanted %0d", epoch_index, next_epoch));
+      if (meas_epoch) begin
+        front_latch = 1;
+        front_accepted = latch_now && !latch_now_before;
+      end
       if (latch_now && !latch_now_before) begin
+        accepted[$].front = ifm_record;
         latch_rise_cycle = cycle;
         for (int e = 0; e < ENGINES; e++) begin
           engine_delay[e] = $urandom_range(1, 6);
@@ -377,6 +427,7 @@ module tb_time;
         end
         decided_index = next_epoch;
         next_epoch += active_period;
+        decision_cycle = cycle;
       end
 
       // record beats; a drop flags the first record whose word 0 appears after the drop pulse
@@ -416,8 +467,13 @@ module tb_time;
                      ));
             end
           end
+          if (record_channel == CHANNELS) front_seen++;
           record_channel++;
-          if (record_channel == CHANNELS) begin
+          if (record_channel == CHANNELS && !ep.front) begin
+            front_skipped++;
+            record_channel++;
+          end
+          if (record_channel > CHANNELS) begin
             record_channel = 0;
             for (int b = 0; b < 2; b++)
             if (bank_records[b] != 0 && bank_epoch[b] == record_epoch) bank_records[b] = 0;
@@ -450,6 +506,18 @@ module tb_time;
       end
     end
     for (int k = 0; k < CHANNELS / 2; k++) trk_status[32*k+:32] = $urandom;
+    ifm_record = (int'($urandom_range(99, 0)) < record_pct);
+    if (front_latch) begin
+      // the fields of the epoch sample, from the cycle after latch_epoch
+      ifm_rec_flags = 7'($urandom);
+      if (ifm_rec_flags[6:5] == 2'd3) ifm_rec_flags[6:5] = 2'd2;
+      for (int k = 0; k < 12; k++) ifm_rec_words[32*k+:32] = $urandom;
+      if (front_accepted) begin
+        accepted[$].front_flags = ifm_rec_flags;
+        accepted[$].front_words = ifm_rec_words;
+      end
+      front_latch = 0;
+    end
     case (ready_mode)
       0: m_rec_ready = 1'b1;
       1: m_rec_ready = ($urandom_range(0, 1) == 0);
@@ -463,6 +531,10 @@ module tb_time;
     end
     meas_start = 1'b0;
     meas_stop = 1'b0;
+
+    // capture bus, any distance ahead of the sample bus, for the PPS only
+    fe_slot = fe_slot + 1'b1;
+    if (fe_slot == 3'd0) fe_sample_index = fe_sample_index + 64'd1;
 
     // sample bus, fast-forwarded between epochs
     sample_valid = 1'b0;
@@ -636,6 +708,8 @@ module tb_time;
            stopped_in_latch_seen,
            taken_at_epoch_seen
            ));
+    if (front_seen < 3 || front_skipped < 3)
+      fail($sformatf("front-end records: %0d written, %0d banks without", front_seen, front_skipped));
     if (epochs_seen < 20 || drops_seen < 2 || flagged_seen < 1 || late_seen != 1 ||
         applied_seen != 5 || records_seen < 12 * CHANNELS)
       fail($sformatf(
@@ -647,8 +721,9 @@ module tb_time;
            applied_seen,
            records_seen
            ));
-    $display("tb_time: %0d epochs, %0d dropped, %0d records, %0d event records, %0d errors",
-             epochs_seen, drops_seen, records_seen, event_records_seen, errors);
+    $display(
+        "tb_time: %0d epochs, %0d dropped, %0d records (%0d front end, %0d banks without), %0d event records, %0d errors",
+        epochs_seen, drops_seen, records_seen, front_seen, front_skipped, event_records_seen, errors);
     if (errors == 0) $display("TEST PASSED");
     if (errors != 0) $error("tb_time failed");
     $finish;

@@ -5,6 +5,7 @@ rtl/dm_sync2.v
 rtl/dm_time_pps.v
 rtl/dm_time_mark.v
 rtl/dm_time_evt.v
+rtl/dm_time_rec.v
 rtl/dm_time.v
 dv/checkers/dm_time_checker.sv
 dv/checkers/dm_time_bind.sv

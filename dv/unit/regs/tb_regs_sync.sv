@@ -1,3 +1,5 @@
+`include "dm_ifm_defs.vh"
+
 module tb_regs_sync;
 
   localparam int ENGINES = 2;
@@ -61,6 +63,60 @@ module tb_regs_sync;
   localparam int ADDR_ACQ_SEARCH = 'h10414;
   localparam int ADDR_ACQ_CENTRE = 'h10418;
   localparam int ADDR_ACQ_UNMAPPED = 'h10424;
+
+  // interference mitigation block
+  localparam int ADDR_IFM_MODE = 'h10100;
+  localparam int ADDR_IFM_BLANK = 'h10104;
+  localparam int ADDR_IFM_BLANK_WINDOW = 'h10108;
+  localparam int ADDR_IFM_OVERLOAD = 'h1010C;
+  localparam int ADDR_IFM_NOTCH_A = 'h10110;
+  localparam int ADDR_IFM_NOTCH_B = 'h10114;
+  localparam int ADDR_IFM_GAIN = 'h10120;
+  localparam int ADDR_IFM_GAIN_TARGET = 'h10124;
+  localparam int ADDR_IFM_GAIN_HYST = 'h10128;
+  localparam int ADDR_IFM_CTRL = 'h10130;
+  localparam int ADDR_IFM_STATUS = 'h10140;
+  localparam int ADDR_IFM_GAIN_NOW = 'h10144;
+  localparam int ADDR_IFM_FREQ = 'h10148;
+  localparam int ADDR_IFM_RATIO = 'h1014C;
+  localparam int ADDR_IFM_BLANKED = 'h10150;
+  localparam int ADDR_IFM_SATURATED = 'h10154;
+  localparam int ADDR_IFM_EVENTS_LOST = 'h10158;
+  localparam int IFM_SETTINGS = 9;
+  localparam int IFM_ADDRESS[IFM_SETTINGS] = '{
+      ADDR_IFM_MODE,
+      ADDR_IFM_BLANK,
+      ADDR_IFM_BLANK_WINDOW,
+      ADDR_IFM_OVERLOAD,
+      ADDR_IFM_NOTCH_A,
+      ADDR_IFM_NOTCH_B,
+      ADDR_IFM_GAIN,
+      ADDR_IFM_GAIN_TARGET,
+      ADDR_IFM_GAIN_HYST
+  };
+  localparam logic [31:0] IFM_MASK[IFM_SETTINGS] = '{
+      32'h0000_00ff,
+      32'hfff0_0fff,
+      32'h03ff_03ff,
+      32'h00ff_ffff,
+      32'hff1f_1fff,
+      32'hffff_ffff,
+      32'h1f3f_0fff,
+      32'h003f_ffff,
+      32'h003f_ffff
+  };
+  localparam logic [31:0] IFM_RESET[IFM_SETTINGS] = '{
+      32'h0000_0000,
+      32'hca00_0200,
+      32'h0000_0000,
+      32'h0004_2040,
+      32'h370f_0ba8,
+      32'h0055_00aa,
+      32'h0c0c_0100,
+      32'h0000_0100,
+      32'h0000_0020
+  };
+  localparam int IFM_UNMAPPED[6] = '{'h10118, 'h1011C, 'h1012C, 'h10134, 'h1015C, 'h1017C};
 
   string mode;
   int    accesses;
@@ -130,6 +186,13 @@ module tb_regs_sync;
   logic [4*CHANNELS-1:0] ch_state;
 
   logic acq_cmd_hold;
+
+  wire [`DM_IFM_CFG_W-1:0] cfg_pending;
+  wire cfg_pending_valid;
+  logic cfg_taken;
+  wire [1:0] notch_restart;
+  logic [`DM_IFM_STATUS_W-1:0] ifm_status;
+  logic ifm_irq;
   wire capture_start;
   wire [63:0] capture_index;
   wire [2:0] capture_dwells;
@@ -192,6 +255,12 @@ module tb_regs_sync;
       .fe_dc_q             (6'd0),
       .fe_agc_gain         (6'd0),
       .fe_aligned_event    (1'b0),
+      .cfg_pending         (cfg_pending),
+      .cfg_pending_valid   (cfg_pending_valid),
+      .cfg_taken           (cfg_taken),
+      .notch_restart       (notch_restart),
+      .ifm_status          (ifm_status),
+      .ifm_irq             (ifm_irq),
       .fe_agc_window_event (1'b0),
       .cm_valid            (),
       .cm_ready            (1'b1),
@@ -1050,9 +1119,10 @@ module tb_regs_sync;
                   "CH_MODE %0d", channel));
     end
 
-    // interrupt bits 18 to 20
+    // interrupt bits 18 to 20, with bit 21 enabled as well and bit 22 not yet
+    // defined; mode ifm raises bit 21
     host_write(ADDR_IRQ_ENABLE, 32'hffffffff, 4'hf, response);
-    expect_read(ADDR_IRQ_ENABLE, 32'h001fffff, "IRQ_ENABLE");
+    expect_read(ADDR_IRQ_ENABLE, 32'h003fffff, "IRQ_ENABLE");
     for (int bit_number = 18; bit_number <= 20; bit_number++) begin
       @(posedge clk);
       bj_irq_jump <= bit_number == 18;
@@ -1333,6 +1403,227 @@ module tb_regs_sync;
     if (applied_taken != 1) fail($sformatf("%0d pulses taken, expected 1", applied_taken));
   endtask
 
+  // ------------------------------------------------------------------
+  // mitigation registers, written from registers.rst and the settings layout
+  // of dm_ifm_defs.vh
+  logic [31:0] ifm_shadow[IFM_SETTINGS];
+  logic [`DM_IFM_CFG_W-1:0] ifm_pending_want;
+  int ifm_applies;
+  int ifm_restarts;
+  int ifm_status_reads;
+  localparam int STATUS_WORDS = (`DM_IFM_STATUS_W + 31) / 32;
+
+  function automatic logic [`DM_IFM_CFG_W-1:0] ifm_set(input logic [31:0] words[IFM_SETTINGS]);
+    return {
+      words[5],
+      words[4],
+      words[8][21:0],
+      words[7][21:0],
+      words[6][28:24],
+      words[6][21:16],
+      words[6][11:0],
+      words[3][23:16],
+      words[3][15:8],
+      words[3][7:0],
+      words[2][25:16],
+      words[2][9:0],
+      words[1][31:28],
+      words[1][27:20],
+      words[1][11:0],
+      words[0][7:0]
+    };
+  endfunction
+
+  task automatic ifm_write_settings();
+    logic [1:0] response;
+    int k;
+    k = $urandom_range(IFM_SETTINGS - 1, 0);
+    ifm_shadow[k] = $urandom() & IFM_MASK[k];
+    host_write(IFM_ADDRESS[k], ifm_shadow[k] | ($urandom() & ~IFM_MASK[k]), 4'hf, response);
+    if (response !== RESP_OKAY) fail($sformatf("write of %h answered %0d", IFM_ADDRESS[k], response));
+  endtask
+
+  // a write of IFM_CTRL whose handshake cycle is h, with cfg_taken raised in
+  // cycle h + taken_at (0 for none); returns after cycle h + 5
+  task automatic ifm_ctrl_write(input logic [31:0] data, input int taken_at,
+                                output logic [1:0] restart_seen[5]);
+    logic [1:0] response;
+    fork
+      host_write(ADDR_IFM_CTRL, data, 4'hf, response);
+      begin
+        do @(posedge clk); while (!(awvalid && awready && wvalid && wready));
+        for (int k = 1; k <= 4; k++) begin
+          cfg_taken <= (k == taken_at);
+          @(posedge clk);
+          restart_seen[k] = notch_restart;
+        end
+        cfg_taken <= 1'b0;
+        @(posedge clk);
+      end
+    join
+    if (response !== RESP_OKAY) fail($sformatf("IFM_CTRL write answered %0d", response));
+  endtask
+
+  task automatic ifm_expect_pending(input bit valid, input string name);
+    if (cfg_pending_valid !== valid)
+      fail($sformatf("%s: cfg_pending_valid %b, model %b", name, cfg_pending_valid, valid));
+    if (cfg_pending !== ifm_pending_want)
+      fail($sformatf("%s: cfg_pending %h, model %h", name, cfg_pending, ifm_pending_want));
+    expect_read(ADDR_IFM_CTRL, {23'd0, valid, 8'd0}, {name, ": IFM_CTRL"});
+  endtask
+
+  task automatic ifm_cases();
+    logic [1:0] response;
+    logic [31:0] data;
+    logic [1:0] restart_seen[5];
+    logic [1:0] restart_bits;
+    logic [`DM_IFM_CFG_W-1:0] older;
+    logic [32*STATUS_WORDS-1:0] status_words;
+    bit stays;
+
+    ifm_applies = 0;
+    ifm_restarts = 0;
+    ifm_status_reads = 0;
+
+    // reset values, which are also the pending set
+    for (int k = 0; k < IFM_SETTINGS; k++) begin
+      ifm_shadow[k] = IFM_RESET[k];
+      expect_read(IFM_ADDRESS[k], IFM_RESET[k], $sformatf("reset value of %h", IFM_ADDRESS[k]));
+    end
+    ifm_pending_want = ifm_set(ifm_shadow);
+    if (ifm_pending_want !== `DM_IFM_CFG_RESET) fail("register reset values differ from DM_IFM_CFG_RESET");
+    ifm_expect_pending(0, "after reset");
+    for (int k = 0; k < 6; k++) begin
+      host_read(IFM_UNMAPPED[k], data, response);
+      if (response !== RESP_SLVERR || data !== 32'd0)
+        fail($sformatf("unmapped %h: read %h response %0d", IFM_UNMAPPED[k], data, response));
+      host_write(IFM_UNMAPPED[k], 32'hffffffff, 4'hf, response);
+      if (response !== RESP_SLVERR)
+        fail($sformatf("unmapped %h: write answered %0d", IFM_UNMAPPED[k], response));
+    end
+
+    // shadow writes change neither the pending set nor its valid level
+    for (int n = 0; n < 40; n++) ifm_write_settings();
+    for (int k = 0; k < IFM_SETTINGS; k++)
+      expect_read(IFM_ADDRESS[k], ifm_shadow[k], $sformatf("shadow %h", IFM_ADDRESS[k]));
+    ifm_expect_pending(0, "shadow writes");
+
+    // APPLY, then a take well after it
+    ifm_ctrl_write(32'h1, 0, restart_seen);
+    ifm_pending_want = ifm_set(ifm_shadow);
+    ifm_expect_pending(1, "APPLY");
+    for (int n = 0; n < 5; n++) ifm_write_settings();
+    ifm_expect_pending(1, "shadow writes while pending");
+    @(posedge clk);
+    cfg_taken <= 1'b1;
+    @(posedge clk);
+    cfg_taken <= 1'b0;
+    @(posedge clk);
+    ifm_expect_pending(0, "taken");
+    ifm_applies++;
+
+    // a second APPLY around the take of the first: dm_ifm takes the pending
+    // set in the cycle before cfg_taken, and the APPLY is performed in cycle
+    // h + 1, so with cfg_taken in h + 1 or h + 2 the new set stays pending
+    for (int taken_at = 1; taken_at <= 4; taken_at++) begin
+      ifm_ctrl_write(32'h1, 0, restart_seen);
+      ifm_pending_want = ifm_set(ifm_shadow);
+      older = ifm_pending_want;
+      for (int n = 0; n < 3; n++) ifm_write_settings();
+      ifm_ctrl_write(32'h1, taken_at, restart_seen);
+      ifm_pending_want = ifm_set(ifm_shadow);
+      if (ifm_pending_want == older) fail("model: the second set equals the first");
+      stays = (taken_at <= 2);
+      ifm_expect_pending(stays, $sformatf("APPLY with cfg_taken in h + %0d", taken_at));
+      if (stays) begin
+        @(posedge clk);
+        cfg_taken <= 1'b1;
+        @(posedge clk);
+        cfg_taken <= 1'b0;
+        @(posedge clk);
+        ifm_expect_pending(0, "second set taken");
+      end
+      ifm_applies += 2;
+    end
+
+    // restart pulses two cycles after the handshake cycle, with or without APPLY
+    for (int n = 0; n < 6; n++) begin
+      restart_bits = 2'(n % 3 + 1);
+      data = {29'd0, restart_bits, n >= 3};
+      ifm_ctrl_write(data, 0, restart_seen);
+      for (int k = 1; k <= 4; k++) begin
+        if (restart_seen[k] !== (k == 2 ? restart_bits : 2'd0))
+          fail($sformatf("notch_restart %b in cycle h + %0d after IFM_CTRL %h", restart_seen[k], k,
+                         data));
+      end
+      ifm_restarts++;
+      if (n >= 3) begin
+        ifm_pending_want = ifm_set(ifm_shadow);
+        ifm_expect_pending(1, "APPLY with a restart");
+        @(posedge clk);
+        cfg_taken <= 1'b1;
+        @(posedge clk);
+        cfg_taken <= 1'b0;
+        @(posedge clk);
+        ifm_expect_pending(0, "taken after a restart");
+        ifm_applies++;
+      end
+    end
+
+    // status registers from the status bus
+    for (int n = 0; n < 5; n++) begin
+      for (int w = 0; w < STATUS_WORDS; w++) status_words[32*w+:32] = $urandom();
+      ifm_status <= status_words[`DM_IFM_STATUS_W-1:0];
+      @(posedge clk);
+      expect_read(ADDR_IFM_STATUS, {
+                  7'd0,
+                  ifm_status[`DM_IFM_STATUS_IN_FLIGHT],
+                  6'd0,
+                  ifm_status[`DM_IFM_STATUS_EVENTS],
+                  ifm_status[`DM_IFM_STATUS_RECORD],
+                  6'd0,
+                  ifm_status[`DM_IFM_STATUS_SOURCE],
+                  3'd0,
+                  ifm_status[`DM_IFM_STATUS_INSERT2],
+                  ifm_status[`DM_IFM_STATUS_DETECT2],
+                  ifm_status[`DM_IFM_STATUS_INSERT1],
+                  ifm_status[`DM_IFM_STATUS_DETECT1],
+                  ifm_status[`DM_IFM_STATUS_OVERLOAD]
+                  }, "IFM_STATUS");
+      expect_read(ADDR_IFM_GAIN_NOW, {20'd0, ifm_status[`DM_IFM_STATUS_GAIN]}, "IFM_GAIN_NOW");
+      expect_read(ADDR_IFM_FREQ, {ifm_status[`DM_IFM_STATUS_FREQ2], ifm_status[`DM_IFM_STATUS_FREQ1]},
+                  "IFM_FREQ");
+      expect_read(ADDR_IFM_RATIO, {
+                  ifm_status[`DM_IFM_STATUS_RATIO2], ifm_status[`DM_IFM_STATUS_RATIO1]}, "IFM_RATIO");
+      expect_read(ADDR_IFM_BLANKED, ifm_status[`DM_IFM_STATUS_BLANKED], "IFM_BLANKED");
+      expect_read(ADDR_IFM_SATURATED, ifm_status[`DM_IFM_STATUS_SATURATED], "IFM_SATURATED");
+      expect_read(ADDR_IFM_EVENTS_LOST, {16'd0, ifm_status[`DM_IFM_STATUS_LOST]},
+                  "IFM_EVENTS_LOST");
+      // status registers ignore writes and the settings are not disturbed
+      host_write(ADDR_IFM_STATUS, $urandom(), 4'hf, response);
+      if (response !== RESP_OKAY) fail($sformatf("IFM_STATUS write answered %0d", response));
+      ifm_status_reads += 7;
+    end
+    for (int k = 0; k < IFM_SETTINGS; k++)
+      expect_read(IFM_ADDRESS[k], ifm_shadow[k], $sformatf("shadow %h at the end", IFM_ADDRESS[k]));
+
+    // interrupt bit 21 from irq_event
+    expect_read(ADDR_IRQ_STATUS, 32'd0, "IRQ_STATUS before IFM");
+    host_write(ADDR_IRQ_ENABLE, 32'd1 << `DM_IRQ_IFM, 4'hf, response);
+    @(posedge clk);
+    ifm_irq <= 1'b1;
+    @(posedge clk);
+    ifm_irq <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b1) fail("irq low with IRQ_STATUS.IFM set");
+    expect_read(ADDR_IRQ_STATUS, 32'd1 << `DM_IRQ_IFM, "IRQ_STATUS.IFM");
+    host_write(ADDR_IRQ_STATUS, 32'd1 << `DM_IRQ_IFM, 4'hf, response);
+    expect_read(ADDR_IRQ_STATUS, 32'd0, "IRQ_STATUS.IFM cleared");
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq high after IRQ_STATUS.IFM was cleared");
+    host_write(ADDR_IRQ_ENABLE, 32'd0, 4'hf, response);
+  endtask
+
   initial begin
     mode = "random";
     void'($value$plusargs("mode=%s", mode));
@@ -1362,6 +1653,9 @@ module tb_regs_sync;
     bj_irq_jump = 1'b0;
     bj_irq_fail = 1'b0;
     sync_irq = 1'b0;
+    ifm_irq = 1'b0;
+    cfg_taken = 1'b0;
+    ifm_status = '0;
     tm_missed = 8'd0;
     sync_slew_valid = 1'b0;
     sync_slew_channel = '0;
@@ -1430,6 +1724,13 @@ module tb_regs_sync;
         state_pct = 0;
         stale_pct = 0;
       end
+      // mitigation registers, apply and restart pulses
+      "ifm": begin
+        request_pct = 0;
+        gap_max = 0;
+        state_pct = 0;
+        stale_pct = 0;
+      end
       // refused and accepted STARTs around a pending set
       "refused": begin
         request_pct = 0;
@@ -1447,6 +1748,7 @@ module tb_regs_sync;
     register_checks();
     if (mode == "restart") restart_cases();
     else if (mode == "refused") refused_cases();
+    else if (mode == "ifm") ifm_cases();
     else if (mode == "hold") begin
       hold_running = 1;
       hold_traffic();
@@ -1483,6 +1785,11 @@ module tb_regs_sync;
         fail("an ACQ_CMD hold case was not reached");
     end else if (mode == "refused") begin
       if (starts_taken != 2 || starts_refused != 1) fail("a START case was not reached");
+    end else if (mode == "ifm") begin
+      $display("mitigation: %0d applies checked, %0d restart pulses, %0d status reads", ifm_applies,
+               ifm_restarts, ifm_status_reads);
+      if (ifm_applies < 8 || ifm_restarts < 3 || ifm_status_reads < 20)
+        fail("a mitigation register case was not reached");
     end else begin
       if (mode != "restart" && (sync_sent == 0 || sync_absent == 0 || sync_deferred == 0))
         fail("a sync slew case was not reached");
