@@ -6,17 +6,19 @@ every eight core cycles, so every unit that handles samples works on a
 sample strobe and has eight cycles per sample. Four correlator engines each
 serve eight channels, one channel per cycle, and share the held sample. The
 loop processor, the measurement latch, the acquisition engine and the record
-DMA are shared by all channels.
+DMA are shared by all channels. The interference mitigation unit sits between
+the front end and the engines and delays every sample by *L* = 1,032
+samples, so the block works on the two timelines of ``interface.rst``.
 
 ::
 
-   fe_i/q -> dm_fe -- sample bus --+--> 4 x (dm_nco -> dm_corr) -- dumps --> dm_trk -- records --+
-                                   |        ^  ^  |                          |  ^                 |
-                                   |  chips |  |  +-- latch --> dm_time      |  | (bj, sync)      |
-                                   |        |  +------ updates --------------+                    |
-                                   +--> dm_acq <-- code reads -- dm_codemem <-- dm_regs <-- AXI4-Lite
-                                         |                                                         |
-                                         +------------- records ----------------> dm_dma --> AXI4 master
+   fe_i/q -> dm_fe -- capture bus --> dm_ifm -- sample bus --+--> 4 x (dm_nco -> dm_corr) -- dumps --> dm_trk -- records --+
+               |                        |                    |        ^  ^  |                          |  ^                 |
+               +-- PPS, time mark --+   +-- front-end        |  chips |  |  +-- latch --> dm_time      |  | (bj, sync, ifm) |
+                                    |       record, events   |        |  +------ updates --------------+                    |
+                                    +--> dm_time             +--> dm_acq <-- code reads -- dm_codemem <-- dm_regs <-- AXI4-Lite
+                                                                   |                                                         |
+                                                                   +------------- records ----------------> dm_dma --> AXI4 master
 
 Units
 -----
@@ -31,8 +33,14 @@ Units
      - instances, engine generate loop, interconnect
      - this document
    * - ``dm_fe``
-     - input alignment, sample strobe, DC removal, AGC, sample count
+     - input alignment, sample strobe, DC removal, AGC, sample count, the
+       capture bus
      - ``fe.rst``
+   * - ``dm_ifm``
+     - pulse blanking, two adaptive notch sections, digital gain, the fixed
+       delay of *L* = 1,032 samples, the sample bus, front-end record fields
+       and mitigation events
+     - ``ifm.rst``, ``ifm_notch.rst``
    * - ``dm_codemem``
      - code SRAM, fetch arbiter, firmware window
      - ``codemem.rst``
@@ -52,7 +60,8 @@ Units
        symbols
      - ``sync.rst``
    * - ``dm_time``
-     - measurement epochs, latch banks, measurement records
+     - measurement epochs, latch banks, measurement and front-end records,
+       next epoch for the mitigation settings, PPS and time marks
      - ``time.rst``
    * - ``dm_acq``
      - resampler, snapshot, FFT search, acquisition records
@@ -64,7 +73,8 @@ Units
      - AXI4-Lite slave, register file, shadow sets, interrupt
      - ``registers.rst``
    * - ``dm_rec_mux``
-     - whole-record merge of the ``dm_bj`` and ``dm_sync`` record streams
+     - whole-record merge of the ``dm_bj``, ``dm_sync`` and ``dm_ifm`` record
+       streams
      - ``dma.rst``
    * - ``dm_ram_sp``, ``dm_sync2``, ``dm_rst_sync``
      - single-port RAM, synchronizer and reset synchronizer wrappers
@@ -83,10 +93,29 @@ always accepted. Every unit registers its outputs.
    * - Interface
      - From, to
      - Signals
+   * - capture bus
+     - ``dm_fe`` to ``dm_ifm``, and ``fe_sample_index``, ``fe_slot`` to the
+       PPS and time marks of ``dm_time``
+     - ``fe_sample_valid``, ``fe_sample_i``, ``fe_sample_q``,
+       ``fe_sample_index``, ``fe_slot``, as the sample bus
    * - sample bus
-     - ``dm_fe`` to engines, ``dm_acq``, ``dm_time``, ``dm_regs``
+     - ``dm_ifm`` to engines, ``dm_acq``, ``dm_time``, ``dm_regs``,
+       ``dm_dma``
      - ``sample_valid`` (slot 0), ``sample_i[5:0]``, ``sample_q[5:0]``
-       (signed, one fractional bit), ``sample_index[63:0]``, ``slot[2:0]``
+       (signed, one fractional bit), ``sample_index[63:0]``, ``slot[2:0]``;
+       *L* samples after the capture bus
+   * - exclusion, front-end state
+     - ``dm_ifm`` to ``dm_fe``, ``dm_fe`` to ``dm_ifm``
+     - ``fe_exclude``; ``fe_agc_window_event``, ``fe_agc_window``,
+       ``fe_agc_gain``, ``fe_agc_count``, ``fe_dc_i``, ``fe_dc_q``
+   * - mitigation settings
+     - ``dm_regs`` to ``dm_ifm``, and back
+     - ``cfg_pending``, ``cfg_pending_valid``, ``notch_restart``;
+       ``cfg_taken``, ``status``, ``irq_event``
+   * - epochs for mitigation
+     - ``dm_time`` to ``dm_ifm``, and back
+     - ``epoch_index``, ``epoch_armed``, ``latch_epoch``; ``rec_flags``,
+       ``rec_words`` and the RECORD bit of ``status``
    * - code read
      - engines and ``dm_acq`` to ``dm_codemem``
      - ``m_code_valid``, ``m_code_ready``, ``m_code_addr[13:0]``,
@@ -197,9 +226,15 @@ is sent. It then follows every rule of a firmware slew: it waits for
 ``SLEW_LEAD``, applies at a boundary that ends a full integration, is counted
 in the slew count, and is replaced by a later slew of the same channel.
 
-``dm_bj`` and ``dm_sync`` each send event records, and ``dm_sync`` also symbol
-records, on a record port. ``dm_rec_mux`` merges the two by whole records into
-the ``s_chan_evt`` port of ``dm_dma``, whose queue feeds ring 3.
+``dm_bj``, ``dm_sync`` and ``dm_ifm`` each send event records, and
+``dm_sync`` also symbol records, on a record port. ``dm_rec_mux`` merges the
+three by whole records, round-robin, into the ``s_chan_evt`` port of
+``dm_dma``, whose queue feeds ring 3. A mitigation event waits in the queue
+of ``dm_ifm`` while the merge serves the others, and a record that finds
+that queue full is counted there (IFM_EVENTS_LOST). Once a record is in
+``dm_dma``, a full or disabled ring drops it whole and counts it in the
+ring's drop counter, as for every record, so no mitigation event is lost
+without a count.
 
 The code memory holds 100 codes of 4,092 chips at word base 128 *s* (slots 0
 to 99) and 32 codes of 1,023 chips at word base 12,800 + 32 (*s* - 100)
@@ -236,7 +271,9 @@ carrier table of amplitude 31, so each component is at most
 at most 7,936. An integration never exceeds 262,143 samples, because the
 engine dumps any integration that reaches that length and flags it partial.
 The largest sum is therefore 2,080,367,424, below 2^31, and the 32-bit signed
-accumulators cannot overflow.
+accumulators cannot overflow. The digital gain of ``dm_ifm`` rounds and
+saturates every bus value to -32 to 31 (``ifm.rst``), so the bound holds in
+every mitigation mode.
 
 C/N0
 ----

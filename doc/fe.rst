@@ -4,11 +4,16 @@ Front end (dm_fe)
 ``dm_fe`` registers the 4-bit I and Q inputs every cycle, finds the cycle in
 which the front end changes them, and takes one sample every eight cycles a
 programmed number of cycles after that change. Each sample has its DC
-estimate removed and is broadcast on the sample bus with its 64-bit index.
-The same samples drive the AGC, which steps the 6-bit gain word sent back to
-the front end. Three modules make up the unit: ``dm_fe`` (input register,
-alignment, capture, sample bus and time base), ``dm_fe_dc`` (one estimator per
-component) and ``dm_fe_agc``.
+estimate removed and is shown with its 64-bit index on the unit's own bus,
+the capture bus, which feeds the interference mitigation unit ``dm_ifm``
+(``ifm.rst``). ``dm_ifm`` drives the sample bus that the rest of the block
+uses, *L* = 1,032 samples later, and the capture bus itself is also read by
+the PPS and time-mark logic of ``dm_time`` (``interface.rst``, "Sample
+time"). The same samples drive the AGC, which steps the 6-bit gain word sent
+back to the front end. ``dm_ifm`` can leave a sample out of the AGC and the
+DC estimate while a pulse is being blanked. Three modules make up the unit:
+``dm_fe`` (input register, alignment, capture, bus and time base),
+``dm_fe_dc`` (one estimator per component) and ``dm_fe_agc``.
 
 Conventions
 -----------
@@ -51,10 +56,12 @@ So *m(0)* is the first edge at or after edge 2,058 whose position is *C*.
 write takes effect at the next alignment. A phase of 0 places the capture on
 the change itself and must not be used.
 
-Sample bus
-----------
+Capture bus
+-----------
 
-The sample bus is registered and shown two cycles after the capture edge.
+The bus of ``dm_fe`` is registered and shown two cycles after the capture
+edge. Its signals are named ``sample_*`` and ``slot`` at the unit's ports and
+``fe_sample_*`` and ``fe_slot`` in ``dm_top``.
 
 .. list-table::
    :header-rows: 1
@@ -83,12 +90,13 @@ The sample bus is registered and shown two cycles after the capture edge.
 The bus therefore has a fixed latency of two cycles from the capture edge,
 and slot *s* of sample *n* is cycle *m(n)* + 2 + *s*. Units that use the bus
 must start on ``sample_valid``. From reset or a realign until the first
-sample, ``sample_valid`` is 0 and ``slot`` and ``sample_index`` are 0, so a
-command that takes its index from the bus before the first alignment takes
-the index 0. ``sample_i`` and ``sample_q`` hold their last values outside
-the samples and mean nothing there.
+sample, ``sample_valid`` is 0 and ``slot`` and ``sample_index`` are 0.
+``sample_i`` and ``sample_q`` hold their last values outside the samples and
+mean nothing there. Commands take their index from the sample bus of
+``dm_ifm``, which stays at index 0 for a further *L* samples.
 
-``sample_index`` is the 64-bit time base. It counts samples from 0 at the
+``sample_index`` is the 64-bit time base. ``dm_ifm`` passes each sample's own
+index on to the sample bus, so both buses count the same time. It counts samples from 0 at the
 first sample after each alignment, so a realign restarts time, and it is
 updated in two 32-bit halves between samples, so the whole value is stable
 for the eight cycles of a sample.
@@ -119,6 +127,8 @@ bits on the output scale. With *E*, *F* and *S* the values of
 output therefore holds *y(n)* exactly and never saturates. A shift of
 *k* gives a time constant of about 2^*k* samples (2^16 samples, 1.17 ms, at
 the reset value).
+
+*A(n+1)* = *A(n)* as well when sample *n* is excluded (Exclusion below).
 
 *A* is 0 after reset and is kept across a realign. With ``fe_dc_enable`` low
 the estimate is held at 0, so enabling it starts from 0. ``fe_dc_freeze``
@@ -158,10 +168,32 @@ word by at most one. All fields below except ``fe_agc_manual`` and
   ignored. Windows are still counted and reported. When manual mode ends,
   the AGC steps from the manual value.
 
+An excluded sample is not seen by the window at all: it adds nothing to the
+count, is not one of the samples *s*, and does not close a window, so a window
+always counts 2^*W* samples that were not excluded.
+
 A larger gain word means more gain, so too many large components step the
 word down. ``fe_agc_gain`` is 32 after reset. A realign restarts the window
 with an empty count and keeps the gain word, ``fe_agc_count``, and any step
 already due.
+
+Exclusion
+---------
+
+``fe_exclude`` comes from ``dm_ifm``, which raises it for a sample that falls
+in a blanking window already open when the sample is taken (``ifm.rst``,
+"Input stage and exclusion"). ``dm_fe`` samples it at edge *m(n)* + 2, with
+its value in cycle *m(n)* + 1, the cycle before sample *n* is shown on the
+capture bus. When it is 1, sample *n* is excluded:
+
+* the DC estimators hold *A(n+1)* = *A(n)*, while *y(n)* is still formed
+  with *R(n)* and shown as usual,
+* the AGC leaves the sample out of its window as stated above.
+
+Everything else about the sample is unchanged. With ``fe_exclude`` held at 0
+the unit behaves exactly as without the input. A hot sample itself and the
+samples before it are taken by ``dm_fe`` before ``dm_ifm`` decides, so they
+are never excluded.
 
 Realign
 -------
@@ -315,7 +347,12 @@ Ports
        ``sample_q``
      - out
      - 1, 3, 64, 6, 6
-     - sample bus, registered
+     - capture bus, registered
+   * - ``fe_exclude``
+     - in
+     - 1
+     - leave the sample out of the DC update and the AGC window, from
+       ``dm_ifm``
    * - configuration and status
      - in, out
      -
@@ -329,7 +366,11 @@ model of this specification (``dv/unit/fe/fe_unit_model.c``): random change
 positions, input values, DC offsets and configuration changes, realigns at
 random times and one at the last edge of an alignment, constant input, a tie
 between two positions, gain steps against the lower limit, and an upward
-step from word 63 clamped to a lower maximum. A run with ``+carry`` presets
+step from word 63 clamped to a lower maximum. In two of the three random
+runs ``fe_exclude`` is high in a quarter of the cycles, drawn at random, and
+the model leaves the excluded samples out of the DC update and the AGC
+window. The run fails if fewer than 300 samples were excluded. A run with
+``+carry`` presets
 the time base near 2^32 to check the carry into its upper half and leaves out
 the bound checker, whose index assertion the preset breaks.
 ``dv/checkers/dm_fe_checker.sv`` asserts the strobe spacing, the slot

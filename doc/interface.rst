@@ -597,8 +597,8 @@ are ignored in the other modes.
        quantization error, word 4 [2:0] the slot *s*
      - PPS_STATUS.FIRED, PPS_QERR, IRQ_STATUS.PPS_FIRED
    * - PPS skipped
-     - 0x21, word 1 the sample index of the skip decision, words 2 and 3 the
-       commanded time as above
+     - 0x21, word 1 the sample index of the skip decision on the bus
+       timeline, words 2 and 3 the commanded time as above
      - PPS_STATUS.SKIPPED, IRQ_STATUS.PPS_SKIPPED
    * - time mark
      - 0x22, word 1 the stamp's sample index, word 2 the same, word 3 [31:0]

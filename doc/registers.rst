@@ -87,7 +87,8 @@ order or in the same cycle. ``s_axil_awready`` falls in the cycle after the
 address handshake and ``s_axil_wready`` in the cycle after the data
 handshake. The cycle in which the later of the two handshakes completes is
 the write's handshake cycle, and the sample index of the write is the value
-of ``sample_index`` in that cycle. Both ready signals rise again in the cycle
+of ``sample_index`` in that cycle, on the sample bus of ``dm_ifm`` (the bus
+timeline of ``interface.rst``). Both ready signals rise again in the cycle
 after the write response handshake. ``s_axil_arready`` is low from the cycle
 after the read address handshake through the cycle of the read data
 handshake.
@@ -322,7 +323,9 @@ CAPS reads 0x00040E04 in the full build and 0x00010C01 in the layout build.
 
 A read of TIME_NOW_LO returns bits [31:0] of ``sample_index`` in the cycle the
 read samples the registers and latches bits [63:32] of the same value into
-TIME_NOW_HI. Firmware reads TIME_NOW_LO and then TIME_NOW_HI to get a
+TIME_NOW_HI. ``sample_index`` is the bus timeline's index, *L* = 1,032 samples
+behind the capture, so TIME_NOW reads 0 until the first *L* samples after an
+alignment have passed. Firmware reads TIME_NOW_LO and then TIME_NOW_HI to get a
 consistent 64-bit count.
 
 SEC_CODE0 to SEC_CODE3 hold the four secondary codes that the loop processor
@@ -608,8 +611,9 @@ timer of ring *r* in ``dm_dma``.
        stepped (``sync_irq``)
    * - 21
      - IFM
-     - a tone detected or cleared, or a blanker overload started or ended,
-       with its event enabled (``ifm.rst``)
+     - ``dm_ifm`` queued an event record (``irq_event``): a tone detected or
+       cleared, or a blanker overload started or ended, with IFM_MODE.EVENTS
+       set (``ifm.rst``)
    * - 22
      - RUN_REFUSED
      - a START or STOP was refused because its run tag was still in use

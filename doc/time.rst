@@ -7,8 +7,11 @@ latch banks, and writes one measurement record per channel from the bank to
 ``dm_dma``. A bank is filled at an epoch and freed when its last record has
 been accepted, so the writer drains one bank while the other can take the
 next epoch. An epoch that finds both banks in use is dropped, counted, and
-flagged in the next record written. The same unit steers the PPS output and
-stamps time marks. Its event port carries the records of PPS edges, time
+flagged in the next record written. When the mitigation unit ``dm_ifm``
+asks for it, a front-end record follows the channel records of an epoch, and
+``dm_time`` gives ``dm_ifm`` the index of the next epoch so that new
+mitigation settings take effect there. The same unit steers the PPS output
+and stamps time marks. Its event port carries the records of PPS edges, time
 marks and dropped epochs.
 
 Conventions
@@ -19,6 +22,14 @@ sampled at the edge that ends cycle *t*, and an output "in cycle *t*" was
 registered at the edge that starts it. Sample *n* is the sample that the
 sample bus shows with ``sample_valid`` in cycle *t0(n)*, so slot *s* of
 sample *n* is cycle *t0(n)* + *s*. Indices and sums are unsigned 64-bit.
+
+The unit sees both timelines of ``interface.rst``. The sample bus
+(``sample_valid``, ``sample_index``, ``slot``) is the bus of ``dm_ifm``, and
+the epochs, the latch, the records and the event records use it. The capture
+bus (``fe_sample_index``, ``fe_slot``) is the bus of ``dm_fe``, *L* = 1,032
+samples ahead, and only the PPS and the time marks use it. Slot *s* of
+capture sample *n* + *L* is the cycle of slot *s* of sample *n* on the sample
+bus.
 
 Epoch schedule
 --------------
@@ -84,6 +95,29 @@ and a stop pulse in the same cycle act as a stop.
 checked (cycles *t* + 1 to *t* + 5, or to *t* + 3 for a late start), and
 while either bank is not free.
 
+Next epoch for the mitigation settings
+--------------------------------------
+
+``dm_ifm`` applies a new set of mitigation settings at the input sample whose
+index is the next epoch, so that the set reaches the sample bus with the
+epoch sample (``ifm.rst``, "Settings"). ``dm_time`` gives it three signals:
+
+* ``epoch_armed`` is high exactly when ``meas_running`` is.
+* ``epoch_index`` shows *E(0)* from the cycle in which ``epoch_armed`` rises,
+  and *E(k+1)* from cycle *D* + 4 of the decision cycle *D* of epoch *k*,
+  accepted or dropped. In cycles *D* + 1 to *D* + 3 it still shows *E(k)*. It
+  keeps its value while epochs are stopped.
+* ``latch_epoch`` is high in cycle *D* + 1 of every epoch, the cycle of
+  ``meas_epoch`` and slot 0 of the epoch sample. ``dm_ifm`` latches the
+  fields of the front-end record and starts its next interval there.
+
+*E(k+1)* is known one period ahead, and a period of at least 562,500 samples
+is far longer than *L*, so every epoch after the first is shown long before
+its sample reaches the input of ``dm_ifm``. The input runs *L* samples ahead
+of the bus, so the first epoch of a start whose origin is less than about
+*L* + 1 samples ahead of the bus has already passed the input when
+``epoch_armed`` rises. ``ifm.rst`` states how ``dm_ifm`` treats that case.
+
 Latch
 -----
 
@@ -105,14 +139,26 @@ bits, below the macro threshold, so the wrapper builds it from flops. A bank
 becomes full in the second cycle after the cycle of its last latch record
 (eight per engine).
 
+Each bank also holds, in flops, the fields of the epoch's front-end record:
+
+* the RECORD bit, ``ifm_record`` in cycle *D* + 1 of an accepted epoch, where
+  ``dm_ifm`` shows the RECORD setting in force for the epoch sample *E(k)*
+  (IFM_STATUS.RECORD),
+* ``ifm_rec_flags`` (7 bits) and ``ifm_rec_words`` (384 bits), taken in the
+  cycle in which the bank becomes full. ``dm_ifm`` latches them at
+  ``latch_epoch`` and holds them until the next epoch, and a bank becomes
+  full two cycles after ``latch_epoch`` at the earliest, so they are the
+  fields of *E(k)*.
+
 Record writer
 -------------
 
 The writer drains full banks in the order they were filled and writes the
 channels of a bank in order 0 to 8 ``ENGINES`` - 1, one 64-byte record of
 eight beats each, on ``m_rec_valid``, ``m_rec_ready``, ``m_rec_data`` and
-``m_rec_last``. A beat is held until ready. ``m_rec_last`` marks beat 7 of
-every record.
+``m_rec_last``. When the bank's RECORD bit is set, one front-end record
+follows the last channel record. A beat is held until ready. ``m_rec_last``
+marks beat 7 of every record.
 
 The writer timing decides which epochs find a bank free. If the last latch
 record of a bank comes in cycle *L* and the writer is idle, beat 0 of channel
@@ -120,13 +166,15 @@ record of a bank comes in cycle *L* and the writer is idle, beat 0 of channel
 after the previous one is accepted. Beat 0 of the next record is shown three
 cycles after beat 7 of the record before it was shown, or in the cycle after
 beat 7 is accepted, whichever is later. With ready always high a record
-takes ten cycles and a bank of 32 channels 320 cycles. A bank becomes free at
-the end of the cycle in which beat 7 of its last channel is accepted, so an
-epoch whose decision cycle is that cycle still finds it in use.
+takes ten cycles and a bank of 32 channels 320 cycles, or 330 cycles with the
+front-end record, which follows the last channel record by the same rule as
+one channel record follows another. A bank becomes free at the end of the
+cycle in which beat 7 of its last record is accepted, so an epoch whose
+decision cycle is that cycle still finds it in use.
 
-EPOCH_DROPPED goes into the first record whose beat 0 is shown after the
-cycle in which ``meas_dropped`` is high. A record whose beat 0 is shown in
-that same cycle or before does not carry it.
+EPOCH_DROPPED goes into the first record, measurement or front-end, whose
+beat 0 is shown after the cycle in which ``meas_dropped`` is high. A record
+whose beat 0 is shown in that same cycle or before does not carry it.
 
 Measurement record
 ------------------
@@ -192,15 +240,57 @@ Beat *w* carries word *w*. Fields not listed are 0.
      - [63:0]
      - 0
 
+Front-end record
+----------------
+
+Beat *w* carries word *w*. The flags come from ``ifm_rec_flags``, {source
+[1:0], section 2 INSERT, section 2 DETECT, section 1 INSERT, section 1 DETECT,
+OVERLOAD}, and words 2 to 7 from ``ifm_rec_words`` (``ifm.rst``, "Front-end
+record"). Fields not listed are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [3:0]
+     - 6, front-end record
+   * - 0
+     - [8]
+     - DROP, 0 (``dm_dma`` sets it)
+   * - 0
+     - [9]
+     - EPOCH_DROPPED, as above
+   * - 0
+     - [14:10]
+     - ``ifm_rec_flags`` [4:0]
+   * - 0
+     - [17:16]
+     - ``ifm_rec_flags`` [6:5]
+   * - 0
+     - [63:32]
+     - 0, the sequence number that ``dm_dma`` fills in
+   * - 1
+     - [63:0]
+     - epoch sample index *E(k)*, as in the epoch's measurement records
+   * - 2 to 7
+     - [63:0]
+     - ``ifm_rec_words`` [64 *w* - 65 : 64 *w* - 128]
+
 PPS steering
 ------------
 
-The PPS logic works in positions. The position *Q(t)* of cycle *t* is 8
-``sample_index`` + ``slot`` as the sample bus shows them in that cycle, a
-67-bit count of eighths of a sample. The bus lags the capture edge by two
-cycles (``fe.rst``), so cycle *t* begins at the clock edge of sample time
-(*Q(t)* + 2)/8, and *Q* advances by one every cycle once the front end has
-aligned. Positions and their sums wrap at 2^67.
+The PPS logic works in positions on the capture bus. The position *Q(t)* of
+cycle *t* is 8 ``fe_sample_index`` + ``fe_slot`` as the capture bus shows
+them in that cycle, a 67-bit count of eighths of a sample. The capture bus
+lags the capture edge by two cycles (``fe.rst``), so cycle *t* begins at the
+clock edge of sample time (*Q(t)* + 2)/8, and *Q* advances by one every cycle
+once the front end has aligned. Positions and their sums wrap at 2^67. The
+PPS therefore fires on the same clock edges as it would without ``dm_ifm``.
+Measured on the sample bus, the minimum lead K below becomes K + 8 *L* =
+8,272 cycles.
 
 A PPS time *T* is held as the 96-bit integer *T'* = 2^32 *T* ({HI, LO, FRAC}
 on ``pps_time``). Its firing edge *X*, in eighths of a sample, and its
@@ -259,7 +349,8 @@ one cycle later, two cycles before ``pps`` rises:
      - Step
    * - *c*
      - *X* - 5
-     - {``sample_index`` [28:0], ``slot``} and ``sample_index`` [63:29]
+     - {``fe_sample_index`` [28:0], ``fe_slot``} and ``fe_sample_index``
+       [63:29]
        compared with *X* - 5
    * - *c* + 1
      - *X* - 4
@@ -339,7 +430,8 @@ these hold in cycle *u*:
 
 A late edge that finds the backlog and the queue empty is reported in cycle
 *a* + 5, as a late steered command is. Word 1 of the record is
-``sample_index`` in the cycle of the pulse, as for every skipped record.
+``sample_index`` of the sample bus in the cycle of the pulse, as for every
+skipped record.
 Because reports wait for an empty queue, a fired edge of the same series can
 be reported before the skip reports of the edges ahead of it, and the times in
 the records tell them apart. A report leaves room for the fired record that
@@ -514,7 +606,11 @@ Ports
    * - ``sample_valid``, ``sample_index``, ``slot``
      - in
      - 1, 64, 3
-     - sample bus from ``dm_fe``
+     - sample bus from ``dm_ifm``
+   * - ``fe_sample_index``, ``fe_slot``
+     - in
+     - 64, 3
+     - capture bus from ``dm_fe``, for the PPS and the time marks
    * - ``meas_start``, ``meas_origin``, ``meas_index``
      - in
      - 1, 64, 64
@@ -536,6 +632,23 @@ Ports
      - 1
      - latch strobe to the engines, the eight cycles of an accepted epoch
        sample
+   * - ``latch_epoch``
+     - out
+     - 1
+     - pulse to ``dm_ifm`` in slot 0 of every epoch sample
+   * - ``epoch_index``, ``epoch_armed``
+     - out
+     - 64, 1
+     - the next epoch's sample index and whether epochs run, to ``dm_ifm``
+   * - ``ifm_record``
+     - in
+     - 1
+     - RECORD in force for the sample on the bus (IFM_STATUS.RECORD)
+   * - ``ifm_rec_flags``, ``ifm_rec_words``
+     - in
+     - 7, 384
+     - header flags and words 2 to 7 of the front-end record, from
+       ``dm_ifm``
    * - ``latch_valid``
      - in
      - ``ENGINES``
@@ -617,11 +730,20 @@ fill and epochs drop, a dropped count preset near its limit, epochs whose
 index crosses 2^32, a global apply, a restart and a stop in a decision cycle,
 a stop in the cycle after one, and a reset in mid-record followed by a start.
 Every dropped epoch's event record is compared whole, and each drop must have
-one. A build with ``+define+TB_ENGINES=1`` runs the same test on the
-one-engine layout configuration.
+one. A stand-in for ``dm_ifm`` sets ``ifm_record`` at random in every cycle
+and gives new random record fields in the cycle after each ``latch_epoch``,
+and the model expects a front-end record after the channels of every bank
+whose epoch had RECORD set. The run fails unless at least three banks are
+written with a front-end record and three without. The bench also checks
+``latch_epoch`` against ``meas_epoch``, ``epoch_armed`` against
+``meas_running`` and ``epoch_index`` against the model's next epoch from the
+fourth cycle after each decision, and it drives a capture bus that runs
+independently of the sample bus. A build with ``+define+TB_ENGINES=1`` runs
+the same test on the one-engine layout configuration.
 
-``dv/unit/pps/tb_pps.sv`` (test ``pps_unit``) drives a sample bus that starts
-512 samples below the 2^32 carry of the sample index, the ``dm_sync2``
+``dv/unit/pps/tb_pps.sv`` (test ``pps_unit``) drives one bus on both the
+sample and the capture inputs, starting 512 samples below the 2^32 carry of
+the sample index, the ``dm_sync2``
 wrapper in front of ``time_mark_sync``, and a reference model of the PPS,
 time-mark and event-writer rules that predicts every pulse, level and status
 value, and the event port beat by beat. The model rounds with its own 128-bit
@@ -667,7 +789,12 @@ no loss, and marks 20 cycles apart with the port held lose records that the
 next mark flags. A reset in the middle of a record closes the directed cases.
 
 ``dv/checkers/dm_time_checker.sv`` asserts the strobe timing, the latch
-records and the record stream rules. For the PPS it asserts that ``pps`` rises
+records and the record stream rules, including that a front-end record comes
+only after the last channel record of a bank, carries the bank's epoch index
+and has its header zeros in place, and that ``epoch_index`` is the epoch's
+sample index in every ``meas_epoch`` cycle. Two cover points require a
+front-end record and a later accepted epoch with RECORD off. For the PPS,
+whose positions it takes from the capture bus, it asserts that ``pps`` rises
 only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
 edge fires two cycles before the bus shows its position, that a series gives a
