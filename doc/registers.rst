@@ -210,6 +210,20 @@ ACQ_DWELLS.
 * A measurement start uses the period in force, so firmware applies the
   period before it starts the epochs.
 
+**Mitigation set.** The shadow set of ``dm_ifm`` is IFM_MODE to
+IFM_GAIN_HYST (``ifm.rst``).
+
+* IFM_CTRL.APPLY copies the shadow set into the pending set
+  (``cfg_pending``) and raises ``cfg_pending_valid``, shown as
+  IFM_CTRL.PENDING.
+* ``dm_ifm`` takes the pending set in one cycle and pulses ``cfg_taken`` in
+  the next, and ``cfg_pending_valid`` falls at the end of the ``cfg_taken``
+  cycle.
+* An APPLY performed in the cycle in which ``dm_ifm`` took the set or in the
+  cycle of ``cfg_taken``, that is with ``cfg_taken`` one or two cycles after
+  its handshake cycle, stays pending, and ``dm_ifm`` takes it at its next
+  apply point.
+
 The shadow registers always read back the shadow value. The values in force
 are seen in the records (the measurement period in the measurement record)
 and in the status fields named above.
@@ -1569,7 +1583,12 @@ lacks or a void request, and no SLEW while the channel's SLEW_PENDING was set.
 It also asserts that an ACQ_CMD write is answered in
 the cycle after the first cycle of its execute stage with ``acq_cmd_hold``
 low and not before, and that no ``capture_start`` or ``search_start`` pulse
-follows a cycle with ``acq_cmd_hold`` high.
+follows a cycle with ``acq_cmd_hold`` high. For the mitigation set it asserts
+that ``cfg_pending`` changes only after an APPLY, that ``cfg_taken`` comes only
+while a set is pending, that ``cfg_pending_valid`` falls only after
+``cfg_taken``, and that a ``notch_restart`` pulse lasts one cycle. Its cover
+points require a take, an APPLY over a pending set, an APPLY in the cycle of
+``cfg_taken`` and a restart pulse.
 
 The unit testbench ``dv/unit/regs`` drives ``dm_regs`` of a two-engine build
 (16 channels) with an eight-cycle sample strobe, random page writes and
@@ -1580,7 +1599,8 @@ written from this document predicts, cycle by cycle, every command on the bus
 with all its operands, the cycle of every
 ``sync_slew_ready``, and the active PILOT_REPLICA after a START. It also
 checks SYNC_CFG, PPS_PERIOD_FRAC, TM_STATUS.MISSED, CH_BJ_STATUS,
-CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``.
+CH_SYNC_STATUS, the CH_MODE mask and IRQ_STATUS bits 18 to 20 with ``irq``,
+and that IRQ_ENABLE keeps bits 0 to 21.
 In ``regs_acq_hold`` the testbench raises ``acq_cmd_hold`` in random
 stretches instead of sending slew requests, and the model also predicts every
 ``capture_start`` and ``search_start`` pulse with its operands and
@@ -1622,3 +1642,18 @@ stretches instead of sending slew requests, and the model also predicts every
        predicts, at least one ACQ_CMD write held for 10 cycles or more, one
        held across a change of ``sample_index`` and one read answered while
        a write waits
+   * - ``regs_ifm``
+     - the mitigation block: reset values, six unmapped offsets, 40 random
+       shadow writes with random reserved bits, APPLY with and without
+       shadow writes after it, a second APPLY with ``cfg_taken`` one to four
+       cycles after its handshake cycle, RESTART1 and RESTART2 with and
+       without APPLY, random ``status`` values, and ``irq_event`` with
+       IRQ_STATUS bit 21
+     - all checks: every shadow read back masked to its fields, the reset
+       values equal to ``DM_IFM_CFG_RESET``, ``cfg_pending`` equal to the
+       settings layout of the applied shadow, PENDING and
+       ``cfg_pending_valid`` set by APPLY and cleared by a take, a second set
+       that stays pending when ``cfg_taken`` comes one or two cycles after
+       the handshake cycle, ``notch_restart`` only in the second cycle after
+       the handshake cycle, every status register from its field, and at
+       least 8 applies, 3 restarts and 20 status reads

@@ -226,7 +226,7 @@ checks.
      - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall``, ``dma_smooth`` (no record dropped under moderate backpressure) (unit)
      - ``dm_dma_checker.c_outstanding_full``, ``dm_dma_checker.c_aw_stall``, ``dm_dma_checker.c_w_stall``, ``dm_dma_checker.c_slverr``, ``dm_dma_checker.c_ring_halted``
    * - Registers: reset values, access types, SLVERR on unmapped addresses and interrupts
-     - ``reg_reset``, ``reg_access``, *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
+     - ``reg_reset``, ``reg_access``, *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold``, ``regs_ifm`` (the mitigation registers and IRQ bit 21) (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
    * - Run tags, refused STARTs, restarts and the order of a channel's commands
      - *chan_late_start* (a locked channel tracks on through a refused START), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
