@@ -13,10 +13,10 @@ module dm_regs_ifm (
     output reg [31:0] reg_rd_data,
     output reg        reg_rd_hit,
 
-    output [`DM_IFM_CFG_W-1:0] cfg_pending,
-    output                     cfg_pending_valid,
-    input                      cfg_taken,
-    output [              1:0] notch_restart,
+    output [   `DM_IFM_CFG_W-1:0] cfg_pending,
+    output                        cfg_pending_valid,
+    input                         cfg_taken,
+    output [                 1:0] notch_restart,
     input  [`DM_IFM_STATUS_W-1:0] ifm_status
 );
 
@@ -103,9 +103,9 @@ module dm_regs_ifm (
           shadow_reg[`DM_IFM_CFG_POST] <= reg_wr_data[25:16];
         end
         OFF_OVERLOAD: begin
-          shadow_reg[`DM_IFM_CFG_OVL_SET] <= reg_wr_data[7:0];
+          shadow_reg[`DM_IFM_CFG_OVL_SET]   <= reg_wr_data[7:0];
           shadow_reg[`DM_IFM_CFG_OVL_CLEAR] <= reg_wr_data[15:8];
-          shadow_reg[`DM_IFM_CFG_OVL_HOLD] <= reg_wr_data[23:16];
+          shadow_reg[`DM_IFM_CFG_OVL_HOLD]  <= reg_wr_data[23:16];
         end
         OFF_NOTCH_A: shadow_reg[NOTCH_FIRST+:NOTCH_HALF] <= reg_wr_data & NOTCH_A_MASK;
         OFF_NOTCH_B: shadow_reg[NOTCH_FIRST+NOTCH_HALF+:NOTCH_HALF] <= reg_wr_data;
@@ -182,9 +182,9 @@ module dm_regs_ifm (
       OFF_STATUS: begin
         data[4:0] = ifm_status[`DM_IFM_STATUS_INSERT2:`DM_IFM_STATUS_OVERLOAD];
         data[9:8] = ifm_status[`DM_IFM_STATUS_SOURCE];
-        data[16] = ifm_status[`DM_IFM_STATUS_RECORD];
-        data[17] = ifm_status[`DM_IFM_STATUS_EVENTS];
-        data[24] = ifm_status[`DM_IFM_STATUS_IN_FLIGHT];
+        data[16]  = ifm_status[`DM_IFM_STATUS_RECORD];
+        data[17]  = ifm_status[`DM_IFM_STATUS_EVENTS];
+        data[24]  = ifm_status[`DM_IFM_STATUS_IN_FLIGHT];
       end
       OFF_GAIN_NOW: data[11:0] = ifm_status[`DM_IFM_STATUS_GAIN];
       OFF_FREQ: data = {ifm_status[`DM_IFM_STATUS_FREQ2], ifm_status[`DM_IFM_STATUS_FREQ1]};
