@@ -364,7 +364,9 @@ module tb_fe;
 
   task automatic finish_run(bit full);
     if (full && (samples_seen < 5000 || windows_seen < 100 || gain_changes < 4 || realigns < 4 ||
-                 fem_get(14) < 300)) begin
+                 fem_get(
+            14
+        ) < 300)) begin
       errors++;
       $display(
           "tb_fe: FAIL too little activity (%0d samples, %0d windows, %0d gain steps, %0d excluded)",

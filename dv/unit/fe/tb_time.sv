@@ -342,7 +342,7 @@ module tb_time;
       end
       if (latch_now && !latch_now_before) begin
         accepted[$].front = ifm_record;
-        latch_rise_cycle = cycle;
+        latch_rise_cycle  = cycle;
         for (int e = 0; e < ENGINES; e++) begin
           engine_delay[e] = $urandom_range(1, 6);
           engine_sent[e]  = 0;
@@ -709,7 +709,8 @@ module tb_time;
            taken_at_epoch_seen
            ));
     if (front_seen < 3 || front_skipped < 3)
-      fail($sformatf("front-end records: %0d written, %0d banks without", front_seen, front_skipped));
+      fail($sformatf("front-end records: %0d written, %0d banks without", front_seen, front_skipped
+           ));
     if (epochs_seen < 20 || drops_seen < 2 || flagged_seen < 1 || late_seen != 1 ||
         applied_seen != 5 || records_seen < 12 * CHANNELS)
       fail($sformatf(
@@ -723,7 +724,8 @@ module tb_time;
            ));
     $display(
         "tb_time: %0d epochs, %0d dropped, %0d records (%0d front end, %0d banks without), %0d event records, %0d errors",
-        epochs_seen, drops_seen, records_seen, front_seen, front_skipped, event_records_seen, errors);
+        epochs_seen, drops_seen, records_seen, front_seen, front_skipped, event_records_seen,
+        errors);
     if (errors == 0) $display("TEST PASSED");
     if (errors != 0) $error("tb_time failed");
     $finish;
