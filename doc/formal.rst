@@ -163,7 +163,9 @@ Environment rules of the wrappers:
   is pending and not just taken, and pulses ``global_applied`` one cycle
   later.
 * ``time_latch``: a sample bus with one sample every eight cycles from any
-  index; every other input free.
+  index, which also drives the capture inputs; the front-end record off and
+  its fields 0; every other input free. The front-end record is checked by
+  the unit testbench only.
 * ``time_pps``: the position advances by one every cycle from any value;
   ``pps_mode`` is 2; a new command only after the last one fired or was
   skipped, and no reset after the first cycle. The ``nowrap`` task also keeps
