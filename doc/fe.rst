@@ -374,5 +374,5 @@ window. The run fails if fewer than 300 samples were excluded. A run with
 the time base near 2^32 to check the carry into its upper half and leaves out
 the bound checker, whose index assertion the preset breaks.
 ``dv/checkers/dm_fe_checker.sv`` asserts the strobe spacing, the slot
-sequence, the held sample and index, the output range and the timing of gain
-steps.
+sequence, the held sample and index, the output range, the timing of gain
+steps, and that an excluded sample never closes an AGC window.

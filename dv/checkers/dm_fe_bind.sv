@@ -10,5 +10,6 @@ bind dm_fe dm_fe_checker u_dm_fe_checker (
     .fe_aligned         (fe_aligned),
     .fe_agc_manual      (fe_agc_manual),
     .fe_agc_window_event(fe_agc_window_event),
-    .fe_agc_gain        (fe_agc_gain)
+    .fe_agc_gain        (fe_agc_gain),
+    .fe_exclude         (fe_exclude)
 );

@@ -10,7 +10,8 @@ module dm_fe_checker (
     input logic        fe_aligned,
     input logic        fe_agc_manual,
     input logic        fe_agc_window_event,
-    input logic [ 5:0] fe_agc_gain
+    input logic [ 5:0] fe_agc_gain,
+    input logic        fe_exclude
 );
 
   default clocking cb @(posedge clk);
@@ -72,9 +73,16 @@ module dm_fe_checker (
   a_no_strobe_in_reset :
   assert property (!rst_n |=> !sample_valid);
 
+  // an excluded sample never closes an AGC window
+  a_excluded_no_window :
+  assert property (disable iff (!rst_n) fe_agc_window_event |-> !$past(fe_exclude));
+
   // cover points
   c_realign :
   cover property (@(posedge clk) disable iff (!rst_n) fe_realign);
+
+  c_excluded :
+  cover property (@(posedge clk) disable iff (!rst_n) sample_valid && $past(fe_exclude));
 
   c_gain_step :
   cover property (@(posedge clk) disable iff (!rst_n) !fe_agc_manual && fe_agc_gain != $past(fe_agc_gain));
