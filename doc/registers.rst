@@ -37,7 +37,9 @@ memory words 13,824 to 16,383 (0x0D800 to 0x0FFFC), the offsets 0x78 to 0x7C
 of every channel page, the offsets 0x30 to 0x3C of every ring and the gaps
 between the blocks. The pages of channels 8 x ``ENGINES`` to 31 exist in a
 smaller build only as address space. They read as zero, ignore writes, and a
-command to them has no effect.
+command to them has no effect. The same holds for the addresses of the
+interference mitigation block (0x10100 to 0x1017F) that its table does not
+list: they read as zero and ignore writes, with OKAY.
 
 Access rules
 ~~~~~~~~~~~~
@@ -1643,7 +1645,8 @@ stretches instead of sending slew requests, and the model also predicts every
        held across a change of ``sample_index`` and one read answered while
        a write waits
    * - ``regs_ifm``
-     - the mitigation block: reset values, six unmapped offsets, 40 random
+     - the mitigation block: reset values, six unused offsets (written, then
+       read as 0 with OKAY), 40 random
        shadow writes with random reserved bits, APPLY with and without
        shadow writes after it, a second APPLY with ``cfg_taken`` one to four
        cycles after its handshake cycle, RESTART1 and RESTART2 with and

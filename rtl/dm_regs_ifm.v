@@ -57,22 +57,9 @@ module dm_regs_ifm (
   wire [4:0] wr_offset = reg_wr_addr[4:0];
   wire [4:0] rd_offset = reg_rd_addr[4:0];
 
-  function mapped;
-    input [9:0] tag;
-    input [4:0] offset;
-    begin
-      case (offset)
-        OFF_MODE, OFF_BLANK, OFF_BLANK_WINDOW, OFF_OVERLOAD, OFF_NOTCH_A, OFF_NOTCH_B,
-        OFF_GAIN, OFF_GAIN_TARGET, OFF_GAIN_HYST, OFF_CTRL, OFF_STATUS, OFF_GAIN_NOW,
-        OFF_FREQ, OFF_RATIO, OFF_BLANKED, OFF_SATURATED, OFF_EVENTS_LOST:
-        mapped = (tag == BLOCK_TAG);
-        default: mapped = 1'b0;
-      endcase
-    end
-  endfunction
-
-  wire wr_mapped = mapped(reg_wr_addr[14:5], wr_offset);
-  wire rd_mapped = mapped(reg_rd_addr[14:5], rd_offset);
+  // every address of the block answers OKAY, and the unlisted ones read 0
+  wire wr_mapped = (reg_wr_addr[14:5] == BLOCK_TAG);
+  wire rd_mapped = (reg_rd_addr[14:5] == BLOCK_TAG);
 
   assign reg_wr_hit = wr_mapped;
 

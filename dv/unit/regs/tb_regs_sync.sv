@@ -116,7 +116,8 @@ module tb_regs_sync;
       32'h0000_0100,
       32'h0000_0020
   };
-  localparam int IFM_UNMAPPED[6] = '{'h10118, 'h1011C, 'h1012C, 'h10134, 'h1015C, 'h1017C};
+  // addresses of the block that no register uses read as 0 with OKAY
+  localparam int IFM_UNUSED[6] = '{'h10118, 'h1011C, 'h1012C, 'h10134, 'h1015C, 'h1017C};
 
   string mode;
   int    accesses;
@@ -1494,12 +1495,10 @@ module tb_regs_sync;
     if (ifm_pending_want !== `DM_IFM_CFG_RESET) fail("register reset values differ from DM_IFM_CFG_RESET");
     ifm_expect_pending(0, "after reset");
     for (int k = 0; k < 6; k++) begin
-      host_read(IFM_UNMAPPED[k], data, response);
-      if (response !== RESP_SLVERR || data !== 32'd0)
-        fail($sformatf("unmapped %h: read %h response %0d", IFM_UNMAPPED[k], data, response));
-      host_write(IFM_UNMAPPED[k], 32'hffffffff, 4'hf, response);
-      if (response !== RESP_SLVERR)
-        fail($sformatf("unmapped %h: write answered %0d", IFM_UNMAPPED[k], response));
+      host_write(IFM_UNUSED[k], 32'hffffffff, 4'hf, response);
+      if (response !== RESP_OKAY)
+        fail($sformatf("unused %h: write answered %0d", IFM_UNUSED[k], response));
+      expect_read(IFM_UNUSED[k], 32'd0, $sformatf("unused %h", IFM_UNUSED[k]));
     end
 
     // shadow writes change neither the pending set nor its valid level
