@@ -207,8 +207,8 @@ module dm_fe (
 
   assign fe_aligned = (state_reg == STATE_RUN);
 
-  // A sample in an open blanking window still leaves with the estimate
-  // removed, but it neither moves the estimate nor counts in the AGC window.
+  // a sample in an open blanking window still leaves with the estimate
+  // removed, but it neither moves the estimate nor counts in the AGC window
   wire dc_hold = dc_freeze_reg || fe_exclude;
   wire agc_take = start_reg && !fe_exclude;
 

@@ -166,8 +166,8 @@ module dm_time_rec #(
     end
   end
 
-  // The front-end fields are taken when the bank becomes full, at least two
-  // cycles after the epoch strobe, and dm_ifm holds them until the next epoch.
+  // the front-end fields are taken when the bank becomes full, at least two
+  // cycles after latch_epoch, and dm_ifm holds them until the next epoch
   always @(posedge clk) begin
     if (!accept && !drop && filling && all_beats) begin
       front_flags_reg[fill_bank_reg] <= front_end_flags;
