@@ -109,7 +109,9 @@ epoch sample (``ifm.rst``, "Settings"). ``dm_time`` gives it three signals:
   keeps its value while epochs are stopped.
 * ``latch_epoch`` is high in cycle *D* + 1 of every epoch, the cycle of
   ``meas_epoch`` and slot 0 of the epoch sample. ``dm_ifm`` latches the
-  fields of the front-end record and starts its next interval there.
+  fields of the front-end record and starts its next interval there. A
+  dropped epoch gets no front-end record, so the counts of the interval that
+  ends at it are not reported.
 
 *E(k+1)* is known one period ahead, and a period of at least 562,500 samples
 is far longer than *L*, so every epoch after the first is shown long before
