@@ -51,8 +51,8 @@ module dm_regs_ifm (
   localparam NOTCH_HALF = `DM_IFM_NOTCH_CFG_W / 2;
   localparam NOTCH_FIRST = CFG_W - `DM_IFM_NOTCH_CFG_W;
 
-  // IFM_NOTCH_A fields: POLE, AVG, STEP_ACQ, STEP_TRK, HOLD
-  localparam [31:0] NOTCH_A_MASK = 32'hff1f_1fff;
+  // IFM_NOTCH_A fields: POLE, AVG, STEP_ACQ, POLE_ACQ, STEP_TRK, HOLD
+  localparam [31:0] NOTCH_A_MASK = 32'hff1f_ffff;
 
   wire [4:0] wr_offset = reg_wr_addr[4:0];
   wire [4:0] rd_offset = reg_rd_addr[4:0];
