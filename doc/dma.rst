@@ -101,7 +101,11 @@ move at least 64 beats per 1,000 cycles, which is more than ten times the
   at once does not drop.
 * The channel-event queue holds 64 records, two for each of the 32 channels,
   so an event record and a symbol record of every channel, sent back to back
-  by dm_bj and dm_sync through dm_rec_mux, do not drop.
+  by dm_bj and dm_sync through dm_rec_mux, do not drop. dm_rec_mux also
+  carries the events of dm_ifm, at most six per measurement epoch while
+  epochs run. They wait in dm_ifm's own queue of four records while the port
+  is busy, and a record that finds that queue full is counted there
+  (``ifm.rst``), so this port loses none of them uncounted.
 * dm_time's events (PPS, time marks, dropped epochs) and acquisition records
   are firmware or second-scale events, and 8 and 4 records give ample margin.
 
