@@ -163,8 +163,8 @@ follows the last channel record. A beat is held until ready. ``m_rec_last``
 marks beat 7 of every record.
 
 The writer timing decides which epochs find a bank free. If the last latch
-record of a bank comes in cycle *w* and the writer is idle, beat 0 of channel
-0 is shown in cycle *w* + 6. Within a record each beat follows in the cycle
+record of a bank comes in cycle *b* and the writer is idle, beat 0 of channel
+0 is shown in cycle *b* + 6. Within a record each beat follows in the cycle
 after the previous one is accepted. Beat 0 of the next record is shown three
 cycles after beat 7 of the record before it was shown, or in the cycle after
 beat 7 is accepted, whichever is later. With ready always high a record
