@@ -1,3 +1,5 @@
+`include "dm_ifm_defs.vh"
+
 module dm_top #(
     parameter ENGINES    = 4,
     parameter FFT_POINTS = 16384,
@@ -54,274 +56,299 @@ module dm_top #(
 
   localparam CHANNELS = 8 * ENGINES;
 
-  wire                   core_rst_n;
+  wire                        core_rst_n;
+
+  // capture bus of dm_fe
+  wire                        fe_sample_valid;
+  wire [                 5:0] fe_sample_i;
+  wire [                 5:0] fe_sample_q;
+  wire [                63:0] fe_sample_index;
+  wire [                 2:0] fe_slot;
+  wire                        fe_exclude;
 
   // sample bus
-  wire                   sample_valid;
-  wire [            5:0] sample_i;
-  wire [            5:0] sample_q;
-  wire [           63:0] sample_index;
-  wire [            2:0] slot;
+  wire                        sample_valid;
+  wire [                 5:0] sample_i;
+  wire [                 5:0] sample_q;
+  wire [                63:0] sample_index;
+  wire [                 2:0] slot;
 
   // front end configuration and status
-  wire [            2:0] fe_phase;
-  wire                   fe_realign;
-  wire                   fe_dc_enable;
-  wire                   fe_dc_freeze;
-  wire [            4:0] fe_dc_shift;
-  wire [            4:0] fe_agc_window;
-  wire [            3:0] fe_agc_threshold;
-  wire [           21:0] fe_agc_target;
-  wire [           21:0] fe_agc_hysteresis;
-  wire [            5:0] fe_agc_gain_min;
-  wire [            5:0] fe_agc_gain_max;
-  wire                   fe_agc_freeze;
-  wire                   fe_agc_manual;
-  wire [            5:0] fe_agc_manual_gain;
-  wire                   fe_aligned;
-  wire [            2:0] fe_change_position;
-  wire [           21:0] fe_agc_count;
-  wire [            5:0] fe_dc_i;
-  wire [            5:0] fe_dc_q;
-  wire                   fe_aligned_event;
-  wire                   fe_agc_window_event;
+  wire [                 2:0] fe_phase;
+  wire                        fe_realign;
+  wire                        fe_dc_enable;
+  wire                        fe_dc_freeze;
+  wire [                 4:0] fe_dc_shift;
+  wire [                 4:0] fe_agc_window;
+  wire [                 3:0] fe_agc_threshold;
+  wire [                21:0] fe_agc_target;
+  wire [                21:0] fe_agc_hysteresis;
+  wire [                 5:0] fe_agc_gain_min;
+  wire [                 5:0] fe_agc_gain_max;
+  wire                        fe_agc_freeze;
+  wire                        fe_agc_manual;
+  wire [                 5:0] fe_agc_manual_gain;
+  wire                        fe_aligned;
+  wire [                 2:0] fe_change_position;
+  wire [                21:0] fe_agc_count;
+  wire [                 5:0] fe_dc_i;
+  wire [                 5:0] fe_dc_q;
+  wire                        fe_aligned_event;
+  wire                        fe_agc_window_event;
+
+  // interference mitigation
+  wire [   `DM_IFM_CFG_W-1:0] cfg_pending;
+  wire                        cfg_pending_valid;
+  wire                        cfg_taken;
+  wire [                 1:0] notch_restart;
+  wire [                63:0] epoch_index;
+  wire                        epoch_armed;
+  wire                        latch_epoch;
+  wire [                 6:0] ifm_rec_flags;
+  wire [               383:0] ifm_rec_words;
+  wire                        ifm_evt_valid;
+  wire                        ifm_evt_ready;
+  wire [                63:0] ifm_evt_data;
+  wire                        ifm_evt_last;
+  wire                        ifm_irq;
+  wire [`DM_IFM_STATUS_W-1:0] ifm_status;
 
   // code memory
-  wire [    ENGINES-1:0] code_eng_valid;
-  wire [    ENGINES-1:0] code_eng_ready;
-  wire [ 14*ENGINES-1:0] code_eng_addr;
-  wire [    ENGINES-1:0] code_eng_rvalid;
-  wire [ 32*ENGINES-1:0] code_eng_rdata;
-  wire                   code_acq_valid;
-  wire                   code_acq_ready;
-  wire [           13:0] code_acq_addr;
-  wire                   code_acq_rvalid;
-  wire [           31:0] code_acq_rdata;
-  wire                   cm_valid;
-  wire                   cm_ready;
-  wire                   cm_write;
-  wire [           13:0] cm_addr;
-  wire [           31:0] cm_wdata;
-  wire                   cm_rvalid;
-  wire [           31:0] cm_rdata;
+  wire [         ENGINES-1:0] code_eng_valid;
+  wire [         ENGINES-1:0] code_eng_ready;
+  wire [      14*ENGINES-1:0] code_eng_addr;
+  wire [         ENGINES-1:0] code_eng_rvalid;
+  wire [      32*ENGINES-1:0] code_eng_rdata;
+  wire                        code_acq_valid;
+  wire                        code_acq_ready;
+  wire [                13:0] code_acq_addr;
+  wire                        code_acq_rvalid;
+  wire [                31:0] code_acq_rdata;
+  wire                        cm_valid;
+  wire                        cm_ready;
+  wire                        cm_write;
+  wire [                13:0] cm_addr;
+  wire [                31:0] cm_wdata;
+  wire                        cm_rvalid;
+  wire [                31:0] cm_rdata;
 
   // engine commands
-  wire                   cmd_valid;
-  wire [            4:0] cmd_channel;
-  wire [            2:0] cmd_op;
-  wire [           63:0] cmd_index;
-  wire [           63:0] cmd_start_index;
-  wire [           64:0] cmd_code_phase;
-  wire [           31:0] cmd_carr_phase;
-  wire [           31:0] cmd_code_rate;
-  wire [           31:0] cmd_carr_rate;
-  wire [           63:0] cmd_slew;
-  wire [           63:0] cmd_mode;
+  wire                        cmd_valid;
+  wire [                 4:0] cmd_channel;
+  wire [                 2:0] cmd_op;
+  wire [                63:0] cmd_index;
+  wire [                63:0] cmd_start_index;
+  wire [                64:0] cmd_code_phase;
+  wire [                31:0] cmd_carr_phase;
+  wire [                31:0] cmd_code_rate;
+  wire [                31:0] cmd_carr_rate;
+  wire [                63:0] cmd_slew;
+  wire [                63:0] cmd_mode;
 
   // engine status and events
-  wire [ 32*ENGINES-1:0] ch_state;
-  wire [ 64*ENGINES-1:0] ch_late_count;
-  wire [    ENGINES-1:0] mode_applied_valid;
-  wire [  5*ENGINES-1:0] mode_applied_channel;
-  wire [    ENGINES-1:0] start_late_valid;
-  wire [  5*ENGINES-1:0] start_late_channel;
-  wire [    ENGINES-1:0] run_valid;
-  wire [  5*ENGINES-1:0] run_channel;
-  wire [  4*ENGINES-1:0] run_tag;
-  wire [    ENGINES-1:0] ev_valid;
-  wire [  5*ENGINES-1:0] ev_channel;
-  wire [  8*ENGINES-1:0] ev_code;
-  wire [ 64*ENGINES-1:0] ev_index;
+  wire [      32*ENGINES-1:0] ch_state;
+  wire [      64*ENGINES-1:0] ch_late_count;
+  wire [         ENGINES-1:0] mode_applied_valid;
+  wire [       5*ENGINES-1:0] mode_applied_channel;
+  wire [         ENGINES-1:0] start_late_valid;
+  wire [       5*ENGINES-1:0] start_late_channel;
+  wire [         ENGINES-1:0] run_valid;
+  wire [       5*ENGINES-1:0] run_channel;
+  wire [       4*ENGINES-1:0] run_tag;
+  wire [         ENGINES-1:0] ev_valid;
+  wire [       5*ENGINES-1:0] ev_channel;
+  wire [       8*ENGINES-1:0] ev_code;
+  wire [      64*ENGINES-1:0] ev_index;
 
   // dumps and updates
-  wire [    ENGINES-1:0] dump_valid;
-  wire [  5*ENGINES-1:0] dump_channel;
-  wire [384*ENGINES-1:0] dump_sums;
-  wire [ 64*ENGINES-1:0] dump_first_index;
-  wire [ 18*ENGINES-1:0] dump_length;
-  wire [ 44*ENGINES-1:0] dump_code_phase;
-  wire [  5*ENGINES-1:0] dump_epoch;
-  wire [ 16*ENGINES-1:0] dump_second;
-  wire [  8*ENGINES-1:0] dump_jumps;
-  wire [  8*ENGINES-1:0] dump_slews;
-  wire [ 32*ENGINES-1:0] dump_code_rate;
-  wire [ 32*ENGINES-1:0] dump_carr_rate;
-  wire [  8*ENGINES-1:0] dump_flags;
-  wire [  4*ENGINES-1:0] dump_run;
-  wire [    ENGINES-1:0] upd_valid;
-  wire [  5*ENGINES-1:0] upd_channel;
-  wire [ 32*ENGINES-1:0] upd_code_rate;
-  wire [ 32*ENGINES-1:0] upd_carr_rate;
-  wire [  2*ENGINES-1:0] upd_jump;
-  wire [ 64*ENGINES-1:0] upd_not_before;
+  wire [         ENGINES-1:0] dump_valid;
+  wire [       5*ENGINES-1:0] dump_channel;
+  wire [     384*ENGINES-1:0] dump_sums;
+  wire [      64*ENGINES-1:0] dump_first_index;
+  wire [      18*ENGINES-1:0] dump_length;
+  wire [      44*ENGINES-1:0] dump_code_phase;
+  wire [       5*ENGINES-1:0] dump_epoch;
+  wire [      16*ENGINES-1:0] dump_second;
+  wire [       8*ENGINES-1:0] dump_jumps;
+  wire [       8*ENGINES-1:0] dump_slews;
+  wire [      32*ENGINES-1:0] dump_code_rate;
+  wire [      32*ENGINES-1:0] dump_carr_rate;
+  wire [       8*ENGINES-1:0] dump_flags;
+  wire [       4*ENGINES-1:0] dump_run;
+  wire [         ENGINES-1:0] upd_valid;
+  wire [       5*ENGINES-1:0] upd_channel;
+  wire [      32*ENGINES-1:0] upd_code_rate;
+  wire [      32*ENGINES-1:0] upd_carr_rate;
+  wire [       2*ENGINES-1:0] upd_jump;
+  wire [      64*ENGINES-1:0] upd_not_before;
 
   // measurement latch
-  wire                   latch_now;
-  wire [    ENGINES-1:0] latch_valid;
-  wire [  5*ENGINES-1:0] latch_channel;
-  wire [ 64*ENGINES-1:0] latch_sample_index;
-  wire [256*ENGINES-1:0] latch_data;
+  wire                        latch_now;
+  wire [         ENGINES-1:0] latch_valid;
+  wire [       5*ENGINES-1:0] latch_channel;
+  wire [      64*ENGINES-1:0] latch_sample_index;
+  wire [     256*ENGINES-1:0] latch_data;
 
   // loop configuration and status
-  wire [     32*320-1:0] ch_loop_cfg;
-  wire [      32*16-1:0] ch_bj_cfg;
-  wire [           31:0] ch_bj_enable;
-  wire [           63:0] ch_pilot_replica;
-  wire [           63:0] ch_sec_sel;
-  wire [           99:0] sec_code;
-  wire [      32*16-1:0] trk_status;
-  wire [    ENGINES-1:0] trk_dump_overrun;
-  wire [    ENGINES-1:0] trk_evt_overrun;
+  wire [          32*320-1:0] ch_loop_cfg;
+  wire [           32*16-1:0] ch_bj_cfg;
+  wire [                31:0] ch_bj_enable;
+  wire [                63:0] ch_pilot_replica;
+  wire [                63:0] ch_sec_sel;
+  wire [                99:0] sec_code;
+  wire [           32*16-1:0] trk_status;
+  wire [         ENGINES-1:0] trk_dump_overrun;
+  wire [         ENGINES-1:0] trk_evt_overrun;
 
   // measurement epochs
-  wire                   meas_start;
-  wire                   meas_stop;
-  wire [           63:0] meas_origin;
-  wire [           63:0] meas_index;
-  wire                   global_pending;
-  wire [           31:0] global_period;
-  wire                   global_applied;
-  wire                   meas_running;
-  wire                   meas_busy;
-  wire                   meas_epoch;
-  wire [           31:0] meas_epoch_number;
-  wire [           15:0] meas_dropped_count;
-  wire                   meas_late;
-  wire                   meas_dropped;
+  wire                        meas_start;
+  wire                        meas_stop;
+  wire [                63:0] meas_origin;
+  wire [                63:0] meas_index;
+  wire                        global_pending;
+  wire [                31:0] global_period;
+  wire                        global_applied;
+  wire                        meas_running;
+  wire                        meas_busy;
+  wire                        meas_epoch;
+  wire [                31:0] meas_epoch_number;
+  wire [                15:0] meas_dropped_count;
+  wire                        meas_late;
+  wire                        meas_dropped;
 
   // pps and time mark
-  wire [            1:0] pps_mode;
-  wire [           95:0] pps_time;
-  wire                   pps_arm;
-  wire [           31:0] pps_period;
-  wire [           31:0] pps_width;
-  wire [           31:0] pps_period_frac;
-  wire                   time_mark_sync;
+  wire [                 1:0] pps_mode;
+  wire [                95:0] pps_time;
+  wire                        pps_arm;
+  wire [                31:0] pps_period;
+  wire [                31:0] pps_width;
+  wire [                31:0] pps_period_frac;
+  wire                        time_mark_sync;
 
   // acquisition
-  wire                   capture_start;
-  wire [           63:0] capture_index;
-  wire [            2:0] capture_dwells;
-  wire                   search_start;
-  wire [            7:0] search_slot_a;
-  wire [            7:0] search_slot_b;
-  wire                   search_two_codes;
-  wire                   search_bpsk;
-  wire                   search_flip;
-  wire [           31:0] search_centre;
-  wire [           63:0] acq_cmd_index;
-  wire [            5:0] acq_half_span;
-  wire [            2:0] acq_dwells;
-  wire                   twiddle_ready;
-  wire                   capture_busy;
-  wire                   search_busy;
-  wire                   capture_done;
-  wire                   search_done;
-  wire                   cmd_refused;
-  wire                   capture_late;
-  wire                   acq_cmd_hold;
+  wire                        capture_start;
+  wire [                63:0] capture_index;
+  wire [                 2:0] capture_dwells;
+  wire                        search_start;
+  wire [                 7:0] search_slot_a;
+  wire [                 7:0] search_slot_b;
+  wire                        search_two_codes;
+  wire                        search_bpsk;
+  wire                        search_flip;
+  wire [                31:0] search_centre;
+  wire [                63:0] acq_cmd_index;
+  wire [                 5:0] acq_half_span;
+  wire [                 2:0] acq_dwells;
+  wire                        twiddle_ready;
+  wire                        capture_busy;
+  wire                        search_busy;
+  wire                        capture_done;
+  wire                        search_done;
+  wire                        cmd_refused;
+  wire                        capture_late;
+  wire                        acq_cmd_hold;
 
   // records
-  wire                   meas_rec_valid;
-  wire                   meas_rec_ready;
-  wire [           63:0] meas_rec_data;
-  wire                   meas_rec_last;
-  wire                   time_evt_valid;
-  wire                   time_evt_ready;
-  wire [           63:0] time_evt_data;
-  wire                   time_evt_last;
+  wire                        meas_rec_valid;
+  wire                        meas_rec_ready;
+  wire [                63:0] meas_rec_data;
+  wire                        meas_rec_last;
+  wire                        time_evt_valid;
+  wire                        time_evt_ready;
+  wire [                63:0] time_evt_data;
+  wire                        time_evt_last;
 
   // dump feed
-  wire                   feed_valid;
-  wire [            4:0] feed_channel;
-  wire [            7:0] feed_flags;
-  wire [          383:0] feed_sums;
-  wire [           63:0] feed_first_index;
-  wire [           17:0] feed_length;
-  wire [            4:0] feed_epoch;
-  wire [           15:0] feed_second;
-  wire [            7:0] feed_jumps;
-  wire [            7:0] feed_slews;
-  wire                   feed_hold;
+  wire                        feed_valid;
+  wire [                 4:0] feed_channel;
+  wire [                 7:0] feed_flags;
+  wire [               383:0] feed_sums;
+  wire [                63:0] feed_first_index;
+  wire [                17:0] feed_length;
+  wire [                 4:0] feed_epoch;
+  wire [                15:0] feed_second;
+  wire [                 7:0] feed_jumps;
+  wire [                 7:0] feed_slews;
+  wire                        feed_hold;
 
   // bump-jump
-  wire                   bj_valid;
-  wire [            4:0] bj_channel;
-  wire [            1:0] bj_dir;
-  wire [           31:0] bj_verified;
-  wire [      32*16-1:0] bj_status;
-  wire                   bj_irq_jump;
-  wire                   bj_irq_fail;
-  wire                   bj_evt_valid;
-  wire                   bj_evt_ready;
-  wire [           63:0] bj_evt_data;
-  wire                   bj_evt_last;
+  wire                        bj_valid;
+  wire [                 4:0] bj_channel;
+  wire [                 1:0] bj_dir;
+  wire [                31:0] bj_verified;
+  wire [           32*16-1:0] bj_status;
+  wire                        bj_irq_jump;
+  wire                        bj_irq_fail;
+  wire                        bj_evt_valid;
+  wire                        bj_evt_ready;
+  wire [                63:0] bj_evt_data;
+  wire                        bj_evt_last;
 
   // secondary-code sync
-  wire [           31:0] sync_done;
-  wire [           31:0] sync_polarity;
-  wire                   sync_step_valid;
-  wire [            4:0] sync_step_channel;
-  wire                   sync_step_dir;
-  wire [      32*16-1:0] sync_status;
-  wire                   sync_irq;
-  wire [           31:0] sync_cfg;
-  wire                   sync_slew_valid;
-  wire                   sync_slew_ready;
-  wire [            4:0] sync_slew_channel;
-  wire [           31:0] sync_slew_chips;
-  wire [           31:0] trk_stale;
-  wire                   sync_rec_valid;
-  wire                   sync_rec_ready;
-  wire [           63:0] sync_rec_data;
-  wire                   sync_rec_last;
+  wire [                31:0] sync_done;
+  wire [                31:0] sync_polarity;
+  wire                        sync_step_valid;
+  wire [                 4:0] sync_step_channel;
+  wire                        sync_step_dir;
+  wire [           32*16-1:0] sync_status;
+  wire                        sync_irq;
+  wire [                31:0] sync_cfg;
+  wire                        sync_slew_valid;
+  wire                        sync_slew_ready;
+  wire [                 4:0] sync_slew_channel;
+  wire [                31:0] sync_slew_chips;
+  wire [                31:0] trk_stale;
+  wire                        sync_rec_valid;
+  wire                        sync_rec_ready;
+  wire [                63:0] sync_rec_data;
+  wire                        sync_rec_last;
 
   // channel events to the dma
-  wire                   chan_evt_valid;
-  wire                   chan_evt_ready;
-  wire [           63:0] chan_evt_data;
-  wire                   chan_evt_last;
+  wire                        chan_evt_valid;
+  wire                        chan_evt_ready;
+  wire [                63:0] chan_evt_data;
+  wire                        chan_evt_last;
 
   // pps and time-mark status
-  wire                   pps_armed;
-  wire                   pps_fired;
-  wire                   pps_skipped;
-  wire [           31:0] pps_qerr;
-  wire                   tm_valid;
-  wire [           95:0] tm_time;
-  wire [            7:0] tm_missed;
+  wire                        pps_armed;
+  wire                        pps_fired;
+  wire                        pps_skipped;
+  wire [                31:0] pps_qerr;
+  wire                        tm_valid;
+  wire [                95:0] tm_time;
+  wire [                 7:0] tm_missed;
 
-  wire                   dump_rec_valid;
-  wire                   dump_rec_ready;
-  wire [           63:0] dump_rec_data;
-  wire                   dump_rec_last;
-  wire                   trk_evt_valid;
-  wire                   trk_evt_ready;
-  wire [           63:0] trk_evt_data;
-  wire                   trk_evt_last;
-  wire                   acq_rec_valid;
-  wire                   acq_rec_ready;
-  wire [           63:0] acq_rec_data;
-  wire                   acq_rec_last;
+  wire                        dump_rec_valid;
+  wire                        dump_rec_ready;
+  wire [                63:0] dump_rec_data;
+  wire                        dump_rec_last;
+  wire                        trk_evt_valid;
+  wire                        trk_evt_ready;
+  wire [                63:0] trk_evt_data;
+  wire                        trk_evt_last;
+  wire                        acq_rec_valid;
+  wire                        acq_rec_ready;
+  wire [                63:0] acq_rec_data;
+  wire                        acq_rec_last;
 
   // rings
-  wire [          111:0] ring_base;
-  wire [           19:0] ring_size;
-  wire [            3:0] ring_enable;
-  wire [            3:0] ring_restart;
-  wire [          127:0] ring_cons;
-  wire [           63:0] coal_count;
-  wire [          127:0] coal_time;
-  wire [            3:0] coal_clear;
-  wire [          127:0] ring_prod;
-  wire [          127:0] ring_alloc;
-  wire [          127:0] ring_drops;
-  wire [            3:0] ring_halted;
-  wire [            3:0] ring_stopped;
-  wire [          127:0] ring_fail;
-  wire [            7:0] ring_resp;
-  wire [            3:0] irq_coal_set;
-  wire [            3:0] irq_halt_set;
+  wire [               111:0] ring_base;
+  wire [                19:0] ring_size;
+  wire [                 3:0] ring_enable;
+  wire [                 3:0] ring_restart;
+  wire [               127:0] ring_cons;
+  wire [                63:0] coal_count;
+  wire [               127:0] coal_time;
+  wire [                 3:0] coal_clear;
+  wire [               127:0] ring_prod;
+  wire [               127:0] ring_alloc;
+  wire [               127:0] ring_drops;
+  wire [                 3:0] ring_halted;
+  wire [                 3:0] ring_stopped;
+  wire [               127:0] ring_fail;
+  wire [                 7:0] ring_resp;
+  wire [                 3:0] irq_coal_set;
+  wire [                 3:0] irq_halt_set;
 
   dm_rst_sync u_rst_sync (
       .clk        (clk),
@@ -349,11 +376,12 @@ module dm_top #(
       .fe_agc_freeze      (fe_agc_freeze),
       .fe_agc_manual      (fe_agc_manual),
       .fe_agc_manual_gain (fe_agc_manual_gain),
-      .sample_valid       (sample_valid),
-      .sample_i           (sample_i),
-      .sample_q           (sample_q),
-      .sample_index       (sample_index),
-      .slot               (slot),
+      .fe_exclude         (fe_exclude),
+      .sample_valid       (fe_sample_valid),
+      .sample_i           (fe_sample_i),
+      .sample_q           (fe_sample_q),
+      .sample_index       (fe_sample_index),
+      .slot               (fe_slot),
       .fe_aligned         (fe_aligned),
       .fe_change_position (fe_change_position),
       .fe_agc_count       (fe_agc_count),
@@ -361,6 +389,44 @@ module dm_top #(
       .fe_dc_q            (fe_dc_q),
       .fe_aligned_event   (fe_aligned_event),
       .fe_agc_window_event(fe_agc_window_event)
+  );
+
+  dm_ifm u_ifm (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .fe_sample_valid    (fe_sample_valid),
+      .fe_sample_i        (fe_sample_i),
+      .fe_sample_q        (fe_sample_q),
+      .fe_sample_index    (fe_sample_index),
+      .fe_slot            (fe_slot),
+      .fe_realign         (fe_realign),
+      .fe_exclude         (fe_exclude),
+      .fe_agc_window_event(fe_agc_window_event),
+      .fe_agc_window      (fe_agc_window),
+      .fe_agc_gain        (fe_agc_gain),
+      .fe_agc_count       (fe_agc_count),
+      .fe_dc_i            (fe_dc_i),
+      .fe_dc_q            (fe_dc_q),
+      .cfg_pending        (cfg_pending),
+      .cfg_pending_valid  (cfg_pending_valid),
+      .cfg_taken          (cfg_taken),
+      .epoch_index        (epoch_index),
+      .epoch_armed        (epoch_armed),
+      .notch_restart      (notch_restart),
+      .sample_valid       (sample_valid),
+      .sample_i           (sample_i),
+      .sample_q           (sample_q),
+      .sample_index       (sample_index),
+      .slot               (slot),
+      .latch_epoch        (latch_epoch),
+      .rec_flags          (ifm_rec_flags),
+      .rec_words          (ifm_rec_words),
+      .m_evt_valid        (ifm_evt_valid),
+      .m_evt_ready        (ifm_evt_ready),
+      .m_evt_data         (ifm_evt_data),
+      .m_evt_last         (ifm_evt_last),
+      .irq_event          (ifm_irq),
+      .status             (ifm_status)
   );
 
   dm_codemem #(
@@ -639,14 +705,14 @@ module dm_top #(
   );
 
   dm_rec_mux #(
-      .SOURCES(2)
+      .SOURCES(3)
   ) u_chan_evt_mux (
       .clk    (clk),
       .rst_n  (core_rst_n),
-      .s_valid({sync_rec_valid, bj_evt_valid}),
-      .s_ready({sync_rec_ready, bj_evt_ready}),
-      .s_data ({sync_rec_data, bj_evt_data}),
-      .s_last ({sync_rec_last, bj_evt_last}),
+      .s_valid({ifm_evt_valid, sync_rec_valid, bj_evt_valid}),
+      .s_ready({ifm_evt_ready, sync_rec_ready, bj_evt_ready}),
+      .s_data ({ifm_evt_data, sync_rec_data, bj_evt_data}),
+      .s_last ({ifm_evt_last, sync_rec_last, bj_evt_last}),
       .m_valid(chan_evt_valid),
       .m_ready(chan_evt_ready),
       .m_data (chan_evt_data),
@@ -661,6 +727,8 @@ module dm_top #(
       .sample_valid      (sample_valid),
       .sample_index      (sample_index),
       .slot              (slot),
+      .fe_sample_index   (fe_sample_index),
+      .fe_slot           (fe_slot),
       .meas_start        (meas_start),
       .meas_origin       (meas_origin),
       .meas_index        (meas_index),
@@ -669,6 +737,12 @@ module dm_top #(
       .global_period     (global_period),
       .global_applied    (global_applied),
       .latch_now         (latch_now),
+      .latch_epoch       (latch_epoch),
+      .epoch_index       (epoch_index),
+      .epoch_armed       (epoch_armed),
+      .ifm_record        (ifm_status[`DM_IFM_STATUS_RECORD]),
+      .ifm_rec_flags     (ifm_rec_flags),
+      .ifm_rec_words     (ifm_rec_words),
       .latch_valid       (latch_valid),
       .latch_channel     (latch_channel),
       .latch_sample_index(latch_sample_index),
@@ -863,6 +937,12 @@ module dm_top #(
       .fe_agc_gain         (fe_agc_gain),
       .fe_aligned_event    (fe_aligned_event),
       .fe_agc_window_event (fe_agc_window_event),
+      .cfg_pending         (cfg_pending),
+      .cfg_pending_valid   (cfg_pending_valid),
+      .cfg_taken           (cfg_taken),
+      .notch_restart       (notch_restart),
+      .ifm_status          (ifm_status),
+      .ifm_irq             (ifm_irq),
       .cm_valid            (cm_valid),
       .cm_ready            (cm_ready),
       .cm_write            (cm_write),
