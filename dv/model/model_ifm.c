@@ -325,7 +325,7 @@ static void shadow_reset(void) {
   memset(m.shadow, 0, sizeof(m.shadow));
   m.shadow[REG_BLANK] = 0xCA000200u;
   m.shadow[REG_OVERLOAD] = 0x00042040u;
-  m.shadow[REG_NOTCH_A] = 0x370F0BA8u;
+  m.shadow[REG_NOTCH_A] = 0x370F67A8u;
   m.shadow[REG_NOTCH_B] = 0x005500AAu;
   m.shadow[REG_GAIN] = 0x0C0C0100u;
   m.shadow[REG_TARGET] = 0x100u;
