@@ -129,7 +129,8 @@ stay in the suite as known issues.
        in the first cycle after them
    * - ``ifm_full``
      - the four-record queue full under stalls, lost records and the rate
-       limit with and without epochs
+       limit with and without epochs, and the count of overload starts
+       saturated at 255 in one interval
    * - ``ifm_blank_start``
      - a hot sample 10 to 46 samples after an alignment with PRE = 50
    * - ``ifm_section2_cfg``

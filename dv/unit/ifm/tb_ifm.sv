@@ -255,6 +255,9 @@ module tb_ifm;
   int overload_seen = 0;
   int saturated_seen = 0;
   int lost_seen = 0;
+  int left_out_seen = 0;
+  int codes_seen[4][3];
+  int record_fields_seen[16];
 
   // dm_fe stand-in
   bit in_reset = 1'b1;
@@ -576,6 +579,9 @@ module tb_ifm;
     end
     events_seen++;
     if (beats[0][9]) lost_seen++;
+    if (beats[3][15:0] != 0) left_out_seen++;
+    if (beats[0][23:16] >= 8'h50 && beats[0][23:16] <= 8'h53 && beats[0][31:24] <= 8'd2)
+      codes_seen[beats[0][17:16]][beats[0][25:24]]++;
     for (int w = 0; w < 8; w++) begin
       longint want;
       want = ifmm_event_word(0, w);
@@ -625,6 +631,20 @@ module tb_ifm;
         for (int w = 2; w < 8; w++) words[64*(w-2)+:64] = ifmm_record_word(0, w);
         record_flags_expected = 7'(ifmm_record_flags(0));
         record_words_expected = words;
+        // fields that held a non-zero count: overload starts, ends, blanked, windows,
+        // detections and clears of both sections, inserts of both, saturations
+        if (words[55:48] != 0) record_fields_seen[0]++;
+        if (words[63:56] != 0) record_fields_seen[1]++;
+        if (words[95:64] != 0) record_fields_seen[2]++;
+        if (words[127:96] != 0) record_fields_seen[3]++;
+        if (words[175:160] != 0) record_fields_seen[4]++;
+        if (words[191:176] != 0) record_fields_seen[5]++;
+        if (words[239:224] != 0) record_fields_seen[6]++;
+        if (words[255:240] != 0) record_fields_seen[7]++;
+        if (words[287:256] != 0) record_fields_seen[8]++;
+        if (words[319:288] != 0) record_fields_seen[9]++;
+        if (words[383:352] != 0) record_fields_seen[10]++;
+        if (words[55:48] == 8'hff) record_fields_seen[11]++;
         record_ready = 1'b1;
         records_seen++;
         ifmm_record_pop();
@@ -947,6 +967,13 @@ module tb_ifm;
              cycle, checks, samples_in, bus_samples);
     $display("tb_ifm: %0d events, %0d lost flags, %0d records, %0d sets taken, %0d restarts, %0d realigns, %0d resets",
              events_seen, lost_seen, records_seen, taken_seen, restarts, realigns, resets);
+    $display("tb_ifm: %0d events with transitions left out, codes 0x50 %0d %0d, 0x51 %0d %0d, 0x52 %0d, 0x53 %0d",
+             left_out_seen, codes_seen[0][1], codes_seen[0][2], codes_seen[1][1], codes_seen[1][2],
+             codes_seen[2][0], codes_seen[3][0]);
+    $display("tb_ifm: records with counts: %0d %0d overload, %0d %0d blanking, %0d %0d %0d %0d tones, %0d %0d inserted, %0d saturated",
+             record_fields_seen[0], record_fields_seen[1], record_fields_seen[2], record_fields_seen[3],
+             record_fields_seen[4], record_fields_seen[5], record_fields_seen[6], record_fields_seen[7],
+             record_fields_seen[8], record_fields_seen[9], record_fields_seen[10]);
     $display("tb_ifm: %0d periods with overload, %0d with a detection, errors %0d", overload_seen, detect_seen,
              errors);
     if (errors == 0) $display("TEST PASSED");
@@ -1228,8 +1255,15 @@ module tb_ifm;
     // epochs limit the events to one per kind
     start_epochs(1100, 1500);
     run_samples(25000);
+    // an overload that starts and ends every 64 samples saturates the count of starts
+    stop_epochs();
+    run_samples(2);
+    ifms_pulses(30.0, 6, 64);
+    start_epochs(20000, 1500);
+    run_samples(43000);
     drain();
     require(lost_seen > 0 && events_seen > 50, "lost records under a stall");
+    require(record_fields_seen[11] > 0, "a saturated count of overload starts");
   endtask
 
   // detection and overload exactly at their thresholds, found by a run of the model alone
