@@ -284,10 +284,15 @@ series rules of ``time.rst``.
        integrating. That dump then matches the channel's tag and clears the
        stale bit of a stopped channel.
      - low
-     - No change to the tags. Firmware must not have more than 15 START and
-       STOP commands of one channel accepted from the first sample of an
-       integration to the take of its dump (``engine.rst``, ``trk.rst``).
-     - none (firmware rule, text)
+     - The engine refuses a START or STOP whose new tag is live: the run tag
+       while the channel runs and for 32 cycles after, the tag of a pending
+       or waiting START, and the tags of the channel's occupied ``dm_trk``
+       entries, which ``dm_trk`` shows on ``trk_slot_tags``. A refused
+       command changes nothing and gives event 0x16, CH_STATUS.RUN_REFUSED
+       and IRQ_STATUS.RUN_REFUSED (``engine.rst``, ``trk.rst``,
+       ``registers.rst``).
+     - engine unit and top-level tests of the refusal, once written;
+       checker ``a_run_refused``
    * - F2
      - A running channel has a MODE pending after CH_MODE and APPLY, and a
        START with *S0* < *c* + 64 is refused. ``dm_regs`` had made the
@@ -336,19 +341,21 @@ series rules of ``time.rst``.
        then waits for the event port, although the text said the port never
        delays the checks. The stated lag needed to reach it was wrong.
      - low
-     - The exception is stated, with the lag that fills the backlog (more
-       than 15 (2^32 - 1) samples, about 19 minutes of the time base)
-       (``time.rst``, ``interface.rst``).
-     - none (text)
+     - Removed with the fix of P2: there is no backlog, and the event port
+       never delays the checks or the searches of a series (``time.rst``).
+     - ``pps_skip_*`` (unit, tb_pps, and top level), once written
    * - P2
      - A series 2^32 edges behind at a 16-sample period writes one skipped
        record per edge, some 4.6e9 records, and floods the event ring for
        every source that shares it.
      - low
-     - Not built. Every loss is counted and flagged, so no record is lost
-       uncounted. One skipped record carrying the backlog's count and oldest
-       time would bound it; the README lists it.
-     - none
+     - A late edge starts a search of 256 cycles (60 shift-and-subtract
+       steps) that finds the first edge that can still fire on time. Each
+       run of consecutive skipped edges gives one skipped record with the
+       time of its first edge and a 64-bit edge count in word 4
+       (``time.rst``, Free-running mode and Skip reports).
+     - ``pps_skip_*`` (unit, tb_pps, and top level), once written; proof
+       ``time_pps_free`` (make formal)
    * - P3
      - The late rule was given twice, as a signed difference and as bit 66
        of *X* - (*R* + 16), which disagree for *X* - *R* from 2^66 to
@@ -364,18 +371,21 @@ series rules of ``time.rst``.
        report pulsed in the cycle of an arm or mode change: whether that
        edge or report is counted as lost is not stated.
      - low
-     - Not stated yet. The top-level model drops such an edge without
-       counting it, and the tests keep clear of those cycles; the README
-       lists it.
-     - none
+     - Stated. An arm or mode change in cycle *t* drops the check of an edge
+       whose decision would fall in *t*, uncounted, and drops a report that
+       is open or waits, counted as one lost record. A report whose pulse is
+       in *t* is written (``time.rst``, Skip reports).
+     - ``pps_skip_*`` (unit, tb_pps), once written
    * - P5
      - A late decision in the cycle after the last backlog report: whether
        the edge finds the backlog empty and is reported directly, or joins
        the backlog, is not stated.
      - low
-     - Not stated yet; the tests keep clear of that cycle, and the README
-       lists it.
-     - none
+     - Replaced by the rules of the single report. A late decision while a
+       closed report waits joins it, and one in the cycle in which the report
+       is given opens a new report. Both need a bus that jumps
+       (``time.rst``, Skip reports).
+     - ``pps_skip_*`` (unit, tb_pps), once written
 
 Sign-change hypotheses
 ----------------------

@@ -240,18 +240,50 @@ Run tags
 
    Every accepted START and STOP takes a new issue count, also a STOP that
    replaces a pending STOP or reaches a channel that is neither running nor
-   holding a START. The count wraps after 16 commands, so firmware must not
-   have more than 15 START and STOP commands of one channel accepted from the
-   first sample of an integration of the channel to the cycle in which
-   ``dm_trk`` takes its dump. Otherwise a dump of an old run, the START dump
-   of an earlier START included, can carry the channel's current tag.
+   holding a START. The count wraps after 16 commands, so a command is
+   refused when the tag it would take is still live.
+
+Live tags and refused commands
+   A START or STOP of channel *s* that arrives in cycle *t* would take the
+   tag *N* = issue count + 1 mod 16. *N* is live in cycle *t* when any of
+   these holds:
+
+   * *N* is the run tag of *s*, and ``ch_state`` shows *s* running in cycle
+     *t* or in one of the 32 cycles before it. The 32 cycles cover the way
+     of the run's last dump into a ``dm_trk`` slot entry.
+   * *N* is the tag of the START that *s* holds pending or waiting for its
+     *S0* (``ch_state`` bit 1) in cycle *t*.
+   * *N* is the tag of an occupied ``dm_trk`` dump entry of *s*, as
+     ``trk_slot_tags`` shows it in cycle *t*. ``dm_trk`` drives that port
+     from a register of its entry state, so an entry freed by a read in
+     cycle *t* - 1 still counts.
+
+   A START whose tag is live (and that is not refused as late) and a STOP
+   whose tag is live are refused for the run tag. The channel is not
+   touched, as for a late START: its run, pending registers, issue count
+   and run tag stay as they were, nothing is staged, and no ``run_valid``
+   pulse is sent. An event with code 0x16 (``DM_EVT_RUN_REFUSED``) and
+   ``ev_index`` = *c* is sent instead, through the same queue as the late
+   START event. A START that is late and whose tag is also live is refused
+   as late only.
+
+   A START accepted in the current command window is not in the list,
+   because its tag is at most eight commands old. Runs older than the run
+   tag ended at least 60 samples before it began, so their dumps are in
+   ``dm_trk`` entries or already taken. These rules keep every dump that
+   can still reach ``dm_trk`` apart from the channel's tag after any
+   accepted command. A channel holds at most four live tags, and each of
+   them is released without further commands (the run ends at the next
+   boundary after a STOP, a START stops it, and ``dm_trk`` takes every
+   entry), so a refused command can always be written again later.
 
 START
    A START whose start index *S0* satisfies *S0* < *c* + ``START_LEAD`` (64)
    is refused as late. The channel is not touched: its run, pending
    registers, issue count and run tag stay as they were, and no ``run_valid``
    pulse is sent. ``start_late_valid`` pulses and an event with code 0x14 and
-   ``ev_index`` = *c* is sent. Otherwise the START is accepted, pending, and
+   ``ev_index`` = *c* is sent. Otherwise the START is accepted, unless it is
+   refused for its run tag (above), and it is pending and
    replaces a START that is pending or waiting for its *S0*. The MODE,
    SLEW and STOP commands pending at its arrival are marked older than it.
    Commands take their order from their arrival, also within one sample, and
@@ -269,7 +301,8 @@ START
    commands that arrive after a START are held until its run begins.
 
 STOP
-   A STOP replaces a pending STOP and takes effect from sample
+   A STOP that is not refused for its run tag replaces a pending STOP and
+   takes effect from sample
    *c* + ``CMD_LEAD``. A running channel stops at its first boundary *n_b* >=
    *c* + ``CMD_LEAD``: the dump at *n_b* is emitted normally, sample *n_b* is
    not integrated, and the pending MODE, SLEW, update and jump are cleared. A
@@ -607,11 +640,16 @@ Ports of dm_nco
      - out
      - 1, 5, 4
      - pulse per accepted START or STOP, with its run tag
+   * - ``trk_slot_tags``
+     - in
+     - 80
+     - per channel *s*, bits 10 *s* to 10 *s* + 9: {occupied, tag} of the
+       two ``dm_trk`` dump entries, entry 1 in the upper five bits
    * - ``ev_valid``, ``ev_channel``, ``ev_code``, ``ev_index``
      - out
      - 1, 5, 8, 64
-     - engine events (0x14, 0x15), at most one per cycle from a queue of
-       eight; an event that finds the queue full is dropped
+     - engine events (0x14, 0x15, 0x16), at most one per cycle from a queue
+       of eight; an event that finds the queue full is dropped
    * - ``latch_valid``, ``latch_channel``, ``latch_sample_index``,
        ``latch_data``
      - out

@@ -563,16 +563,17 @@ PPS_PERIOD_FRAC in 2^-32 sample, sampled at the arming write. Each edge is
 rounded on its own from the exact time, so the fractional period accumulates
 without error, and each edge reports its own quantization error. The series
 checks its edges in order, the first at the arming write and each later one
-eight cycles after a late edge or three cycles after a fired one. An edge
-whose firing edge is less than K = 16 cycles after the start of its check is
-late. Every edge either fires on its nearest clock edge or is skipped as
-late, and the event port delays the checks only when more than 2^32 - 1
-skip reports wait (``time.rst``). A series whose time has
-passed therefore skips until it catches up and then fires every edge. Each
-skipped edge sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED and writes its
-own PPS skipped record, in edge order, whenever the PPS event queue is empty,
-so these reports can follow the first fired edge. A period under 16 samples
-is taken as 16.
+three cycles after a fired one. An edge whose firing edge is less than K =
+16 cycles after the start of its check is late. After a late edge the block
+finds, in a fixed 256 cycles and without stepping through the missed edges,
+the first edge that can still fire on time, and resumes the series there.
+Every edge either fires on its nearest clock edge or is skipped, and the
+event port never delays the series. Each run of consecutive skipped edges
+sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED once and writes one PPS
+skipped record, with the time of its first edge and the number of edges it
+skipped (64 bits), when the PPS event queue is empty. A series however far
+behind therefore writes one skipped record. A period under 16 samples is
+taken as 16.
 
 In time-mark capture mode ``pps`` stays low. Each rising edge of
 ``time_mark`` passes the two-flop synchronizer wrapper, and the unit stamps
@@ -597,8 +598,9 @@ are ignored in the other modes.
        quantization error, word 4 [2:0] the slot *s*
      - PPS_STATUS.FIRED, PPS_QERR, IRQ_STATUS.PPS_FIRED
    * - PPS skipped
-     - 0x21, word 1 the sample index of the skip decision, words 2 and 3 the
-       commanded time as above
+     - 0x21, word 1 the sample index of the skip report, words 2 and 3 the
+       time of the first skipped edge as above, word 4 the number of edges
+       skipped (1 for a steered command)
      - PPS_STATUS.SKIPPED, IRQ_STATUS.PPS_SKIPPED
    * - time mark
      - 0x22, word 1 the stamp's sample index, word 2 the same, word 3 [31:0]
@@ -690,6 +692,11 @@ Requests that meet
        dumped
      - no dump, update, jump, carrier step or sync slew of the first run
        reaches the second, in any order of arrival (run tags, ``trk.rst``)
+   * - start or stop command whose run tag would equal one that a dump of
+       the channel can still carry
+     - the command is refused and changes nothing; RUN_REFUSED, its
+       interrupt and event record 0x16 show the refusal, and the command
+       can be written again once the tag is released (``engine.rst``)
    * - global apply while measurement epochs are stopped
      - the global settings take effect at once
 

@@ -184,7 +184,8 @@ the ten loop words CH_LOOP_CTRL to CH_OVR_CARR_RATE.
   read in the cycle of the report, which is safe because the next register
   write is performed one cycle later at the earliest.
 * A START that the engine refuses as late (``start_late_valid``) changes
-  nothing in the page but CH_STATUS.START_LATE. The active loop fields stay
+  nothing in the page but CH_STATUS.START_LATE, and one that it refuses for
+  its run tag (event 0x16) nothing but CH_STATUS.RUN_REFUSED. The active loop fields stay
   as they were, and a pending set stays pending until the ``mode_applied``
   pulse of the MODE that the engine kept.
 * On a channel that is not running, the pending set waits until the engine
@@ -459,7 +460,7 @@ timer of ring *r* in ``dm_dma``.
      - the PPS fired
    * - 14
      - PPS_SKIPPED
-     - a PPS command was skipped as late
+     - a PPS command, or a run of edges of a series, was skipped as late
    * - 15
      - TIME_MARK
      - a time mark was captured
@@ -669,7 +670,7 @@ the measurement records also carry.
      - 9
      - SKIPPED
      - W1C
-     - a command was skipped as late
+     - a command, or a run of edges of a series, was skipped as late
    * - TM_STATUS
      - 8
      - CAPTURED
@@ -1133,6 +1134,11 @@ with the loop coefficients that depend on it.
      - UPDATE_LATE
      - W1C
      - a loop update was applied late
+   * - 10
+     - RUN_REFUSED
+     - W1C
+     - a START or STOP was refused because the run tag it would take was
+       still live
 
 CH_LOOP_CTRL keeps bits 0 to 6, 8 to 10 and 16 to 27, the coefficient words
 CH_DLL_K1 to CH_FLL_K1 keep bits 0 to 20, and CH_LOCK_CFG and the override
@@ -1186,9 +1192,10 @@ CH_START_FRAC, ``cmd_carr_phase`` from CH_START_CARR, ``cmd_code_rate`` and
 [19:0], CH_SPACING in bits [51:20] and zero in bits [63:52]. ``engine.rst``
 gives what each command does in the engine, its leads and the limits of its
 operands. ``dm_regs`` does not check them. START_LATE is set by the engine's
-``start_late`` pulse for the channel and UPDATE_LATE by an engine event with
-code 0x15 for the channel. IRQ_STATUS.START_LATE is set by every
-``start_late`` pulse.
+``start_late`` pulse for the channel, UPDATE_LATE by an engine event with
+code 0x15 for the channel and RUN_REFUSED by an engine event with code 0x16
+for the channel. IRQ_STATUS.START_LATE is set by every ``start_late`` pulse
+and IRQ_STATUS.RUN_REFUSED by every engine event with code 0x16.
 
 ``dm_regs`` does not check the start index. It takes the engine's
 ``run_valid`` and ``start_late`` reports of each START (``engine.rst``), and

@@ -244,9 +244,9 @@ stage:
    * - *a* + 4
      - difference, bits [66:64], whose bit 66 is the late decision
    * - *a* + 5
-     - ``pps_skipped`` high for a late steered command, and for a late edge
-       of a series when its report is given at once (see Skip reports);
-       otherwise the edge is armed
+     - ``pps_skipped`` high for a late steered command, the search started
+       for a late edge of a series (see Free-running mode), otherwise the
+       edge armed
 
 An armed edge is found by comparing the bus with *X* - 5. The edge is due
 one cycle later, two cycles before ``pps`` rises:
@@ -302,78 +302,96 @@ Free-running mode
 With ``pps_mode`` 1, a cycle *a* with ``pps_arm`` high starts a series. Its
 period *P'* in 2^-32 sample is {``pps_period``, ``pps_period_frac``} taken in
 cycle *a*, or exactly 16 samples when ``pps_period`` is below 16. Edge *k* has
-the time *T'(k)* = *T'* + *k* *P'* mod 2^96, added 16 bits a cycle in the
-cycles after each start, and is checked as above with its own *X*, *q* and
-start cycle *a(k)*, where *a(0)* is the arming cycle and
+the time *T'(k)* = *T'* + *k* *P'* mod 2^96 and is checked as above with its
+own *X*, *q* and start cycle *a(k)*, where *a(0)* is the arming cycle. Every
+other edge fires in its cycle *f*, and the next edge is checked from *a(k* +
+1) = *p* + 3 when edge *k* fires with ``pps_fired`` high in cycle *p*. Its
+time is added 16 bits a cycle in the cycles after each start.
 
-* *a(k* + 1) = *a(k)* + 8 when edge *k* is late,
-* *a(k* + 1) = *p* + 3 when edge *k* fires with ``pps_fired`` high in cycle
-  *p*.
+A late edge *k* starts a catch-up search instead of a check of edge *k* + 1.
+The search finds the first edge that can still fire on time when it is
+checked from cycle *a(k)* + 256, which is the next start cycle of the series.
+With *R* = *Q(a(k))*, the search takes
 
-The start cycles therefore depend only on the arming cycle and the bus, never
-on the event port. A late edge of a series is skipped, and every other edge
-fires in its cycle *f*. Edge *k* + 1 is at least 128 positions after edge *k*,
-so once an edge of a series has fired, no later edge of that series is late.
-A series whose time lies in the past skips one edge every eight cycles and
-gains at least 120 positions on the bus with each, until it reaches its first
-edge that is not late. ``pps_armed`` stays low in free-running mode. A new
-``pps_arm`` replaces the series as in steered mode.
+   *H* = 2^29 (*R* + 272) - 2^28 mod 2^96,
+
+   *D* = *H* - *T'(k)* mod 2^96,
+
+where *H* is the earliest time whose edge is not late against the reference
+*R* + 256. Because edge *k* is late, *D* is at least 1 and below 2^96. The
+series skips the *m* edges *k* to *k* + *m* - 1 and resumes with edge *k* +
+*m*, started in cycle
+
+   *a(k* + *m*) = *a(k)* + 256,
+
+where *m* is the smallest integer of at least 1 with *m* *P'* >= *D*. It
+is found by 60 steps of shift and subtract on *D* - 1 with *P'* shifted left
+by 59 down to 0, three cycles a step, one 32-bit add a cycle, and the time of
+edge *k* + *m* is formed from the remainder, so no step multiplies or
+divides. *P'* is at least 2^36, so *m* is at most 2^59 + 2. On a bus that
+advances one position a cycle, *R* + 256 is the reference of edge *k* +
+*m*, which is then not late and fires in its cycle *f*. Each of the edges
+*k* + 1 to *k* + *m* - 1 lies before *H* and would have been late at its own
+check, and edge *k* + 1 is at least 128 positions after edge *k*, so once an
+edge of a series has fired, no later edge of that series is late. A bus that
+jumps ahead, which only a testbench drives, can make edge *k* + *m* late,
+and another search then follows from *a(k* + *m*).
+
+``pps_armed`` stays low in free-running mode. A new ``pps_arm`` replaces the
+series as in steered mode, and a search in progress is dropped with it.
 
 Skip reports
 ~~~~~~~~~~~~
 
-A late edge of a series joins the series' backlog of skip reports with its
-late decision in cycle *a* + 4, and the backlog is reported in edge order,
-one ``pps_skipped`` pulse and one PPS skipped record per edge, at the pace of
-the event writer. The oldest report of the backlog is given in cycle *u* + 1,
-with ``pps_skipped`` high and the edge's *T'(k)* in its record, when all of
-these hold in cycle *u*:
+The skipped edges of a series are reported as one PPS skipped record per run
+of consecutive skipped edges, with the time *T'(k)* of the first skipped edge
+in words 2 and 3 and the number of skipped edges in word 4 (64 bits). A
+report opens at the late decision of a series edge (cycle *a(k)* + 4), takes
+the count *m* of its search, and closes in the decision cycle of the next
+edge that is not late, *a(k* + *m*) + 4. A search that follows a late edge
+*k* + *m* adds its count to the open report.
 
-* the backlog holds at least one report (late decisions in cycle *u* or
-  before that are not yet reported),
+A closed report is given in cycle *u* + 1, with ``pps_skipped`` high, for
+the first cycle *u* at or after its closing cycle in which all of these hold:
+
 * the PPS queue of the event writer holds no record,
 * ``pps_fired`` and ``pps_skipped`` are low,
 * no edge is due in cycle *u* - 1 or *u* (the due cycle of the edge
   pipeline), so ``pps_fired`` is low in cycles *u* + 1 and *u* + 2,
 * ``pps_arm`` is low and ``pps_mode`` does not change.
 
-A late edge that finds the backlog and the queue empty is reported in cycle
-*a* + 5, as a late steered command is. Word 1 of the record is
-``sample_index`` in the cycle of the pulse, as for every skipped record.
-Because reports wait for an empty queue, a fired edge of the same series can
-be reported before the skip reports of the edges ahead of it, and the times in
-the records tell them apart. A report leaves room for the fired record that
-follows it, and a series loses no skip report to a full queue. With
-``m_evt_ready`` high and no other source in the writer, a report is given
-every ten cycles.
+Word 1 of the record is ``sample_index`` in the cycle of the pulse, as for
+every skipped record. With an empty queue the report is given in the cycle
+after it closes, before the record of the edge that closed it, which fires
+at least nine cycles later. A report leaves room for that fired record, so a
+series loses no report to a full queue. With the event port held, a report
+waits, and fired edges of the series can be written or lost before it. The
+event port never delays the checks or the searches of a series.
 
-The backlog keeps the time of its oldest report and a count, because its
-edges are consecutive: late edges come only before the first fired edge of a
-series, as long as the bus advances one position a cycle. A bus that jumps
-ahead, which only a testbench drives, could make an edge after a fired one
-late and would give its report a wrong time.
+A late steered command gives its ``pps_skipped`` pulse in cycle *a* + 5, and
+its record carries a count of 1.
 
-The backlog counts up to 2^32 - 1 reports. While it is full, the next edge
-starts in the first cycle at or after its start cycle above in which the
-backlog is below that count, so only then does the event port pace the
-checks. Each late edge is checked eight cycles after the one before and
-brings the series 15 samples closer at the shortest period, while a report
-takes ten cycles, so the backlog fills only when some 2^32 consecutive edges
-are late, a lag of more than 15 (2^32 - 1) samples (about 19 minutes of the
-time base).
+A late decision in a cycle in which a closed report waits, or in the cycle
+*u* in which it is given, can only come from a bus that jumps. In the first
+case the edge joins the waiting report, whose count then also holds edges
+that are not consecutive. In the second case it opens a new report.
 
-A ``pps_arm`` or a change of ``pps_mode`` in cycle *t* empties the backlog.
-The reports it held are counted as lost PPS records at the end of cycle *t* +
-1, with the count saturating at 65,535 as for any lost record, so the first
-PPS record that enters its queue at the end of cycle *t* + 2 or later carries
-the new count and sets LOST. A reset empties the backlog without counting it.
+A ``pps_arm`` or a change of ``pps_mode`` in cycle *t* drops the series and
+its search, and a report that is open or waits. A report given in cycle *t*
+(decided in cycle *t* - 1) is written. A dropped report is counted as one
+lost PPS record at the end of cycle *t* + 1, with the count saturating at
+65,535 as for any lost record, so the first PPS record that enters its queue
+at the end of cycle *t* + 2 or later carries the new count and sets LOST. An
+edge whose late decision would fall in cycle *t* is dropped with its check,
+as every edge in its check is, and is neither fired nor counted. A reset
+drops a report without counting it.
 
 Mode changes
 ~~~~~~~~~~~~
 
 ``pps_mode`` is compared with its value in the cycle before. A change in
-cycle *t* drops every edge, armed, in its check or in a series, without an
-event, and empties the backlog of skip reports, which are counted as lost
+cycle *t* drops every edge, armed, in its check, in a search or in a series,
+without an event, and drops a waiting skip report, which is counted as lost
 (see Skip reports). From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and
 no ``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
 cycle *t* is taken under the new mode. ``pps_arm`` is ignored in modes 0 and
@@ -437,7 +455,7 @@ LOST in [9] and the event code in [23:16], and its other bits are 0, because
      - 0
    * - 4
      - [2:0] *X* [2:0]
-     - 0
+     - [63:0] number of skipped edges
      - 0
      - 0
    * - 7
@@ -468,13 +486,13 @@ A pulse that finds its queue full loses its record, although the pulse and
 the status it sets are given. Each source counts its lost records in 16 bits,
 saturating at 65,535, from reset. A record takes the count of its source into
 word 7 when it enters its queue, and sets LOST if a record of the same source
-was lost since the previous one entered. Skip reports of a series that a
-new command or a mode change drops count as lost PPS records too. While
+was lost since the previous one entered. A skip report that a new command
+or a mode change drops counts as a lost PPS record too. While
 ``m_evt_ready`` is high, as ``dm_dma`` keeps it, a PPS record is lost only
 when arming writes of PPS_TIME_HI come less than eight cycles apart or a
-series is replaced while its backlog holds reports, and no time-mark or
-dropped-epoch record is lost. The skip reports of a series wait for an empty
-queue instead (see Skip reports), fired edges of a series are at least 128
+series is replaced while a skip report waits, and no time-mark or
+dropped-epoch record is lost. A skip report waits for an empty queue
+instead (see Skip reports), fired edges of a series are at least 128
 cycles apart, stored time marks are at least 16 cycles apart, and epochs are
 at least 562,500 samples apart. With ``m_evt_ready`` held low, a series loses
 the record of an edge that fires while its queue is full, and never a skip
@@ -490,8 +508,8 @@ to 56,250,000. A record in mid-transfer is cut off, which is safe only
 because ``dm_dma`` is reset with the block. The bank contents are not reset
 and are always written before they are read.
 
-``pps`` is low from the first edge of reset. Every command, series, check and
-skip report is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
+``pps`` is low from the first edge of reset. Every command, series, check,
+search and skip report is dropped, the PPS and time-mark pulses, ``pps_armed``, ``pps_qerr``,
 ``tm_time`` and ``tm_missed`` clear, the three event queues empty and their
 lost counts clear, the event writer idles with ``m_evt_valid`` low, a record
 in mid-transfer is cut off, and no stored mark is remembered. A ``pps_arm``
@@ -671,8 +689,10 @@ records and the record stream rules. For the PPS it asserts that ``pps`` rises
 only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
 edge fires two cycles before the bus shows its position, that a series gives a
-skip report only into an empty PPS queue, that its reports are dropped only by
-a new command or a mode change, that no late edge joins a backlog after a fired
-edge of its series, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
+skip report only into an empty PPS queue and only once its run of skipped
+edges has closed, that a report carries a count of at least 1, that a series
+resumes exactly 256 cycles after a late edge's start with an edge that is not
+late against its own reference, that no edge of a series is late after a
+fired edge of the series, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
 marks, the missed count, the framing and hold rules of event records, the
 zero words, and that a record with LOST carries a non-zero lost count.

@@ -204,11 +204,20 @@ Old runs are kept away from new ones as follows.
 * Sync slew: ``dm_regs`` discards a held request while ``trk_stale`` of its
   channel is set (``registers.rst``).
 
-The tag tells runs apart as long as fewer than 16 START and STOP commands of
-the channel are accepted from the first sample of a dump's integration until
-the dump is taken (``engine.rst``, Run tags). A dump waits in a slot at most
-13,248 cycles (1,656 samples, see "Cycle budget") after an integration of at
-most 262,143 samples.
+The tag tells runs apart because the engine refuses a START or STOP whose
+new tag is live (``engine.rst``, Live tags and refused commands). One of the
+live tags is that of an occupied entry, which dm_trk shows on
+``trk_slot_tags``: for channel *s*, bits 10 *s* to 10 *s* + 9 are {``occ1``,
+``tag1``, ``occ0``, ``tag0``} of its two entries, registered from the entry
+state, so they show the entries one cycle late. An entry that is being
+written is covered by the engine's own rule for a run that has just ended,
+and an entry that was read in the cycle before still counts as live. With
+the other rules of the engine, no dump whose tag equals the channel's run
+tag after a pulse can belong to a run older than that pulse. A dump waits in
+a slot at most 13,248 cycles (1,656 samples, see "Cycle budget") after an
+integration of at most 262,143 samples, so a refused command is accepted
+again at the latest some 2.1 million cycles after the first sample of the
+integration whose dump holds its tag.
 
 The order of events at the boundaries gives the following outcomes.
 
@@ -233,7 +242,7 @@ The order of events at the boundaries gives the following outcomes.
        the order of that dump and the second pulse
      - the first START dump is stale, and only the START dump of the second
        START clears the bit
-   * - START refused as late
+   * - START refused as late, or START or STOP refused for its run tag
      - nothing changes in dm_trk: the running channel keeps its run tag, is
        not stale, and its dumps, updates, jumps and carrier steps go on as
        before
@@ -907,6 +916,8 @@ trk_status              out   512            status words
 trk_dump_overrun        out   ENGINES        a dump was dropped (pulse)
 trk_evt_overrun         out   ENGINES        an engine event was dropped (pulse)
 trk_stale               out   32             stale bit per channel, to dm_regs
+trk_slot_tags           out   320            {occupied, tag} of both entries per
+                                             channel, to the engines
 feed_valid              out   1              dump feed beat
 feed_channel            out   5              global channel
 feed_flags              out   8              engine dump flags
@@ -923,7 +934,8 @@ feed_hold               in    1              no read while high, from ``dm_sync`
 ``sec_codes`` and ``ch_sec_sel`` come from dm_regs (its ``sec_code`` and
 ``ch_sec_sel`` outputs), ``restart_valid``, ``restart_channel`` and
 ``restart_run`` are the engines' ``run_valid``, ``run_channel`` and
-``run_tag``, ``trk_stale`` goes to the dm_regs input of that name, and ``ch_loop_cfg`` holds the active loop words of every
+``run_tag``, ``trk_stale`` goes to the dm_regs input of that name,
+``trk_slot_tags`` goes to the engines (80 bits each), and ``ch_loop_cfg`` holds the active loop words of every
 channel. The record ports follow the handshake of dm_dma's record
 ports: a beat moves when valid and ready are both high, and ``last`` marks the
 final beat of a record.

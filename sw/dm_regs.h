@@ -122,7 +122,8 @@
 #define DM_IRQ_BJ_JUMP (1u << 18)
 #define DM_IRQ_BJ_VERIFY_FAILED (1u << 19)
 #define DM_IRQ_SYNC_CHANGE (1u << 20)
-#define DM_IRQ_ALL 0x001FFFFFu
+#define DM_IRQ_RUN_REFUSED (1u << 22)
+#define DM_IRQ_ALL 0x007FFFFFu
 
 /* measurement, PPS and time-mark registers */
 #define DM_MEAS_CTRL 0x10200u
@@ -289,6 +290,7 @@
 #define DM_CH_STATUS_APPLY_PENDING (1u << 6)
 #define DM_CH_STATUS_START_LATE (1u << 8)
 #define DM_CH_STATUS_UPDATE_LATE (1u << 9)
+#define DM_CH_STATUS_RUN_REFUSED (1u << 10)
 
 #define DM_CH_MODE_PILOT_REPLICA_SHIFT 0
 #define DM_CH_MODE_PILOT_REPLICA_MASK 0x00000003u
