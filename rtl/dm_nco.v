@@ -30,6 +30,8 @@ module dm_nco #(
     input [ 1:0] upd_jump,
     input [63:0] upd_not_before,
 
+    input [79:0] trk_slot_tags,
+
     output        m_code_valid,
     input         m_code_ready,
     output [13:0] m_code_addr,
@@ -338,7 +340,8 @@ module dm_nco #(
       .ev_valid            (ev_valid),
       .ev_channel          (ev_channel),
       .ev_code             (ev_code),
-      .ev_index            (ev_index)
+      .ev_index            (ev_index),
+      .slot_tags           (trk_slot_tags)
   );
 
   always @(posedge clk) begin

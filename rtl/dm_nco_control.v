@@ -98,7 +98,9 @@ module dm_nco_control #(
     output            ev_valid,
     output     [ 4:0] ev_channel,
     output     [ 7:0] ev_code,
-    output     [63:0] ev_index
+    output     [63:0] ev_index,
+
+    input [79:0] slot_tags
 );
 
   `include "dm_defs.vh"
@@ -291,7 +293,8 @@ module dm_nco_control #(
       .ev_valid             (ev_valid),
       .ev_channel           (ev_channel),
       .ev_code              (ev_code),
-      .ev_index             (ev_index)
+      .ev_index             (ev_index),
+      .slot_tags            (slot_tags)
   );
 
   // N1: decisions

@@ -5,6 +5,7 @@ module dm_nco_events #(
     input rst_n,
 
     input        refused,
+    input        run_refused,
     input [ 2:0] arrive_channel,
     input [63:0] cmd_index,
 
@@ -44,6 +45,7 @@ module dm_nco_events #(
   reg [2:0] event_read_reg;
   reg [3:0] event_count_reg;
   reg refused_reg;
+  reg [7:0] refused_code_reg;
   reg [2:0] refused_channel_reg;
   reg [63:0] refused_index_reg;
 
@@ -51,20 +53,21 @@ module dm_nco_events #(
     if (!rst_n) begin
       refused_reg <= 1'b0;
     end else begin
-      refused_reg <= refused;
+      refused_reg <= refused || run_refused;
     end
   end
 
   always @(posedge clk) begin
     refused_channel_reg <= arrive_channel;
-    refused_index_reg   <= cmd_index;
+    refused_code_reg <= run_refused ? `DM_EVT_RUN_REFUSED : `DM_EVT_START_LATE;
+    refused_index_reg <= cmd_index;
   end
 
   wire [3:0] event_room = EVENT_DEPTH[3:0] - event_count_reg;
   wire push_start = refused_reg && (event_room != 4'd0);
   wire push_update = late_valid && (event_room > {3'd0, push_start});
   wire pop_event = event_count_reg != 4'd0;
-  wire [74:0] start_event = {refused_channel_reg, `DM_EVT_START_LATE, refused_index_reg};
+  wire [74:0] start_event = {refused_channel_reg, refused_code_reg, refused_index_reg};
   wire [74:0] update_event = {late_channel, `DM_EVT_UPDATE_LATE, late_index};
 
   always @(posedge clk) begin

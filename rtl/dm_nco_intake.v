@@ -102,6 +102,8 @@ module dm_nco_intake #(
     input [ 2:0] late_channel,
     input [63:0] late_index,
 
+    input [79:0] slot_tags,
+
     output [31:0] ch_state,
     output [63:0] ch_late_count,
     output        start_late_valid,
@@ -234,6 +236,8 @@ module dm_nco_intake #(
 
   // command arrival and staging
   wire refused;
+  wire run_refused;
+  wire tag_live;
   wire accept_valid;
   wire accept_start;
   wire [2:0] arrive_channel;
@@ -278,7 +282,9 @@ module dm_nco_intake #(
       .cmd_carr_rate         (cmd_carr_rate),
       .cmd_slew              (cmd_slew),
       .cmd_mode              (cmd_mode),
+      .tag_live              (tag_live),
       .refused               (refused),
+      .run_refused           (run_refused),
       .accept_valid          (accept_valid),
       .accept_start          (accept_start),
       .arrive_channel        (arrive_channel),
@@ -600,6 +606,7 @@ module dm_nco_intake #(
       .clk               (clk),
       .rst_n             (rst_n),
       .refused           (refused),
+      .run_refused       (run_refused),
       .arrive_channel    (arrive_channel),
       .cmd_index         (cmd_index),
       .late_valid        (late_valid),
@@ -627,6 +634,10 @@ module dm_nco_intake #(
       .decide_valid   (decide_valid),
       .decide_channel (decide_channel),
       .decide_start_go(decide_start_go),
+      .run_state      (run_reg),
+      .start_state    (start_pend_reg | wait_reg),
+      .slot_tags      (slot_tags),
+      .tag_live       (tag_live),
       .run_valid      (run_valid),
       .run_channel    (run_channel),
       .run_tag        (run_tag),

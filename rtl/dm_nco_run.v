@@ -17,6 +17,11 @@ module dm_nco_run #(
     input [2:0] decide_channel,
     input       decide_start_go,
 
+    input  [ 7:0] run_state,
+    input  [ 7:0] start_state,
+    input  [79:0] slot_tags,
+    output        tag_live,
+
     output reg                   run_valid,
     output reg [            4:0] run_channel,
     output reg [  `DM_RUN_W-1:0] run_tag,
@@ -26,6 +31,9 @@ module dm_nco_run #(
   localparam CHANNELS = 8;
   localparam TAG_W = `DM_RUN_W;
   localparam [1:0] ENGINE_ID = ENGINE;
+  localparam SLOT_W = 5;
+  localparam LINGER_W = 6;
+  localparam [LINGER_W-1:0] LINGER_CYCLES = 6'd32;
 
   // issue counts, the tag of each pending START and the tag of each run
   reg  [TAG_W-1:0] issue_reg [0:CHANNELS-1];
@@ -33,7 +41,13 @@ module dm_nco_run #(
   reg  [TAG_W-1:0] start_reg [0:CHANNELS-1];
   reg  [TAG_W-1:0] tag_reg   [0:CHANNELS-1];
 
+  // cycles since the run of each channel was last seen running
+  reg  [LINGER_W-1:0] linger_reg[0:CHANNELS-1];
+
   wire [TAG_W-1:0] accept_tag = issue_reg[accept_channel] + 1'b1;
+  wire [CHANNELS-1:0] live;
+
+  assign tag_live = live[accept_channel];
 
   genvar g;
   generate
@@ -41,6 +55,28 @@ module dm_nco_run #(
       wire hit = accept_valid && accept_channel == g[2:0];
       wire hit_start = hit && accept_start;
       wire [TAG_W-1:0] batch_tag = hit_start ? accept_tag : staged_reg[g];
+
+      // live tags: the run until its last dump is in a dm_trk entry, a held
+      // START, and the dumps waiting in dm_trk
+      wire [TAG_W-1:0] next_tag = issue_reg[g] + 1'b1;
+      wire [SLOT_W-1:0] entry0 = slot_tags[g*2*SLOT_W+:SLOT_W];
+      wire [SLOT_W-1:0] entry1 = slot_tags[g*2*SLOT_W+SLOT_W+:SLOT_W];
+      wire run_live = run_state[g] || (linger_reg[g] != {LINGER_W{1'b0}});
+
+      assign live[g] = (run_live && tag_reg[g] == next_tag) ||
+                       (start_state[g] && start_reg[g] == next_tag) ||
+                       (entry0[SLOT_W-1] && entry0[TAG_W-1:0] == next_tag) ||
+                       (entry1[SLOT_W-1] && entry1[TAG_W-1:0] == next_tag);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          linger_reg[g] <= {LINGER_W{1'b0}};
+        end else if (run_state[g]) begin
+          linger_reg[g] <= LINGER_CYCLES;
+        end else if (linger_reg[g] != {LINGER_W{1'b0}}) begin
+          linger_reg[g] <= linger_reg[g] - 1'b1;
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin

@@ -7,6 +7,7 @@ module dm_nco_stage #(
     input        commit,
     input [63:0] far,
 
+    input        tag_live,
     input        cmd_valid,
     input [ 4:0] cmd_channel,
     input [ 2:0] cmd_op,
@@ -19,6 +20,7 @@ module dm_nco_stage #(
     input [63:0] cmd_mode,
 
     output         refused,
+    output         run_refused,
     output         accept_valid,
     output         accept_start,
     output [  2:0] arrive_channel,
@@ -100,8 +102,10 @@ module dm_nco_stage #(
   wire arrive_stop = command_here && (cmd_op == `DM_CMD_STOP);
   wire arrive_slew = command_here && (cmd_op == `DM_CMD_SLEW);
   wire arrive_mode = command_here && (cmd_op == `DM_CMD_MODE);
+  wire arrive_run = arrive_stop || (arrive_start && !start_late);
   assign refused = arrive_start && start_late;
-  assign accept_valid = arrive_stop || (arrive_start && !start_late);
+  assign run_refused = arrive_run && tag_live;
+  assign accept_valid = arrive_run && !tag_live;
   assign accept_start = arrive_start;
   wire [MODE_W-1:0] arrive_mode_value = {
     clamp_spacing(cmd_mode[`DM_MODE_VE_SPACING]),
@@ -123,8 +127,8 @@ module dm_nco_stage #(
   generate
     for (g = 0; g < CHANNELS; g = g + 1) begin : g_batch
       wire hit = arrive_channel == g[2:0];
-      wire hit_start = hit && arrive_start && !start_late;
-      wire hit_stop = hit && arrive_stop;
+      wire hit_start = hit && arrive_start && !start_late && !tag_live;
+      wire hit_stop = hit && arrive_stop && !tag_live;
       wire hit_mode = hit && arrive_mode;
       wire hit_slew = hit && arrive_slew;
 

@@ -211,6 +211,7 @@ module dm_regs #(
   wire [31:0] overrun_rd_data;
   wire overrun_rd_hit;
   wire start_late_any;
+  wire run_refused_any;
   wire trk_overrun_any;
   wire global_apply;
 
@@ -291,6 +292,7 @@ module dm_regs #(
       .capture_late   (capture_late),
       .meas_late      (meas_late),
       .start_late_any (start_late_any),
+      .run_refused_any(run_refused_any),
       .pps_fired      (pps_fired),
       .pps_skipped    (pps_skipped),
       .tm_valid       (tm_valid),
@@ -515,7 +517,8 @@ module dm_regs #(
       .ch_bj_enable        (ch_bj_enable),
       .ch_pilot_replica    (ch_pilot_replica),
       .ch_sec_sel          (ch_sec_sel),
-      .start_late_any      (start_late_any)
+      .start_late_any      (start_late_any),
+      .run_refused_any     (run_refused_any)
   );
 
 endmodule

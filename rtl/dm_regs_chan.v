@@ -54,7 +54,8 @@ module dm_regs_chan #(
     output [          31:0] ch_bj_enable,
     output [          63:0] ch_pilot_replica,
     output [          63:0] ch_sec_sel,
-    output                  start_late_any
+    output                  start_late_any,
+    output                  run_refused_any
 );
 
   `include "dm_defs.vh"
@@ -149,6 +150,8 @@ module dm_regs_chan #(
           && run_valid[ENGINE] && run_channel[5*ENGINE+:5] == number;
       wire update_late = ev_valid[ENGINE] && ev_channel[5*ENGINE+:5] == number
           && ev_code[8*ENGINE+:8] == `DM_EVT_UPDATE_LATE;
+      wire run_refused = ev_valid[ENGINE] && ev_channel[5*ENGINE+:5] == number
+          && ev_code[8*ENGINE+:8] == `DM_EVT_RUN_REFUSED;
 
       dm_regs_page u_page (
           .clk           (clk),
@@ -166,6 +169,7 @@ module dm_regs_chan #(
           .mode_applied  (mode_applied),
           .start_late    (start_late),
           .update_late   (update_late),
+          .run_refused   (run_refused),
           .bj_status     (bj_status[16*channel+:16]),
           .sync_status   (sync_status[16*channel+:16]),
           .start_index   (page_start[channel]),
@@ -313,5 +317,19 @@ module dm_regs_chan #(
   end
 
   assign start_late_any = |start_late_valid;
+
+  // run-tag refusals of every engine
+  reg run_refused_seen;
+  integer refusing;
+  always @(*) begin
+    run_refused_seen = 1'b0;
+    for (refusing = 0; refusing < ENGINES; refusing = refusing + 1) begin
+      if (ev_valid[refusing] && ev_code[8*refusing+:8] == `DM_EVT_RUN_REFUSED) begin
+        run_refused_seen = 1'b1;
+      end
+    end
+  end
+
+  assign run_refused_any = run_refused_seen;
 
 endmodule

@@ -28,6 +28,7 @@ module dm_regs_glob #(
     input        capture_late,
     input        meas_late,
     input        start_late_any,
+    input        run_refused_any,
     input        pps_fired,
     input        pps_skipped,
     input        tm_valid,
@@ -76,7 +77,7 @@ module dm_regs_glob #(
   localparam [6:0] OFF_SYNC_CFG = 7'h0d;
 
   // interrupt bits
-  localparam IRQ_BITS = 21;
+  localparam IRQ_BITS = `DM_IRQ_BITS;
   localparam IRQ_COAL = 0;
   localparam IRQ_HALT = 4;
   localparam IRQ_SEARCH_DONE = 8;
@@ -149,6 +150,7 @@ module dm_regs_glob #(
     irq_set[IRQ_BJ_JUMP] = bj_irq_jump;
     irq_set[IRQ_BJ_VERIFY_FAILED] = bj_irq_fail;
     irq_set[IRQ_SYNC_CHANGE] = sync_irq;
+    irq_set[`DM_IRQ_RUN_REFUSED] = run_refused_any;
   end
 
   wire irq_clear_write = write_to(wr_global, wr_offset, OFF_IRQ_STATUS);

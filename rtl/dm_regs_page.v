@@ -17,6 +17,7 @@ module dm_regs_page (
     input        mode_applied,
     input        start_late,
     input        update_late,
+    input        run_refused,
     input [15:0] bj_status,
     input [15:0] sync_status,
 
@@ -82,6 +83,7 @@ module dm_regs_page (
   localparam STATUS_APPLY_PENDING = 6;
   localparam STATUS_START_LATE = 8;
   localparam STATUS_UPDATE_LATE = 9;
+  localparam STATUS_RUN_REFUSED = 10;
   localparam TRK_CN0_W = 10;
   localparam TRK_CODE_LOCK = 10;
   localparam TRK_PHASE_LOCK = 11;
@@ -133,10 +135,12 @@ module dm_regs_page (
   // status
   reg start_late_reg;
   reg update_late_reg;
+  reg run_refused_reg;
 
   wire status_write = wr_en && wr_offset == OFF_STATUS;
   wire clear_start_late = status_write & wr_data[STATUS_START_LATE];
   wire clear_update_late = status_write & wr_data[STATUS_UPDATE_LATE];
+  wire clear_run_refused = status_write & wr_data[STATUS_RUN_REFUSED];
   wire guarded = guard_reg != {GUARD_W{1'b0}};
   wire take_pending = mode_applied & apply_pending_reg & ~guarded & ~start_accepted;
 
@@ -267,11 +271,13 @@ module dm_regs_page (
       guard_reg <= {GUARD_W{1'b0}};
       start_late_reg <= 1'b0;
       update_late_reg <= 1'b0;
+      run_refused_reg <= 1'b0;
     end else begin
       apply_pending_reg <= apply_pending_next;
       guard_reg <= guard_next;
       start_late_reg <= (start_late_reg & ~clear_start_late) | start_late;
       update_late_reg <= (update_late_reg & ~clear_update_late) | update_late;
+      run_refused_reg <= (run_refused_reg & ~clear_run_refused) | run_refused;
     end
   end
 
@@ -289,6 +295,7 @@ module dm_regs_page (
         rd_data[STATUS_APPLY_PENDING] = apply_pending_reg;
         rd_data[STATUS_START_LATE] = start_late_reg;
         rd_data[STATUS_UPDATE_LATE] = update_late_reg;
+        rd_data[STATUS_RUN_REFUSED] = run_refused_reg;
       end
       OFF_MODE: rd_data[MODE_W-1:0] = mode_reg;
       OFF_SPACING: rd_data = spacing_reg;

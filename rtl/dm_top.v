@@ -271,6 +271,7 @@ module dm_top #(
   wire [            4:0] sync_slew_channel;
   wire [           31:0] sync_slew_chips;
   wire [           31:0] trk_stale;
+  wire [ 80*ENGINES-1:0] trk_slot_tags;
   wire                   sync_rec_valid;
   wire                   sync_rec_ready;
   wire [           63:0] sync_rec_data;
@@ -430,6 +431,7 @@ module dm_top #(
           .upd_carr_rate       (upd_carr_rate[32*engine+:32]),
           .upd_jump            (upd_jump[2*engine+:2]),
           .upd_not_before      (upd_not_before[64*engine+:64]),
+          .trk_slot_tags       (trk_slot_tags[80*engine+:80]),
           .m_code_valid        (code_eng_valid[engine]),
           .m_code_ready        (code_eng_ready[engine]),
           .m_code_addr         (code_eng_addr[14*engine+:14]),
@@ -554,6 +556,7 @@ module dm_top #(
       .trk_dump_overrun (trk_dump_overrun),
       .trk_evt_overrun  (trk_evt_overrun),
       .trk_stale        (trk_stale),
+      .trk_slot_tags    (trk_slot_tags),
       .feed_valid       (feed_valid),
       .feed_channel     (feed_channel),
       .feed_flags       (feed_flags),

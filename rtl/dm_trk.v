@@ -55,6 +55,7 @@ module dm_trk #(
     output [    ENGINES-1:0] trk_dump_overrun,
     output [    ENGINES-1:0] trk_evt_overrun,
     output [           31:0] trk_stale,
+    output [ 80*ENGINES-1:0] trk_slot_tags,
     output                   feed_valid,
     output [            4:0] feed_channel,
     output [            7:0] feed_flags,
@@ -213,6 +214,7 @@ module dm_trk #(
       .disp_entry     (disp_entry),
       .disp_stale     (disp_stale),
       .stale          (stale),
+      .slot_tags      (trk_slot_tags),
       .overrun        (trk_dump_overrun),
       .overrun_channel(overrun_channel)
   );

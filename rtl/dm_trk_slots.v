@@ -18,6 +18,7 @@ module dm_trk_slots #(
     output     [          618:0] disp_entry,
     output                       disp_stale,
     output     [  8*ENGINES-1:0] stale,
+    output reg [ 80*ENGINES-1:0] slot_tags,
     output reg [    ENGINES-1:0] overrun,
     output reg [  5*ENGINES-1:0] overrun_channel
 );
@@ -292,6 +293,18 @@ module dm_trk_slots #(
         wait_core_reg <= 1'b1;
       end else if (!core_ready) begin
         wait_core_reg <= 1'b0;
+      end
+    end
+  end
+
+  // entry state for the engines' run-tag check
+  integer h;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_tags <= {80 * ENGINES{1'b0}};
+    end else begin
+      for (h = 0; h < NCH; h = h + 1) begin
+        slot_tags[10*h+:10] <= {occ1_reg[h], tag1_reg[h], occ0_reg[h], tag0_reg[h]};
       end
     end
   end

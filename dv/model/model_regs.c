@@ -88,8 +88,8 @@ static void build(void) {
   add(0x10004, 0x00010000u, 0, 0, REG_RO);
   add(0x10008, caps, 0, 0, REG_RO);
   add(0x1000C, 0, 0, 0, REG_UNDEFINED);
-  add(0x10010, 0, 0, 0x1fffff, 0);
-  add(0x10014, 0, 0x1fffff, 0, 0);
+  add(0x10010, 0, 0, 0x7fffff, 0);
+  add(0x10014, 0, 0x7fffff, 0, 0);
   add(0x10018, 0, 0, 0, REG_RO | REG_VOLATILE);
   add(0x1001C, 0, 0, 0, REG_RO);
   add(0x10020, 0, 0x1ffffff, 0, 0);

@@ -1871,6 +1871,7 @@ module engine_pair #(
       .upd_carr_rate       (upd_carr_rate),
       .upd_jump            (upd_jump),
       .upd_not_before      (upd_not_before),
+      .trk_slot_tags       (80'd0),
       .m_code_valid        (m_code_valid),
       .m_code_ready        (m_code_ready),
       .m_code_addr         (m_code_addr),

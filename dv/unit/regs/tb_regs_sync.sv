@@ -1052,7 +1052,7 @@ module tb_regs_sync;
 
     // interrupt bits 18 to 20
     host_write(ADDR_IRQ_ENABLE, 32'hffffffff, 4'hf, response);
-    expect_read(ADDR_IRQ_ENABLE, 32'h001fffff, "IRQ_ENABLE");
+    expect_read(ADDR_IRQ_ENABLE, 32'h007fffff, "IRQ_ENABLE");
     for (int bit_number = 18; bit_number <= 20; bit_number++) begin
       @(posedge clk);
       bj_irq_jump <= bit_number == 18;
