@@ -499,6 +499,7 @@ module dm_time #(
   wire [95:0] pps_record_time;
   wire [63:0] pps_record_index;
   wire [ 2:0] pps_record_slot;
+  wire [63:0] pps_record_count;
   wire        pps_queue_empty;
   wire        pps_lost_valid;
   wire [15:0] pps_lost_count;
@@ -523,6 +524,7 @@ module dm_time #(
       .record_time    (pps_record_time),
       .record_index   (pps_record_index),
       .record_slot    (pps_record_slot),
+      .record_count   (pps_record_count),
       .lost_valid     (pps_lost_valid),
       .lost_count     (pps_lost_count)
   );
@@ -551,6 +553,7 @@ module dm_time #(
       .pps_record_time (pps_record_time),
       .pps_record_index(pps_record_index),
       .pps_record_slot (pps_record_slot),
+      .pps_record_count(pps_record_count),
       .pps_lost_valid  (pps_lost_valid),
       .pps_lost_count  (pps_lost_count),
       .tm_valid        (tm_valid),

@@ -8,6 +8,7 @@ module dm_time_evt (
     input      [95:0] pps_record_time,
     input      [63:0] pps_record_index,
     input      [ 2:0] pps_record_slot,
+    input      [63:0] pps_record_count,
     input             pps_lost_valid,
     input      [15:0] pps_lost_count,
     input             tm_valid,
@@ -51,6 +52,7 @@ module dm_time_evt (
   reg [TIME_W-1:0] pps_time_reg[0:DEPTH-1];
   reg [HALF_W-1:0] pps_qerr_reg[0:DEPTH-1];
   reg [2:0] pps_slot_reg[0:DEPTH-1];
+  reg [WORD_W-1:0] pps_count_reg[0:DEPTH-1];
   reg pps_lost_flag_reg[0:DEPTH-1];
   reg [LOST_W-1:0] pps_lost_reg[0:DEPTH-1];
   reg [TIME_W-1:0] mark_time_reg[0:DEPTH-1];
@@ -174,6 +176,7 @@ module dm_time_evt (
       pps_time_reg[pps_tail] <= pps_record_time;
       pps_qerr_reg[pps_tail] <= pps_fired ? pps_qerr : {HALF_W{1'b0}};
       pps_slot_reg[pps_tail] <= pps_fired ? pps_record_slot : 3'd0;
+      pps_count_reg[pps_tail] <= pps_record_count;
       pps_lost_flag_reg[pps_tail] <= lost_flag_reg[SOURCE_PPS];
       pps_lost_reg[pps_tail] <= lost_reg[SOURCE_PPS];
     end
@@ -202,7 +205,10 @@ module dm_time_evt (
       3'd1: pps_word = pps_index_reg[pps_head];
       3'd2: pps_word = pps_time_reg[pps_head][TIME_W-1:HALF_W];
       3'd3: pps_word = {pps_qerr_reg[pps_head], pps_time_reg[pps_head][HALF_W-1:0]};
-      3'd4: pps_word[2:0] = pps_slot_reg[pps_head];
+      3'd4: begin
+        if (pps_fired_reg[pps_head]) pps_word[2:0] = pps_slot_reg[pps_head];
+        else pps_word = pps_count_reg[pps_head];
+      end
       3'd7: pps_word[LOST_W-1:0] = pps_lost_reg[pps_head];
       default: pps_word = {WORD_W{1'b0}};
     endcase

@@ -18,8 +18,9 @@ module dm_time_pps (
     output reg [95:0] record_time,
     output reg [63:0] record_index,
     output reg [ 2:0] record_slot,
+    output reg [63:0] record_count,
     output reg        lost_valid,
-    output reg [15:0] lost_count
+    output     [15:0] lost_count
 );
 
   localparam HALF_W = 32;
@@ -28,7 +29,6 @@ module dm_time_pps (
   localparam POSITION_W = 67;
   localparam ROUND_BIT = 28;
   localparam QERR_W = 32;
-  localparam BACKLOG_W = 32;
   localparam LOST_W = 16;
   localparam STAGES = 4;
   localparam ADVANCE_STEPS = 4;
@@ -41,8 +41,27 @@ module dm_time_pps (
   localparam [HALF_W-1:0] PERIOD_MIN = 32'd16;
   localparam [HALF_W-1:0] LEAD = 32'd16;
   localparam [HALF_W-1:0] COMPARE_AHEAD = 32'd5;
-  localparam [BACKLOG_W-1:0] BACKLOG_MAX = {BACKLOG_W{1'b1}};
-  localparam [LOST_W-1:0] LOST_MAX = {LOST_W{1'b1}};
+  localparam [LOST_W-1:0] ONE_LOST = 16'd1;
+  localparam COUNT_W = 64;
+  localparam PERIOD_W = 64;
+  localparam QUOTIENT_W = 60;
+  localparam DIVISOR_W = PERIOD_W + QUOTIENT_W - 1;
+  localparam STEP_W = 6;
+  localparam WAIT_W = 8;
+  localparam [STEP_W-1:0] LAST_STEP = 6'd59;
+  localparam [HALF_W-1:0] SEARCH_LEAD = 32'd271;
+  // the search ends by cycle a + 193, and the resumed edge starts at a + 256
+  localparam [WAIT_W-1:0] RESUME_WAIT = 8'd252;
+
+  localparam [2:0] SEARCH_IDLE = 3'd0;
+  localparam [2:0] SEARCH_LIMIT = 3'd1;
+  localparam [2:0] SEARCH_SPLIT = 3'd2;
+  localparam [2:0] SEARCH_DIVIDE = 3'd3;
+  localparam [2:0] SEARCH_RESUME = 3'd4;
+
+  localparam [1:0] REPORT_NONE = 2'd0;
+  localparam [1:0] REPORT_OPEN = 2'd1;
+  localparam [1:0] REPORT_CLOSED = 2'd2;
 
   // command and series
   reg [1:0] mode_reg;
@@ -51,20 +70,37 @@ module dm_time_pps (
   reg [HALF_W-1:0] period_int_reg;
   reg [HALF_W-1:0] period_frac_reg;
   reg [ADVANCE_STEPS-1:0] advance_reg;
-  reg restart_wait_reg;
+  reg [WAIT_W-1:0] resume_wait_reg;
+  reg resume_reg;
 
   // next series time
   reg [TIME_W-1:0] next_reg;
   reg [PIECES-1:0] next_step_reg;
   reg next_carry_reg;
 
-  // skip reports of a series
-  reg [BACKLOG_W-1:0] backlog_reg;
-  reg [BACKLOG_W-1:0] backlog_up_reg;
-  reg [BACKLOG_W-1:0] backlog_down_reg;
-  reg [TIME_W-1:0] skip_time_reg;
-  reg [PIECES-1:0] skip_step_reg;
-  reg skip_carry_reg;
+  // catch-up search after a late edge
+  reg [2:0] search_reg;
+  reg [2:0] piece_reg;
+  reg [STEP_W-1:0] step_reg;
+  reg [TOP_W-1:0] limit_high_reg;
+  reg [2*HALF_W-1:0] limit_rest_reg;
+  reg limit_up_reg;
+  reg [TIME_W-1:0] remainder_reg;
+  reg [TIME_W-1:0] after_reg;
+  reg [TIME_W-1:0] resume_time_reg;
+  reg [DIVISOR_W-1:0] divisor_reg;
+  reg [QUOTIENT_W-1:0] quotient_reg;
+  reg [HALF_W-1:0] difference_low_reg;
+  reg [HALF_W-1:0] difference_mid_reg;
+  reg remainder_borrow_reg;
+  reg remainder_carry_reg;
+  reg after_carry_reg;
+  reg count_carry_reg;
+
+  // skip report of a series
+  reg [1:0] report_reg;
+  reg [TIME_W-1:0] report_time_reg;
+  reg [COUNT_W-1:0] report_count_reg;
 
   // check pipeline
   reg [STAGES-1:0] stage_reg;
@@ -96,11 +132,11 @@ module dm_time_pps (
   wire mode_change = (pps_mode != mode_reg);
   wire mode_active = (pps_mode == MODE_FREE) || (pps_mode == MODE_STEERED);
   wire arm = pps_arm && mode_active;
-  wire backlog_full = (backlog_reg == BACKLOG_MAX);
-  wire restart_due = advance_reg[ADVANCE_STEPS-1] || restart_wait_reg;
-  wire restart = restart_due && !backlog_full && !mode_change && !arm;
+  wire drop = mode_change || arm;
+  wire restart_due = advance_reg[ADVANCE_STEPS-1] || (resume_wait_reg == 8'd1);
+  wire restart = restart_due && !drop;
   wire start = arm || restart;
-  wire decide = stage_reg[STAGES-1] && !mode_change && !arm;
+  wire decide = stage_reg[STAGES-1] && !drop;
   wire [TOP_W-1:0] late_difference = edge_top_reg - limit_top_reg -
                                      {{(TOP_W - 1) {1'b0}}, borrow_reg};
   // the sign of X - (R + 16) modulo 2^67 keeps the rule whole across the
@@ -109,12 +145,11 @@ module dm_time_pps (
   wire due = match_low_reg && match_high_reg && armed_reg && !mode_change;
   wire fire = due_reg && !mode_change;
   wire series_late = decide && late && series_reg;
-  wire backlog_empty = (backlog_reg == {BACKLOG_W{1'b0}});
+  wire series_close = decide && !late && series_reg && (report_reg == REPORT_OPEN);
   // a skip report enters only an empty queue and keeps clear of a firing
   // edge, so the fired record that follows it always finds room
-  wire report = (!backlog_empty || series_late) && queue_empty && !pps_fired && !pps_skipped &&
-                !due && !due_reg && !mode_change && !arm;
-  wire skip_load = series_late && backlog_empty && !report;
+  wire report = (report_reg == REPORT_CLOSED) && queue_empty && !pps_fired && !pps_skipped &&
+                !due && !due_reg && !drop;
   wire [POSITION_W-1:0] position = {sample_index, slot};
   wire [POSITION_W-1:0] time_edge = time_reg[TIME_W-1:ROUND_BIT+1];
   wire round_up = time_reg[ROUND_BIT];
@@ -125,6 +160,14 @@ module dm_time_pps (
   wire [HALF_W-1:0] width_samples = (pps_width == {HALF_W{1'b0}}) ? 32'd1 : pps_width;
   wire [TIME_W-1:0] period = {{HALF_W{1'b0}}, period_int_reg, period_frac_reg};
 
+  // H = 2^29 (R + 272) - 2^28, the earliest time not late against R + 256
+  wire [TIME_W-1:0] limit_time = {limit_high_reg, limit_rest_reg, 1'b1, {ROUND_BIT{1'b0}}};
+  wire divisor_fits = (divisor_reg[DIVISOR_W-1:TIME_W] == {(DIVISOR_W - TIME_W) {1'b0}});
+  wire [HALF_W:0] step_high = {1'b0, remainder_reg[TIME_W-1:2*HALF_W]} -
+                              {1'b0, divisor_reg[TIME_W-1:2*HALF_W]} -
+                              {{HALF_W{1'b0}}, remainder_borrow_reg};
+  wire take = divisor_fits && !step_high[HALF_W];
+
   integer k;
 
   // mode, command capture and series advance
@@ -133,23 +176,34 @@ module dm_time_pps (
       mode_reg <= 2'd0;
       series_reg <= 1'b0;
       advance_reg <= {ADVANCE_STEPS{1'b0}};
-      restart_wait_reg <= 1'b0;
+      resume_wait_reg <= {WAIT_W{1'b0}};
+      resume_reg <= 1'b0;
     end else begin
       mode_reg <= pps_mode;
       advance_reg <= {advance_reg[ADVANCE_STEPS-2:0], 1'b0};
-      restart_wait_reg <= restart_due && backlog_full;
-      if (series_reg && ((decide && late) || (fire && current_reg))) begin
+      if (resume_wait_reg != {WAIT_W{1'b0}}) begin
+        resume_wait_reg <= resume_wait_reg - 1'b1;
+      end
+      if (series_reg && fire && current_reg) begin
         advance_reg[0] <= 1'b1;
+      end
+      if (series_late) begin
+        resume_wait_reg <= RESUME_WAIT;
+        resume_reg <= 1'b1;
+      end
+      if (restart) begin
+        resume_reg <= 1'b0;
       end
       if (mode_change) begin
         series_reg <= 1'b0;
-        advance_reg <= {ADVANCE_STEPS{1'b0}};
-        restart_wait_reg <= 1'b0;
       end
       if (arm) begin
         series_reg <= (pps_mode == MODE_FREE);
+      end
+      if (drop) begin
         advance_reg <= {ADVANCE_STEPS{1'b0}};
-        restart_wait_reg <= 1'b0;
+        resume_wait_reg <= {WAIT_W{1'b0}};
+        resume_reg <= 1'b0;
       end
     end
   end
@@ -165,7 +219,7 @@ module dm_time_pps (
         period_frac_reg <= pps_period_frac;
       end
     end else if (restart) begin
-      time_reg <= next_reg;
+      time_reg <= resume_reg ? resume_time_reg : next_reg;
     end
   end
 
@@ -190,65 +244,167 @@ module dm_time_pps (
     end
   end
 
-  // backlog of skip reports, dropped with a lost count by a new command or mode;
-  // the count keeps its neighbours one up and one down in registers, so a late
-  // decision or a report only selects a value and never drives a carry chain
+  // catch-up search: m = floor((D - 1) / P') + 1 by shift and subtract, with
+  // D - 1 = H + ~T' and the resumed time H + P' + ~r from the remainder r
   always @(posedge clk) begin
-    if (!rst_n || mode_change || arm) begin
-      backlog_reg      <= {BACKLOG_W{1'b0}};
-      backlog_up_reg   <= {{(BACKLOG_W - 1) {1'b0}}, 1'b1};
-      backlog_down_reg <= {BACKLOG_W{1'b1}};
-    end else if (series_late && !report) begin
-      backlog_reg      <= backlog_up_reg;
-      backlog_up_reg   <= backlog_up_reg + 1'b1;
-      backlog_down_reg <= backlog_reg;
-    end else if (report && !series_late) begin
-      backlog_reg      <= backlog_down_reg;
-      backlog_up_reg   <= backlog_reg;
-      backlog_down_reg <= backlog_down_reg - 1'b1;
+    if (!rst_n || drop) begin
+      search_reg <= SEARCH_IDLE;
+      piece_reg  <= 3'b001;
+      step_reg   <= {STEP_W{1'b0}};
+    end else if (series_late) begin
+      search_reg <= SEARCH_LIMIT;
+      piece_reg  <= 3'b001;
+      step_reg   <= {STEP_W{1'b0}};
+    end else if (search_reg != SEARCH_IDLE) begin
+      piece_reg <= {piece_reg[1:0], piece_reg[2]};
+      if (piece_reg[2]) begin
+        case (search_reg)
+          SEARCH_LIMIT: search_reg <= SEARCH_SPLIT;
+          SEARCH_SPLIT: search_reg <= SEARCH_DIVIDE;
+          SEARCH_DIVIDE: begin
+            step_reg <= step_reg + 1'b1;
+            if (step_reg == LAST_STEP) begin
+              search_reg <= SEARCH_RESUME;
+            end
+          end
+          default: search_reg <= SEARCH_IDLE;
+        endcase
+      end
     end
   end
 
+  always @(posedge clk) begin
+    if (series_late) begin
+      divisor_reg  <= {period[PERIOD_W-1:0], {(QUOTIENT_W - 1) {1'b0}}};
+      quotient_reg <= {QUOTIENT_W{1'b0}};
+    end
+
+    // limit R + 271, whose shift left by 29 with bit 28 set is H
+    if (search_reg == SEARCH_LIMIT) begin
+      if (piece_reg[0]) begin
+        {limit_up_reg, limit_rest_reg[HALF_W-1:0]} <= {1'b0, reference_reg[HALF_W-1:0]} +
+                                                      {1'b0, SEARCH_LEAD};
+      end
+      if (piece_reg[1]) begin
+        {limit_up_reg, limit_rest_reg[2*HALF_W-1:HALF_W]} <=
+            {1'b0, reference_reg[2*HALF_W-1:HALF_W]} + {{HALF_W{1'b0}}, limit_up_reg};
+      end
+      if (piece_reg[2]) begin
+        limit_high_reg <= reference_reg[POSITION_W-1:2*HALF_W] +
+                          {{(TOP_W - 1) {1'b0}}, limit_up_reg};
+      end
+    end
+
+    // D - 1 and H + P'
+    if (search_reg == SEARCH_SPLIT) begin
+      if (piece_reg[0]) begin
+        {remainder_carry_reg, remainder_reg[HALF_W-1:0]} <= {1'b0, limit_time[HALF_W-1:0]} +
+                                                            {1'b0, ~time_reg[HALF_W-1:0]};
+        {after_carry_reg, after_reg[HALF_W-1:0]} <= {1'b0, limit_time[HALF_W-1:0]} +
+                                                    {1'b0, period[HALF_W-1:0]};
+      end
+      if (piece_reg[1]) begin
+        {remainder_carry_reg, remainder_reg[2*HALF_W-1:HALF_W]} <=
+            {1'b0, limit_time[2*HALF_W-1:HALF_W]} + {1'b0, ~time_reg[2*HALF_W-1:HALF_W]} +
+            {{HALF_W{1'b0}}, remainder_carry_reg};
+        {after_carry_reg, after_reg[2*HALF_W-1:HALF_W]} <=
+            {1'b0, limit_time[2*HALF_W-1:HALF_W]} + {1'b0, period[2*HALF_W-1:HALF_W]} +
+            {{HALF_W{1'b0}}, after_carry_reg};
+      end
+      if (piece_reg[2]) begin
+        remainder_reg[TIME_W-1:2*HALF_W] <= limit_time[TIME_W-1:2*HALF_W] +
+                                            ~time_reg[TIME_W-1:2*HALF_W] +
+                                            {{(HALF_W - 1) {1'b0}}, remainder_carry_reg};
+        after_reg[TIME_W-1:2*HALF_W] <= limit_time[TIME_W-1:2*HALF_W] +
+                                        {{(HALF_W - 1) {1'b0}}, after_carry_reg};
+      end
+    end
+
+    // one quotient bit per three cycles, one 32-bit piece a cycle
+    if (search_reg == SEARCH_DIVIDE) begin
+      if (piece_reg[0]) begin
+        {remainder_borrow_reg, difference_low_reg} <= {1'b0, remainder_reg[HALF_W-1:0]} -
+                                                      {1'b0, divisor_reg[HALF_W-1:0]};
+      end
+      if (piece_reg[1]) begin
+        {remainder_borrow_reg, difference_mid_reg} <=
+            {1'b0, remainder_reg[2*HALF_W-1:HALF_W]} - {1'b0, divisor_reg[2*HALF_W-1:HALF_W]} -
+            {{HALF_W{1'b0}}, remainder_borrow_reg};
+      end
+      if (piece_reg[2]) begin
+        if (take) begin
+          remainder_reg <= {step_high[HALF_W-1:0], difference_mid_reg, difference_low_reg};
+        end
+        quotient_reg <= {quotient_reg[QUOTIENT_W-2:0], take};
+        divisor_reg  <= {1'b0, divisor_reg[DIVISOR_W-1:1]};
+      end
+    end
+
+    // time of edge k + m, and the count of the report
+    if (search_reg == SEARCH_RESUME) begin
+      if (piece_reg[0]) begin
+        {after_carry_reg, resume_time_reg[HALF_W-1:0]} <= {1'b0, after_reg[HALF_W-1:0]} +
+                                                          {1'b0, ~remainder_reg[HALF_W-1:0]};
+      end
+      if (piece_reg[1]) begin
+        {after_carry_reg, resume_time_reg[2*HALF_W-1:HALF_W]} <=
+            {1'b0, after_reg[2*HALF_W-1:HALF_W]} + {1'b0, ~remainder_reg[2*HALF_W-1:HALF_W]} +
+            {{HALF_W{1'b0}}, after_carry_reg};
+      end
+      if (piece_reg[2]) begin
+        resume_time_reg[TIME_W-1:2*HALF_W] <= after_reg[TIME_W-1:2*HALF_W] +
+                                              ~remainder_reg[TIME_W-1:2*HALF_W] +
+                                              {{(HALF_W - 1) {1'b0}}, after_carry_reg};
+      end
+    end
+  end
+
+  // skip report: opened by a late series edge, counted by its searches,
+  // closed by the next edge that is not late
+  always @(posedge clk) begin
+    if (!rst_n || drop) begin
+      report_reg <= REPORT_NONE;
+    end else begin
+      if (report) begin
+        report_reg <= REPORT_NONE;
+      end
+      if (series_close) begin
+        report_reg <= REPORT_CLOSED;
+      end
+      if (series_late) begin
+        report_reg <= REPORT_OPEN;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (series_late && (report_reg == REPORT_NONE || report)) begin
+      report_time_reg  <= time_reg;
+      report_count_reg <= {COUNT_W{1'b0}};
+    end
+    if (search_reg == SEARCH_RESUME) begin
+      if (piece_reg[0]) begin
+        {count_carry_reg, report_count_reg[HALF_W-1:0]} <=
+            {1'b0, report_count_reg[HALF_W-1:0]} + {1'b0, quotient_reg[HALF_W-1:0]} + 33'd1;
+      end
+      if (piece_reg[1]) begin
+        report_count_reg[COUNT_W-1:HALF_W] <= report_count_reg[COUNT_W-1:HALF_W] +
+                                              {4'd0, quotient_reg[QUOTIENT_W-1:HALF_W]} +
+                                              {{(HALF_W - 1) {1'b0}}, count_carry_reg};
+      end
+    end
+  end
+
+  // a report dropped by a new command or mode counts as one lost record
   always @(posedge clk) begin
     if (!rst_n) begin
       lost_valid <= 1'b0;
-      lost_count <= {LOST_W{1'b0}};
     end else begin
-      lost_valid <= (mode_change || arm) && !backlog_empty;
-      if (mode_change || arm) begin
-        lost_count <= (backlog_reg[BACKLOG_W-1:LOST_W] != {(BACKLOG_W - LOST_W) {1'b0}}) ?
-                      LOST_MAX : backlog_reg[LOST_W-1:0];
-      end
+      lost_valid <= drop && (report_reg != REPORT_NONE);
     end
   end
 
-  // time of the oldest report, stepped by the period in 16-bit pieces after
-  // each report; the backlog holds consecutive edges, so a late edge that
-  // finds it empty is the next one to report
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      skip_step_reg <= {PIECES{1'b0}};
-    end else if (skip_load) begin
-      skip_step_reg <= {PIECES{1'b0}};
-    end else begin
-      skip_step_reg <= (report && !backlog_empty) ? {{(PIECES - 1) {1'b0}}, 1'b1} :
-                                                    {skip_step_reg[PIECES-2:0], 1'b0};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (skip_load) begin
-      skip_time_reg <= time_reg;
-    end else begin
-      for (k = 0; k < PIECES; k = k + 1) begin
-        if (skip_step_reg[k]) begin
-          {skip_carry_reg, skip_time_reg[k*PIECE_W+:PIECE_W]} <=
-              {1'b0, skip_time_reg[k*PIECE_W+:PIECE_W]} + {1'b0, period[k*PIECE_W+:PIECE_W]} +
-              {{PIECE_W{1'b0}}, skip_carry_reg && (k != 0)};
-        end
-      end
-    end
-  end
+  assign lost_count = ONE_LOST;
 
   // late check, one 32-bit piece per stage
   always @(posedge clk) begin
@@ -352,9 +508,11 @@ module dm_time_pps (
   // edge record, taken at the due cycle, a late command's decision or a skip report
   always @(posedge clk) begin
     if (report) begin
-      record_time <= backlog_empty ? time_reg : skip_time_reg;
+      record_time  <= report_time_reg;
+      record_count <= report_count_reg;
     end else if (due || (decide && !series_reg)) begin
       record_time   <= time_reg;
+      record_count  <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       record_index  <= {edge_top_reg, edge_mid_reg, edge_low_reg[HALF_W-1:3]};
       record_slot   <= edge_low_reg[2:0];
       fire_qerr_reg <= time_qerr;

@@ -33,7 +33,17 @@ module dm_time_checker #(
     input logic                  pps_queue_empty,
     input logic                  pps_lost_valid,
     input logic                  pps_series_late,
-    input logic                  pps_backlog_empty,
+    input logic                  pps_series_close,
+    input logic                  pps_decide,
+    input logic                  pps_late,
+    input logic                  pps_restart,
+    input logic [           1:0] pps_report_state,
+    input logic [          95:0] pps_edge_time,
+    input logic [          66:0] pps_reference,
+    input logic [          95:0] pps_period,
+    input logic [          95:0] pps_report_time,
+    input logic [          63:0] pps_report_count,
+    input logic [          63:0] pps_record_count,
     input logic                  tm_valid,
     input logic [          95:0] tm_time,
     input logic [           7:0] tm_missed,
@@ -217,22 +227,75 @@ module dm_time_checker #(
   assert property (disable iff (!rst_n)
     pps_skipped && pps_mode == MODE_FREE && $past(pps_mode) == MODE_FREE |-> $past(pps_queue_empty));
 
-  // The backlog keeps only its oldest time and a count, so its edges must be
-  // consecutive. That holds while the bus advances one position a cycle, because
-  // no edge after a fired one is late, and a bus that jumps ahead breaks it.
-  logic fired_with_backlog;
+  // One report holds a run of consecutive skipped edges. That holds while the
+  // bus advances one position a cycle, because no edge after a fired one is
+  // late, and a bus that jumps ahead breaks it.
+  localparam logic [1:0] REPORT_NONE = 2'd0;
+  localparam logic [1:0] REPORT_CLOSED = 2'd2;
+  localparam logic [7:0] RESUME_WAIT = 8'd252;
+
+  logic fired_with_report;
+  logic [7:0] resume_timer;
+  logic steady;
+  logic [66:0] position_before;
+
+  wire pps_dropped = accepted_arm || mode_changed;
+  wire [95:0] previous_time = pps_edge_time - pps_period;
+  wire [66:0] previous_edge = 67'((previous_time + 96'h1000_0000) >> 29);
+  wire [66:0] previous_margin = previous_edge - (pps_reference + 67'd16);
+  wire [95:0] counted_time = pps_report_time + 96'(pps_report_count * pps_period);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || accepted_arm || mode_changed || pps_backlog_empty) begin
-      fired_with_backlog <= 1'b0;
-    end else if (pps_fired) begin
-      fired_with_backlog <= 1'b1;
+    position_before <= {sample_index, slot};
+    if (!rst_n || pps_dropped) begin
+      fired_with_report <= 1'b0;
+      resume_timer <= 8'd0;
+      steady <= 1'b0;
+    end else begin
+      if (pps_series_late && pps_report_state == REPORT_NONE) begin
+        fired_with_report <= 1'b0;
+      end else if (pps_fired) begin
+        fired_with_report <= 1'b1;
+      end
+      if (pps_series_late) begin
+        resume_timer <= RESUME_WAIT;
+        steady <= 1'b1;
+      end else if (resume_timer != 8'd0) begin
+        resume_timer <= resume_timer - 8'd1;
+      end
+      if ({sample_index, slot} != position_before + 67'd1) begin
+        steady <= 1'b0;
+      end
     end
   end
 
-  a_pps_backlog_consecutive :
+  a_pps_report_consecutive :
   assert property (disable iff (!rst_n)
-    pps_series_late && !pps_backlog_empty |-> !fired_with_backlog);
+    pps_series_late && pps_report_state != REPORT_NONE |-> !fired_with_report);
+
+  // a series resumes exactly 256 cycles after the start of a late edge
+  a_pps_resume_cycle :
+  assert property (disable iff (!rst_n) resume_timer == 8'd1 && !pps_dropped |-> pps_restart);
+
+  // the report counts every edge up to the one that closes it, and the edge
+  // before that one would have been late
+  a_pps_report_count :
+  assert property (disable iff (!rst_n) pps_series_close |-> pps_edge_time == counted_time);
+
+  a_pps_resume_first :
+  assert property (disable iff (!rst_n) pps_series_close |-> previous_margin[66]);
+
+  a_pps_resume_on_time :
+  assert property (disable iff (!rst_n)
+    pps_decide && steady && resume_timer == 8'd0 && pps_report_state == 2'd1 |-> !pps_late);
+
+  a_pps_report_closed :
+  assert property (disable iff (!rst_n)
+    pps_skipped && pps_mode == MODE_FREE && $past(pps_mode) == MODE_FREE |->
+      $past(pps_report_state) == REPORT_CLOSED);
+
+  a_pps_report_counted :
+  assert property (disable iff (!rst_n) pps_skipped |-> pps_record_count != 64'd0);
 
   // a series' skip reports are dropped only by a new command or a mode change
   a_pps_lost_on_replace :
