@@ -349,7 +349,8 @@ series rules of ``time.rst``.
        record per edge, some 4.6e9 records, and floods the event ring for
        every source that shares it.
      - low
-     - A late edge starts a search of 256 cycles (60 shift-and-subtract
+     - Late edges step to the next edge as before, and every 16th late
+       edge of a run starts a search of 256 cycles (60 shift-and-subtract
        steps) that finds the first edge that can still fire on time. Each
        run of consecutive skipped edges gives one skipped record with the
        time of its first edge and a 64-bit edge count in word 4

@@ -564,9 +564,10 @@ rounded on its own from the exact time, so the fractional period accumulates
 without error, and each edge reports its own quantization error. The series
 checks its edges in order, the first at the arming write and each later one
 three cycles after a fired one. An edge whose firing edge is less than K =
-16 cycles after the start of its check is late. After a late edge the block
-finds, in a fixed 256 cycles and without stepping through the missed edges,
-the first edge that can still fire on time, and resumes the series there.
+16 cycles after the start of its check is late. After a late edge the next
+edge is checked eight cycles later, and after 15 such steps the block finds,
+in a fixed 256 cycles and without stepping through the missed edges, the
+first edge that can still fire on time, and resumes the series there.
 Every edge either fires on its nearest clock edge or is skipped, and the
 event port never delays the series. Each run of consecutive skipped edges
 sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED once and writes one PPS

@@ -244,9 +244,9 @@ stage:
    * - *a* + 4
      - difference, bits [66:64], whose bit 66 is the late decision
    * - *a* + 5
-     - ``pps_skipped`` high for a late steered command, the search started
-       for a late edge of a series (see Free-running mode), otherwise the
-       edge armed
+     - ``pps_skipped`` high for a late steered command, a step or a search
+       started for a late edge of a series (see Free-running mode),
+       otherwise the edge armed
 
 An armed edge is found by comparing the bus with *X* - 5. The edge is due
 one cycle later, two cycles before ``pps`` rises:
@@ -308,34 +308,42 @@ other edge fires in its cycle *f*, and the next edge is checked from *a(k* +
 1) = *p* + 3 when edge *k* fires with ``pps_fired`` high in cycle *p*. Its
 time is added 16 bits a cycle in the cycles after each start.
 
-A late edge *k* starts a catch-up search instead of a check of edge *k* + 1.
-The search finds the first edge that can still fire on time when it is
-checked from cycle *a(k)* + 256, which is the next start cycle of the series.
-With *R* = *Q(a(k))*, the search takes
+A late edge *k* is followed either by a step or by a catch-up search. The
+late edges of a series are numbered within their skip report (see Skip
+reports), from 1 for the edge that opens it. The 16th, 32nd and every further
+multiple of 16 starts a search, and every other late edge steps:
+
+* after a step, edge *k* + 1 is checked from *a(k* + 1) = *a(k)* + 8;
+* after a search, the series skips the *m* edges *k* to *k* + *m* - 1 and
+  resumes with edge *k* + *m*, checked from *a(k* + *m*) = *a(k)* + 256.
+
+Each step brings the series at least 120 positions closer to the bus, so a
+series up to about 1,800 positions behind catches up by steps and checks
+every edge on its own. The search finds the first edge that can still fire
+on time when it is checked from cycle *a(k)* + 256. With *R* = *Q(a(k))*, it
+takes
 
    *H* = 2^29 (*R* + 272) - 2^28 mod 2^96,
 
    *D* = *H* - *T'(k)* mod 2^96,
 
 where *H* is the earliest time whose edge is not late against the reference
-*R* + 256. Because edge *k* is late, *D* is at least 1 and below 2^96. The
-series skips the *m* edges *k* to *k* + *m* - 1 and resumes with edge *k* +
-*m*, started in cycle
+*R* + 256. Because edge *k* is late, *D* is at least 1 and below 2^96, and
+*m* is the smallest integer of at least 1 with *m* *P'* >= *D*. It is found
+by 60 steps of shift and subtract on *D* - 1 with *P'* shifted left by 59
+down to 0, three cycles a step, one 32-bit add a cycle, and the time of edge
+*k* + *m* is formed from the remainder, so nothing multiplies or divides.
+*P'* is at least 2^36, so *m* is at most 2^59 + 2. A series however far
+behind therefore resumes within 376 cycles of the start of its first late
+edge (15 steps and one search).
 
-   *a(k* + *m*) = *a(k)* + 256,
-
-where *m* is the smallest integer of at least 1 with *m* *P'* >= *D*. It
-is found by 60 steps of shift and subtract on *D* - 1 with *P'* shifted left
-by 59 down to 0, three cycles a step, one 32-bit add a cycle, and the time of
-edge *k* + *m* is formed from the remainder, so no step multiplies or
-divides. *P'* is at least 2^36, so *m* is at most 2^59 + 2. On a bus that
-advances one position a cycle, *R* + 256 is the reference of edge *k* +
-*m*, which is then not late and fires in its cycle *f*. Each of the edges
-*k* + 1 to *k* + *m* - 1 lies before *H* and would have been late at its own
-check, and edge *k* + 1 is at least 128 positions after edge *k*, so once an
-edge of a series has fired, no later edge of that series is late. A bus that
-jumps ahead, which only a testbench drives, can make edge *k* + *m* late,
-and another search then follows from *a(k* + *m*).
+On a bus that advances one position a cycle, *R* + 256 is the reference of
+edge *k* + *m*, which is then not late and fires in its cycle *f*. Each of
+the edges *k* + 1 to *k* + *m* - 1 lies before *H* and would have been late
+at its own check. Edge *k* + 1 is at least 128 positions after edge *k*, so
+once an edge of a series has fired, no later edge of that series is late. A
+bus that jumps ahead, which only a testbench drives, can make edge *k* + *m*
+late, and it is then handled as any late edge.
 
 ``pps_armed`` stays low in free-running mode. A new ``pps_arm`` replaces the
 series as in steered mode, and a search in progress is dropped with it.
@@ -346,10 +354,11 @@ Skip reports
 The skipped edges of a series are reported as one PPS skipped record per run
 of consecutive skipped edges, with the time *T'(k)* of the first skipped edge
 in words 2 and 3 and the number of skipped edges in word 4 (64 bits). A
-report opens at the late decision of a series edge (cycle *a(k)* + 4), takes
-the count *m* of its search, and closes in the decision cycle of the next
-edge that is not late, *a(k* + *m*) + 4. A search that follows a late edge
-*k* + *m* adds its count to the open report.
+report opens at the late decision of a series edge (cycle *a(k)* + 4) and
+counts 1 for that edge. Each further step adds 1 and each search adds its
+*m*, the count of a step in the cycle after its decision and that of a
+search from cycle *a(k)* + 193 on. The report closes in the decision cycle of the
+next edge that is not late.
 
 A closed report is given in cycle *u* + 1, with ``pps_skipped`` high, for
 the first cycle *u* at or after its closing cycle in which all of these hold:
@@ -691,8 +700,9 @@ steered command is decided once, that fired and skipped are exclusive, that an
 edge fires two cycles before the bus shows its position, that a series gives a
 skip report only into an empty PPS queue and only once its run of skipped
 edges has closed, that a report carries a count of at least 1, that a series
-resumes exactly 256 cycles after a late edge's start with an edge that is not
-late against its own reference, that no edge of a series is late after a
+resumes exactly 256 cycles after the start of a late edge that starts a
+search, with an edge that is not late against its own reference, that a
+report's count reaches exactly the edge that closes it, that no edge of a series is late after a
 fired edge of the series, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
 marks, the missed count, the framing and hold rules of event records, the
 zero words, and that a record with LOST carries a non-zero lost count.
