@@ -52,6 +52,8 @@ module dm_time_pps (
   localparam [HALF_W-1:0] SEARCH_LEAD = 32'd271;
   // the search ends by cycle a + 193, and the resumed edge starts at a + 256
   localparam [WAIT_W-1:0] RESUME_WAIT = 8'd252;
+  localparam LATE_RUN_W = 4;
+  localparam [LATE_RUN_W-1:0] LAST_LATE_STEP = 4'd15;
 
   localparam [2:0] SEARCH_IDLE = 3'd0;
   localparam [2:0] SEARCH_LIMIT = 3'd1;
@@ -101,6 +103,8 @@ module dm_time_pps (
   reg [1:0] report_reg;
   reg [TIME_W-1:0] report_time_reg;
   reg [COUNT_W-1:0] report_count_reg;
+  reg [LATE_RUN_W-1:0] late_run_reg;
+  reg step_carry_reg;
 
   // check pipeline
   reg [STAGES-1:0] stage_reg;
@@ -150,6 +154,9 @@ module dm_time_pps (
   // edge, so the fired record that follows it always finds room
   wire report = (report_reg == REPORT_CLOSED) && queue_empty && !pps_fired && !pps_skipped &&
                 !due && !due_reg && !drop;
+  wire fresh_report = (report_reg == REPORT_NONE) || report;
+  wire series_search = series_late && !fresh_report && (late_run_reg == LAST_LATE_STEP);
+  wire series_step = series_late && !series_search;
   wire [POSITION_W-1:0] position = {sample_index, slot};
   wire [POSITION_W-1:0] time_edge = time_reg[TIME_W-1:ROUND_BIT+1];
   wire round_up = time_reg[ROUND_BIT];
@@ -184,10 +191,10 @@ module dm_time_pps (
       if (resume_wait_reg != {WAIT_W{1'b0}}) begin
         resume_wait_reg <= resume_wait_reg - 1'b1;
       end
-      if (series_reg && fire && current_reg) begin
+      if ((series_reg && fire && current_reg) || series_step) begin
         advance_reg[0] <= 1'b1;
       end
-      if (series_late) begin
+      if (series_search) begin
         resume_wait_reg <= RESUME_WAIT;
         resume_reg <= 1'b1;
       end
@@ -251,7 +258,7 @@ module dm_time_pps (
       search_reg <= SEARCH_IDLE;
       piece_reg  <= 3'b001;
       step_reg   <= {STEP_W{1'b0}};
-    end else if (series_late) begin
+    end else if (series_search) begin
       search_reg <= SEARCH_LIMIT;
       piece_reg  <= 3'b001;
       step_reg   <= {STEP_W{1'b0}};
@@ -274,7 +281,7 @@ module dm_time_pps (
   end
 
   always @(posedge clk) begin
-    if (series_late) begin
+    if (series_search) begin
       divisor_reg  <= {period[PERIOD_W-1:0], {(QUOTIENT_W - 1) {1'b0}}};
       quotient_reg <= {QUOTIENT_W{1'b0}};
     end
@@ -377,10 +384,26 @@ module dm_time_pps (
     end
   end
 
+  // a step counts one edge, with the carry into the upper half a cycle later
   always @(posedge clk) begin
-    if (series_late && (report_reg == REPORT_NONE || report)) begin
+    if (!rst_n || drop) begin
+      late_run_reg <= {LATE_RUN_W{1'b0}};
+    end else if (series_late) begin
+      late_run_reg <= fresh_report ? {{(LATE_RUN_W - 1) {1'b0}}, 1'b1} : late_run_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    step_carry_reg <= 1'b0;
+    if (series_step && fresh_report) begin
       report_time_reg  <= time_reg;
-      report_count_reg <= {COUNT_W{1'b0}};
+      report_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end else if (series_step) begin
+      {step_carry_reg, report_count_reg[HALF_W-1:0]} <= {1'b0, report_count_reg[HALF_W-1:0]} +
+                                                        33'd1;
+    end
+    if (step_carry_reg) begin
+      report_count_reg[COUNT_W-1:HALF_W] <= report_count_reg[COUNT_W-1:HALF_W] + 1'b1;
     end
     if (search_reg == SEARCH_RESUME) begin
       if (piece_reg[0]) begin

@@ -34,6 +34,7 @@ bind dm_time dm_time_checker #(
     .pps_lost_valid    (pps_lost_valid),
     .pps_series_late   (u_pps.series_late),
     .pps_series_close  (u_pps.series_close),
+    .pps_series_search (u_pps.series_search),
     .pps_decide        (u_pps.decide),
     .pps_late          (u_pps.late),
     .pps_restart       (u_pps.restart),

@@ -34,6 +34,7 @@ module dm_time_checker #(
     input logic                  pps_lost_valid,
     input logic                  pps_series_late,
     input logic                  pps_series_close,
+    input logic                  pps_series_search,
     input logic                  pps_decide,
     input logic                  pps_late,
     input logic                  pps_restart,
@@ -257,7 +258,7 @@ module dm_time_checker #(
       end else if (pps_fired) begin
         fired_with_report <= 1'b1;
       end
-      if (pps_series_late) begin
+      if (pps_series_search) begin
         resume_timer <= RESUME_WAIT;
         steady <= 1'b1;
       end else if (resume_timer != 8'd0) begin
@@ -273,7 +274,8 @@ module dm_time_checker #(
   assert property (disable iff (!rst_n)
     pps_series_late && pps_report_state != REPORT_NONE |-> !fired_with_report);
 
-  // a series resumes exactly 256 cycles after the start of a late edge
+  // a series resumes exactly 256 cycles after the start of a late edge that
+  // starts a search
   a_pps_resume_cycle :
   assert property (disable iff (!rst_n) resume_timer == 8'd1 && !pps_dropped |-> pps_restart);
 
@@ -285,9 +287,20 @@ module dm_time_checker #(
   a_pps_resume_first :
   assert property (disable iff (!rst_n) pps_series_close |-> previous_margin[66]);
 
+  logic [2:0] resumed_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pps_dropped) begin
+      resumed_age <= 3'd0;
+    end else if (resume_timer == 8'd1) begin
+      resumed_age <= 3'd4;
+    end else if (resumed_age != 3'd0) begin
+      resumed_age <= resumed_age - 3'd1;
+    end
+  end
+
   a_pps_resume_on_time :
-  assert property (disable iff (!rst_n)
-    pps_decide && steady && resume_timer == 8'd0 && pps_report_state == 2'd1 |-> !pps_late);
+  assert property (disable iff (!rst_n) resumed_age == 3'd1 && steady |-> pps_decide && !pps_late);
 
   a_pps_report_closed :
   assert property (disable iff (!rst_n)
