@@ -292,7 +292,7 @@ series rules of ``time.rst``.
        and IRQ_STATUS.RUN_REFUSED (``engine.rst``, ``trk.rst``,
        ``registers.rst``).
      - engine unit and top-level tests of the refusal, once written;
-       checker ``a_run_refused``
+       checker ``a_run_tag_free_entry``, ``a_run_tag_free_run``
    * - F2
      - A running channel has a MODE pending after CH_MODE and APPLY, and a
        START with *S0* < *c* + 64 is refused. ``dm_regs`` had made the

@@ -796,6 +796,10 @@ The checkers in ``dv/checkers/dm_engine_checker.sv``, bound by
    * - ``a_sum_bound``
      - every accumulator sum, taken before it is cut to 32 bits, stays within
        +/-2,080,367,424
+   * - ``a_run_tag_free_entry``, ``a_run_tag_free_run``
+     - an accepted START or STOP never takes the tag of an occupied
+       ``dm_trk`` entry of its channel, nor the run tag of its channel while
+       the channel runs
    * - ``a_fetch_hold``, ``a_fetch_address``, ``a_fetch_response``
      - a fetch request holds its address until accepted, addresses the
        13,824-word memory, and no response arrives without an outstanding

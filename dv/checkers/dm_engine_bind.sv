@@ -43,7 +43,12 @@ bind dm_nco dm_engine_checker #(
     .m_code_ready(m_code_ready),
     .m_code_addr(m_code_addr),
     .m_code_rvalid(m_code_rvalid),
-    .fetches_outstanding(u_window.fifo_count_reg)
+    .fetches_outstanding(u_window.fifo_count_reg),
+    .run_valid(run_valid),
+    .run_tag(run_tag),
+    .run_tags(run_tags),
+    .ch_state(ch_state),
+    .trk_slot_tags(trk_slot_tags)
 );
 
 bind dm_corr_acc dm_engine_acc_checker u_acc_checker (

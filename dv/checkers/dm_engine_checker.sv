@@ -55,7 +55,14 @@ module dm_engine_checker #(
     input        m_code_ready,
     input [13:0] m_code_addr,
     input        m_code_rvalid,
-    input [ 5:0] fetches_outstanding
+    input [ 5:0] fetches_outstanding,
+
+    // run tags
+    input        run_valid,
+    input [ 3:0] run_tag,
+    input [31:0] run_tags,
+    input [31:0] ch_state,
+    input [79:0] trk_slot_tags
 );
 
   localparam int LENGTH_MAX = 262143;
@@ -327,6 +334,26 @@ module dm_engine_checker #(
 
   c_fetch_stall :
   cover property (@(posedge clk) disable iff (!rst_n) m_code_valid && !m_code_ready);
+
+  // An accepted command never takes the tag of a dump that waits in dm_trk or
+  // of the channel's run while it runs, so no old dump can match the new tag.
+  logic [9:0] accepted_entries;
+  logic [3:0] accepted_run;
+  logic accepted_running;
+  always_ff @(posedge clk) begin
+    accepted_entries <= trk_slot_tags[10*cmd_channel[2:0]+:10];
+    accepted_run <= run_tags[4*cmd_channel[2:0]+:4];
+    accepted_running <= ch_state[4*cmd_channel[2:0]];
+  end
+
+  a_run_tag_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_valid |-> !(accepted_entries[4] && accepted_entries[3:0] == run_tag) &&
+                  !(accepted_entries[9] && accepted_entries[8:5] == run_tag));
+
+  a_run_tag_free_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_valid && accepted_running |-> accepted_run != run_tag);
 
 endmodule
 
