@@ -23,6 +23,7 @@ module dm_time_pps_formal #(
   wire [95:0] record_time;
   wire [63:0] record_index;
   wire [ 2:0] record_slot;
+  wire [63:0] record_count;
   wire        lost_valid;
   wire [15:0] lost_count;
 
@@ -50,6 +51,7 @@ module dm_time_pps_formal #(
       .record_time    (record_time),
       .record_index   (record_index),
       .record_slot    (record_slot),
+      .record_count   (record_count),
       .lost_valid     (lost_valid),
       .lost_count     (lost_count)
   );
@@ -142,7 +144,8 @@ module dm_time_pps_formal #(
 
   assert_quiet :
   assert property (@(posedge clk) !checking || (dut.mode_reg == MODE_STEERED && !dut.series_reg &&
-                   dut.backlog_reg == '0 && dut.advance_reg == '0 && !dut.restart_wait_reg));
+                   dut.report_reg == '0 && dut.advance_reg == '0 && dut.resume_wait_reg == '0 &&
+                   !dut.resume_reg && dut.search_reg == '0));
 
   assert_command :
   assert property (@(posedge clk) !checking || !open || (dut.time_reg == command_time &&
