@@ -125,6 +125,16 @@ gives its depth in cycles from the first cycle.
        5 cycles after it; a command in time fired exactly in the cycle with
        position X - 2, and never otherwise; never both; ``pps_armed`` from the cycle after the
        command to the cycle before its event
+   * - ``time_pps_search``
+     - ``dm_time_pps``, free-running mode
+     - k-induction of depth 4 (bitwuzla), unbounded
+     - after a search, the resumed time T minus H mod 2^96 is below the
+       period (T is the first edge time at or after H, and the one before it
+       lies before H); T equals the late edge's time plus the period plus
+       the sum of the shifted periods that the division took; the series
+       restarts exactly 256 cycles after the start of the edge that started
+       the search, with no other edge started meanwhile; a skip report is
+       given only from a closed report and only into an empty PPS queue
    * - ``codemem``
      - ``dm_codemem``, ENGINES = 4
      - abc pdr, unbounded
@@ -170,6 +180,9 @@ Environment rules of the wrappers:
   commands more than 1,024 positions from the 2^67 wrap, so it proves a
   subset of the cases of ``any``, which includes commands whose R + 16 wraps
   past 2^67.
+* ``time_pps_search``: the position advances by one every cycle from any
+  value; ``pps_mode`` is 1; commands, periods, widths and the PPS queue
+  state are free, and reset only in the first cycle.
 * ``codemem``: every client holds its valid (and the firmware its write
   flag) until granted; addresses are free, as the grants do not depend on
   them.
@@ -277,6 +290,12 @@ machine.
      - 24
      - 19
 
+``time_pps_search`` was added after that run and is not in the table. Run
+on its own by the formal script (one proof, ``--one``) on the shared machine
+at a load average of about 26, it passed in 230 s of wall time, and in about
+400 s while a second proof shared the machine, against the script's limit
+of 600 s per proof.
+
 The proofs of ``dma_ring_pointers``, ``dma_axi_order`` and the two
 ``trk_slots`` tasks did not close by abc pdr within 2,400 s. They close by
 k-induction once the wrapper's helper invariants are added.
@@ -290,8 +309,13 @@ Not proved
   (the round-robin pick, the slot address, the sequence number and DROP
   written into word 0) is not proved; the unit testbench checks it against
   its ring model.
-* PPS free-running series, the replacement of a steered command by a new
-  one and PPS mode changes are not in the proof.
+* The count of a skip report (that the sum of shifted periods is the count
+  times the period) needs a product and is not proved. The time checker
+  asserts it in simulation (``a_pps_report_count``), together with the
+  steps of a series, the fired edges of a series and the rule that no edge
+  of a series is late after one has fired.
+* The replacement of a steered command by a new one and PPS mode changes
+  are not in the proof.
 * ``time_latch`` does not prove which epochs find a bank free, nor the epoch
   schedule itself; the first epoch lies at least 512 cycles after a start.
 * ``trk_slots`` proves the scheduler at 8 channels with runs of up to 24
