@@ -124,7 +124,8 @@
 #define DM_IRQ_BJ_VERIFY_FAILED (1u << 19)
 #define DM_IRQ_SYNC_CHANGE (1u << 20)
 #define DM_IRQ_IFM (1u << 21)
-#define DM_IRQ_ALL 0x003FFFFFu
+#define DM_IRQ_RUN_REFUSED (1u << 22)
+#define DM_IRQ_ALL 0x007FFFFFu
 
 /* interference mitigation registers */
 #define DM_IFM_MODE 0x10100u
@@ -404,6 +405,7 @@
 #define DM_CH_STATUS_APPLY_PENDING (1u << 6)
 #define DM_CH_STATUS_START_LATE (1u << 8)
 #define DM_CH_STATUS_UPDATE_LATE (1u << 9)
+#define DM_CH_STATUS_RUN_REFUSED (1u << 10)
 
 #define DM_CH_MODE_PILOT_REPLICA_SHIFT 0
 #define DM_CH_MODE_PILOT_REPLICA_MASK 0x00000003u
