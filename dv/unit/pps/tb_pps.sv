@@ -19,6 +19,10 @@ module tb_pps;
   localparam longint EPOCH_PERIOD = 562500;
   localparam longint APPROACH = 40;
   localparam longint WATCHDOG = 400000;
+  localparam longint SEARCH_CYCLES = 256;
+  localparam int REPORT_NONE = 0;
+  localparam int REPORT_OPEN = 1;
+  localparam int REPORT_CLOSED = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -142,6 +146,7 @@ module tb_pps;
     logic [31:0] qerr;
     int owner;
     bit series;
+    longint unsigned count;
   } edge_t;
 
   typedef struct {
@@ -149,10 +154,13 @@ module tb_pps;
     string what;
   } record_t;
 
+  // the decision cycle of a series edge, with the count of the search that a late one starts
   typedef struct {
+    longint cycle;
+    bit late;
     logic [95:0] time_value;
-    longint decided;
-  } report_t;
+    longint unsigned count;
+  } decision_t;
 
   typedef struct {
     longint cycle;
@@ -165,8 +173,24 @@ module tb_pps;
     logic [66:0] position;
   } mark_t;
 
+  typedef struct {
+    logic [63:0] words[8];
+    longint cycle;
+  } port_record_t;
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned count;
+    bit fired;
+    int record;
+  } span_t;
+
   edge_t edges[$];
   mark_t marks[$];
+  port_record_t port_log[$];
+  logic [63:0] port_words[8];
+  int port_beat = 0;
+  string run_mode = "all";
 
   longint cycle = 0;
   int errors = 0;
@@ -179,10 +203,15 @@ module tb_pps;
   bit owner_steered = 0;
   bit series_active = 0;
   logic [95:0] series_time;
+  logic [95:0] series_next;
   logic [95:0] series_period;
   bit restart_pending = 0;
   longint restart_cycle = -1;
-  report_t backlog[$];
+  decision_t decisions[$];
+  int report_state = REPORT_NONE;
+  longint last_report_decision = -1;
+  logic [95:0] report_time;
+  longint unsigned report_count;
   lost_add_t lost_adds[$];
   longint pps_until = 0;
   logic [31:0] width_before = 32'd0;
@@ -238,9 +267,18 @@ module tb_pps;
   int records_checked = 0;
   int records_of[SOURCES];
   int lost_flagged[SOURCES];
-  int backlog_peak = 0;
-  int reports_after_fire = 0;
-  int backlog_dropped = 0;
+  int reports_given = 0;
+  int reports_before_fire = 0;
+  int reports_dropped = 0;
+  int reports_joined = 0;
+  int reports_reopened = 0;
+  int reports_split = 0;
+  int searches = 0;
+  int series_reports_lost = 0;
+  int decisions_dropped = 0;
+  int bus_jumps = 0;
+  longint unsigned skipped_edges = 0;
+  longint unsigned longest_run = 0;
   int series_fired_since_arm = 0;
   int carry_fired = 0;
   int wrap_fired = 0;
@@ -271,8 +309,21 @@ module tb_pps;
     return {32'd0, period, fraction};
   endfunction
 
+  // edges skipped by the search after a late edge: the smallest m of at least 1 whose edge lies at or
+  // after the earliest time that is not late against the reference 256 cycles on
+  function automatic longint unsigned search_count(logic [66:0] reference, logic [95:0] time_value,
+                                                   logic [95:0] period);
+    logic [66:0] resume;
+    logic [95:0] earliest;
+    logic [95:0] distance;
+    resume = reference + 67'(SEARCH_CYCLES + LEAD);
+    earliest = {resume, 29'd0} - 96'h1000_0000;
+    distance = earliest - time_value;
+    return 64'((distance - 96'd1) / period) + 64'd1;
+  endfunction
+
   // an edge starts its check in cycle a with the position of that cycle
-  // late when the edge is less than LEAD positions ahead, modulo 2^67 and signed
+  // late when bit 66 of the edge minus the position plus LEAD is set, modulo 2^67
   task automatic start_edge(longint start, logic [66:0] reference, logic [95:0] time_value,
                             bit series);
     edge_t item;
@@ -284,17 +335,27 @@ module tb_pps;
     item.qerr = qerr_of(time_value);
     item.owner = owner;
     item.series = series;
-    ahead = item.edge_position - reference;
-    late = ahead[66] || ahead < 67'(LEAD);
-    if (series && late) begin
-      // a late edge of a series joins the backlog, and the next edge follows eight cycles on
-      report_t report;
-      report.time_value = time_value;
-      report.decided = start + 4;
-      backlog.push_back(report);
-      restart_pending = 1;
-      restart_cycle = start + 8;
-      return;
+    item.count = 1;
+    ahead = item.edge_position - reference - 67'(LEAD);
+    late = ahead[66];
+    if (series) begin
+      decision_t decision;
+      decision.cycle = start + 4;
+      decision.late = late;
+      decision.time_value = time_value;
+      decision.count = 0;
+      if (late) begin
+        // the search resumes the series 256 cycles on, with the first edge that is not late then
+        logic [127:0] advance;
+        decision.count = search_count(reference, time_value, series_period);
+        advance = 128'(decision.count) * {32'd0, series_period};
+        series_next = time_value + advance[95:0];
+        restart_pending = 1;
+        restart_cycle = start + SEARCH_CYCLES;
+        searches++;
+      end
+      decisions.push_back(decision);
+      if (late) return;
     end
     if (late) begin
       item.kind  = KIND_SKIP;
@@ -325,8 +386,9 @@ module tb_pps;
       record.words[3][63:32] = item.qerr;
       record.words[4][2:0] = item.edge_position[2:0];
     end else begin
-      record = empty_record(8'h21, "skipped");
+      record = empty_record(8'h21, item.series ? "series skipped" : "skipped");
       record.words[1] = skip_index;
+      record.words[4] = item.count;
     end
     record.words[2] = item.time_value[95:32];
     record.words[3][31:0] = item.time_value[31:0];
@@ -341,6 +403,7 @@ module tb_pps;
       lost_flag[source] = 0;
       source_queue[source].push_back(record);
     end else begin
+      if (record.what == "series skipped") series_reports_lost++;
       lost_total[source]++;
       lost_flag[source] = 1;
       if (lost_count[source] != LOST_MAX) lost_count[source]++;
@@ -361,6 +424,7 @@ module tb_pps;
     position_of_cycle = {sample_index, slot};
 
     if (!rst_n) begin
+      port_beat = 0;
       edges.delete();
       mark_valid_cycle.delete();
       mark_valid_stamp.delete();
@@ -375,7 +439,8 @@ module tb_pps;
       mode_before = 2'd0;
       series_active = 0;
       restart_pending = 0;
-      backlog.delete();
+      decisions.delete();
+      report_state = REPORT_NONE;
       lost_adds.delete();
       if (pps_until > cycle + 1) pps_until = cycle + 1;
       armed_expected = 0;
@@ -413,23 +478,24 @@ module tb_pps;
           end else begin
             want_skipped = 1;
             skipped_count++;
+            if (item.series) begin
+              reports_given++;
+              skipped_edges += item.count;
+              if (item.count > longest_run) longest_run = item.count;
+              if (series_fired_since_arm == 0) reports_before_fire++;
+            end
           end
           pushed[SOURCE_PPS] = 1;
           pushed_record[SOURCE_PPS] = pps_record(item, sample_index);
           if (item.owner == owner) begin
             armed_expected = 0;
-            if (item.series && series_active) begin
+            if (item.series && series_active && item.kind == KIND_FIRE) begin
               restart_pending = 1;
               restart_cycle   = cycle + 3;
-              if (item.kind == KIND_FIRE) begin
-                series_fired++;
-                series_fired_since_arm++;
-              end
+              series_next     = item.time_value + series_period;
+              series_fired++;
+              series_fired_since_arm++;
             end
-          end
-          if (item.kind == KIND_SKIP && !item.series && series_active &&
-              series_fired_since_arm != 0) begin
-            reports_after_fire++;
           end
         end
       end
@@ -473,6 +539,20 @@ module tb_pps;
       end
       want_epoch = 0;
       want_drop  = 0;
+
+      // event port as written, for the series accounts
+      if (m_evt_valid === 1'b1 && m_evt_ready) begin
+        port_words[port_beat] = m_evt_data;
+        if (m_evt_last === 1'b1 || port_beat == 7) begin
+          port_record_t record;
+          record.words = port_words;
+          record.cycle = cycle;
+          port_log.push_back(record);
+          port_beat = 0;
+        end else begin
+          port_beat++;
+        end
+      end
 
       // event port, beat by beat
       if (m_evt_valid !== writer_valid) begin
@@ -533,9 +613,17 @@ module tb_pps;
       mode_change = (pps_mode != mode_before);
       arm = pps_arm && (pps_mode == MODE_FREE || pps_mode == MODE_STEERED);
 
-      // the oldest skip report goes to an empty queue, clear of a firing edge
-      if (backlog.size() != 0 && backlog[0].decided <= cycle && size_now[SOURCE_PPS] == 0 &&
-          !want_fired && !want_skipped && !arm && !mode_change) begin
+      // decisions of series edges: one that is not late closes the open report in its cycle
+      if (!arm && !mode_change) begin
+        foreach (decisions[k]) begin
+          if (decisions[k].cycle == cycle && !decisions[k].late && report_state == REPORT_OPEN)
+            report_state = REPORT_CLOSED;
+        end
+      end
+
+      // a closed report goes to an empty queue, clear of a firing edge
+      if (report_state == REPORT_CLOSED && size_now[SOURCE_PPS] == 0 && !want_fired &&
+          !want_skipped && !arm && !mode_change) begin
         bit due_near;
         due_near = 0;
         foreach (edges[k]) begin
@@ -544,36 +632,57 @@ module tb_pps;
         end
         if (!due_near) begin
           edge_t item;
-          report_t report;
-          report = backlog.pop_front();
           item.kind = KIND_SKIP;
           item.cycle = cycle + 1;
           item.due = item.cycle;
           item.start = cycle;
-          item.time_value = report.time_value;
-          item.edge_position = edge_of(report.time_value);
-          item.qerr = qerr_of(report.time_value);
+          item.time_value = report_time;
+          item.edge_position = edge_of(report_time);
+          item.qerr = qerr_of(report_time);
           item.owner = owner;
-          item.series = 0;
+          item.series = 1;
+          item.count = report_count;
           edges.push_back(item);
+          report_state = REPORT_NONE;
+          last_report_decision = cycle;
         end
       end
 
-      // a new command or mode change drops the backlog, counted as lost a cycle later
-      if (arm || mode_change) begin
-        int dropped;
-        dropped = 0;
-        foreach (backlog[k]) begin
-          if (backlog[k].decided < cycle) dropped++;
+      // a late decision opens a report, or joins the one still waiting, after the report of this cycle is given
+      if (!arm && !mode_change) begin
+        foreach (decisions[k]) begin
+          if (decisions[k].cycle == cycle && decisions[k].late) begin
+            if (report_state == REPORT_NONE) begin
+              report_state = REPORT_OPEN;
+              report_time  = decisions[k].time_value;
+              report_count = decisions[k].count;
+              if (cycle == last_report_decision) reports_split++;
+            end else begin
+              if (report_state == REPORT_CLOSED) reports_reopened++;
+              else reports_joined++;
+              report_state = REPORT_OPEN;
+              report_count += decisions[k].count;
+            end
+          end
         end
-        backlog.delete();
-        if (dropped != 0) begin
+      end
+      for (int k = decisions.size() - 1; k >= 0; k--) begin
+        if (decisions[k].cycle <= cycle) decisions.delete(k);
+      end
+
+      // a new command or mode change drops the search, the open or waiting report (one lost record a
+      // cycle later) and every decision still to come, uncounted
+      if (arm || mode_change) begin
+        decisions_dropped += decisions.size();
+        decisions.delete();
+        if (report_state != REPORT_NONE) begin
           lost_add_t add;
           add.cycle = cycle + 1;
-          add.amount = dropped;
+          add.amount = 1;
           lost_adds.push_back(add);
-          backlog_dropped += dropped;
+          reports_dropped++;
         end
+        report_state = REPORT_NONE;
       end
       if (mode_change) begin
         edges.delete();
@@ -602,10 +711,9 @@ module tb_pps;
         start_edge(cycle, position_of_cycle, pps_time, series_active);
       end else if (restart_pending && cycle >= restart_cycle && !mode_change) begin
         restart_pending = 0;
-        series_time = series_time + series_period;
+        series_time = series_next;
         start_edge(cycle, position_of_cycle, series_time, 1);
       end
-      if (backlog.size() > backlog_peak) backlog_peak = backlog.size();
       mode_before  = pps_mode;
       width_before = pps_width;
 
@@ -675,11 +783,21 @@ module tb_pps;
     end
   end
 
-  // sample bus, advanced one slot per cycle and fast-forwarded between epochs on request
+  function automatic bit edge_armed();
+    foreach (edges[k]) begin
+      if (edges[k].kind == KIND_FIRE) return 1;
+    end
+    return 0;
+  endfunction
+
+  // sample bus, advanced one slot per cycle and fast-forwarded between epochs on request; a
+  // jump never passes an edge in its check or armed, which would then never fire
   always @(negedge clk) begin
-    if (fast_forward && epochs_running && bus_position[2:0] == 3'd0 &&
-        bus_position[66:3] != decided_epoch && next_epoch - longint'(bus_position[66:3]) > APPROACH)
+    if (fast_forward && epochs_running && bus_position[2:0] == 3'd0 && !edge_armed() &&
+        bus_position[66:3] != decided_epoch && next_epoch - longint'(bus_position[66:3]) > APPROACH) begin
       bus_position = {next_epoch - APPROACH, 3'd0};
+      bus_jumps++;
+    end
     {sample_index, slot} = bus_position;
     sample_valid = (slot == 3'd0);
     bus_position = bus_position + 67'd1;
@@ -832,6 +950,337 @@ module tb_pps;
     end
   endtask
 
+  // cycles of the fired pulses with the position the edge stands for, Q(f) + 2
+  longint fire_cycles[$];
+  logic [66:0] fire_positions[$];
+
+  always @(posedge clk) begin
+    if (rst_n && pps_fired === 1'b1) begin
+      fire_cycles.push_back(cycle);
+      fire_positions.push_back({sample_index, slot} + 67'd2);
+    end
+  end
+
+  function automatic bit fired_at_position(logic [66:0] position);
+    foreach (fire_positions[k]) begin
+      if (fire_positions[k] == position) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Every edge of a series from edge 0 up to its last record is in exactly one record, a fired
+  // record of its own or the run of a skipped record, from the records the port wrote since
+  // from_record. Gaps of at most lost_allowed edges in all are allowed for fired records lost
+  // in a full queue. Each fired record must have fired at its own position.
+  task automatic account_series(input string what, input logic [95:0] first,
+                                     input logic [95:0] period, input int from_record,
+                                     input int lost_allowed, output longint unsigned fired,
+                                     output longint unsigned skipped, output int runs);
+    span_t spans[$];
+    longint unsigned next_edge;
+    int gaps;
+    fired = 0;
+    skipped = 0;
+    runs = 0;
+    gaps = 0;
+    for (int r = from_record; r < port_log.size(); r++) begin
+      logic [95:0] offset;
+      logic [7:0] code;
+      span_t span;
+      code = port_log[r].words[0][23:16];
+      if (port_log[r].words[0][3:0] != 4'd4 || (code != 8'h20 && code != 8'h21)) continue;
+      offset = {port_log[r].words[2], port_log[r].words[3][31:0]} - first;
+      if (offset % period != 96'd0 || offset / period >= (96'd1 << 62)) continue;
+      span.first = 64'(offset / period);
+      span.fired = (code == 8'h20);
+      span.count = span.fired ? 64'd1 : port_log[r].words[4];
+      span.record = r;
+      if (span.fired) begin
+        logic [66:0] position;
+        position = edge_of({port_log[r].words[2], port_log[r].words[3][31:0]});
+        if (port_log[r].words[1] != position[66:3] || port_log[r].words[4] != 64'(position[2:0]))
+          fail($sformatf("%s: fired record of edge %0d names edge %h.%0d, its time gives %h.%0d",
+                         what, span.first, port_log[r].words[1], port_log[r].words[4][2:0],
+                         position[66:3], position[2:0]));
+        if (!fired_at_position(position))
+          fail($sformatf("%s: edge %0d never fired at its position", what, span.first));
+      end else if (span.count == 64'd0) begin
+        fail($sformatf("%s: skipped record of edge %0d carries a count of 0", what, span.first));
+      end
+      spans.push_back(span);
+    end
+    spans.sort() with (item.first);
+    next_edge = 0;
+    foreach (spans[k]) begin
+      if (spans[k].first < next_edge) begin
+        fail($sformatf("%s: edge %0d is in two records (%0d and an earlier one)", what,
+                       spans[k].first, spans[k].record));
+      end else if (spans[k].first > next_edge) begin
+        if (spans[k].first - next_edge <= 64'(lost_allowed - gaps)) begin
+          gaps += int'(spans[k].first - next_edge);
+        end else begin
+          fail($sformatf("%s: edges %0d to %0d are in no record", what, next_edge,
+                         spans[k].first - 1));
+        end
+      end
+      if (spans[k].fired) fired++;
+      else begin
+        skipped += spans[k].count;
+        runs++;
+      end
+      next_edge = spans[k].first + spans[k].count;
+    end
+  endtask
+
+  // arm a command in a chosen cycle, or in the next one when that has passed
+  task automatic arm_in_cycle(logic [95:0] time_value, longint at_cycle);
+    while (cycle < at_cycle) next_cycle();
+    pps_time = time_value;
+    pps_arm  = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+  endtask
+
+  // the series time whose edge number behind is the first that can fire after the search,
+  // slack positions after the earliest such edge
+  function automatic logic [95:0] behind_time(logic [66:0] reference, longint unsigned behind,
+                                              logic [95:0] period, int slack);
+    logic [66:0] resume;
+    logic [127:0] back;
+    resume = reference + 67'(SEARCH_CYCLES + LEAD) + 67'(slack);
+    back = 128'(behind) * {32'd0, period};
+    return {resume, 29'($urandom_range(0, 32'h0fff_ffff))} - back[95:0];
+  endfunction
+
+  // a series armed behind edges late, checked until it has fired some edges after its one
+  // skipped record
+  task automatic series_behind(longint unsigned behind, logic [31:0] period, bit ready);
+    logic [95:0] step;
+    logic [95:0] first;
+    longint arm_cycle;
+    int from_record;
+    longint unsigned fired;
+    longint unsigned skipped;
+    int runs;
+    int given_before;
+    set_mode(MODE_FREE);
+    pps_period = period;
+    pps_period_frac = $urandom;
+    pps_width = 32'($urandom_range(0, 3));
+    step = period_of(pps_period, pps_period_frac);
+    ready_random = !ready;
+    wait_cycles(8);
+    from_record = port_log.size();
+    given_before = reports_given;
+    next_cycle();
+    arm_cycle = cycle;
+    first = behind_time({sample_index, slot}, behind, step, $urandom_range(0, 40));
+    pps_time = first;
+    pps_arm = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+    wait_cycles(SEARCH_CYCLES + 40 + 6 * 8 * int'(period));
+    ready_random = 0;
+    m_evt_ready = 1'b1;
+    set_mode(MODE_STEERED);
+    drain();
+    account_series($sformatf("series %0d behind", behind), first, step, from_record, 0, fired,
+                   skipped, runs);
+    if (skipped != behind || runs != 1 || fired < 5)
+      fail($sformatf("series %0d behind: %0d edges in %0d skipped records, %0d fired", behind,
+                     skipped, runs, fired));
+    if (reports_given != given_before + 1) fail("testbench: the model gave no single report");
+    $display("tb_pps: series %0d edges behind armed in cycle %0d: %0d skipped in %0d record, %0d fired",
+             behind, arm_cycle, skipped, runs, fired);
+  endtask
+
+  // a series that fires, then falls behind when the bus jumps ahead between a fired edge and
+  // the start of the next; with jump_again the bus jumps once more during the search
+  task automatic series_jump(longint unsigned jump_edges, bit jump_again, bit hold);
+    logic [95:0] step;
+    logic [95:0] first;
+    int from_record;
+    longint unsigned fired;
+    longint unsigned skipped;
+    int runs;
+    int lost_before;
+    int fired_before;
+    set_mode(MODE_FREE);
+    pps_period = 32'($urandom_range(16, 30));
+    pps_period_frac = $urandom;
+    pps_width = 32'd1;
+    step = period_of(pps_period, pps_period_frac);
+    wait_cycles(8);
+    from_record = port_log.size();
+    lost_before = lost_total[SOURCE_PPS];
+    next_cycle();
+    first = {{sample_index, slot} + 67'd100, 29'($urandom)};
+    pps_time = first;
+    pps_arm = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+    repeat (3) begin
+      fired_before = fired_count;
+      while (fired_count == fired_before) next_cycle();
+    end
+    if (hold) m_evt_ready = 1'b0;
+    wait_cycles($urandom_range(0, 1));
+    bus_position = bus_position + 67'(jump_edges * 8 * longint'(pps_period)) +
+                   67'($urandom_range(0, 300));
+    bus_jumps++;
+    if (jump_again) begin
+      wait_cycles($urandom_range(20, 200));
+      if (report_state != REPORT_OPEN) fail("testbench: the jump started no search");
+      bus_position = bus_position + 67'($urandom_range(300, 3000));
+      bus_jumps++;
+    end
+    wait_cycles(2 * SEARCH_CYCLES + 40 + 4 * 8 * int'(pps_period));
+    m_evt_ready = 1'b1;
+    set_mode(MODE_STEERED);
+    drain();
+    account_series($sformatf("series jumping %0d edges", jump_edges), first, step, from_record,
+                   lost_total[SOURCE_PPS] - lost_before, fired, skipped, runs);
+    if (runs != 1 || skipped < jump_edges || fired < 5)
+      fail($sformatf("series jumping %0d edges: %0d edges in %0d skipped records, %0d fired",
+                     jump_edges, skipped, runs, fired));
+    $display("tb_pps: series jumping %0d edges%s%s: %0d skipped in %0d record, %0d fired",
+             jump_edges, jump_again ? " twice" : "", hold ? " with the port held" : "", skipped,
+             runs, fired);
+  endtask
+
+  // a closed report waits behind a held port while the bus jumps again after a fired edge:
+  // the late edge joins the waiting report, which then counts edges that are not consecutive
+  task automatic series_rejoin();
+    int reopened_before;
+    reopened_before = reports_reopened;
+    set_mode(MODE_FREE);
+    pps_period = 32'($urandom_range(16, 24));
+    pps_period_frac = $urandom;
+    pps_width = 32'd1;
+    wait_cycles(8);
+    next_cycle();
+    pps_time = {{sample_index, slot} + 67'd100, 29'($urandom)};
+    pps_arm = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+    while (fired_count == 0 || !pps_fired) next_cycle();
+    m_evt_ready = 1'b0;
+    bus_position = bus_position + 67'(5000 + $urandom_range(0, 300));
+    bus_jumps++;
+    while (report_state != REPORT_CLOSED) next_cycle();
+    while (!pps_fired) next_cycle();
+    bus_position = bus_position + 67'(7000 + $urandom_range(0, 300));
+    bus_jumps++;
+    wait_cycles(SEARCH_CYCLES + 200);
+    m_evt_ready = 1'b1;
+    wait_cycles(300);
+    set_mode(MODE_STEERED);
+    drain();
+    if (reports_reopened == reopened_before) fail("testbench: no late edge joined a waiting report");
+  endtask
+
+  // a new command or a mode change at a chosen cycle after the arm of a series far behind:
+  // in the late decision of its first edge, just after it, in the search, at the restart,
+  // in the decision of the resumed edge, and in the cycle of the report's pulse
+  task automatic search_dropped(bit by_mode, int offset);
+    longint arm_cycle;
+    int dropped_before;
+    int given_before;
+    int decisions_before;
+    dropped_before = reports_dropped;
+    given_before = reports_given;
+    decisions_before = decisions_dropped;
+    set_mode(MODE_FREE);
+    pps_period = 32'($urandom_range(16, 40));
+    pps_period_frac = $urandom;
+    wait_cycles(8);
+    next_cycle();
+    arm_cycle = cycle;
+    pps_time = behind_time({sample_index, slot}, 64'd1 << $urandom_range(4, 40),
+                           period_of(pps_period, pps_period_frac), $urandom_range(0, 40));
+    pps_arm = 1'b1;
+    next_cycle();
+    pps_arm = 1'b0;
+    while (cycle < arm_cycle + longint'(offset)) next_cycle();
+    if (by_mode) begin
+      pps_mode = MODE_STEERED;
+      next_cycle();
+      arm_at_lead(60, random_fraction());
+    end else begin
+      arm_in_cycle({{sample_index, slot} + 67'd200, 29'($urandom)}, cycle);
+    end
+    wait_cycles(300);
+    set_mode(MODE_STEERED);
+    drain();
+    $display("tb_pps: %s %0d cycles after the arm: %0d reports dropped, %0d given, %0d decisions dropped",
+             by_mode ? "mode change" : "new command", offset, reports_dropped - dropped_before,
+             reports_given - given_before, decisions_dropped - decisions_before);
+    if (offset == 4 && (reports_dropped != dropped_before || reports_given != given_before))
+      fail("a new command in the late decision cycle left a report");
+    if (offset > 4 && offset <= int'(SEARCH_CYCLES) + 4 && reports_dropped != dropped_before + 1)
+      fail($sformatf("a new command %0d cycles into the search dropped %0d reports", offset,
+                     reports_dropped - dropped_before));
+    if (offset == int'(SEARCH_CYCLES) + 5 && reports_given != given_before + 1)
+      fail("the report given in the cycle of the new command was not written");
+  endtask
+
+  task automatic skip_verdict();
+    $display("tb_pps: %0d fired, %0d skipped pulses, %0d records checked, %0d bus jumps",
+             fired_count, skipped_count, records_checked, bus_jumps);
+    $display("tb_pps: %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
+             searches, reports_given, skipped_edges, longest_run, reports_dropped);
+    $display("tb_pps: reports joined %0d, reopened %0d, split %0d; %0d decisions dropped",
+             reports_joined, reports_reopened, reports_split, decisions_dropped);
+    if (series_reports_lost != 0) fail($sformatf("%0d series reports lost", series_reports_lost));
+    if (errors == 0) $display("TEST PASSED");
+    else $error("tb_pps failed");
+    $finish;
+  endtask
+
+  task automatic skip_cases(string mode);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    set_mode(MODE_FREE);
+    wait_cycles(20);
+    case (mode)
+      "behind": begin
+        series_behind(1, 32'($urandom_range(36, 60)), 1);
+        series_behind(2, 32'($urandom_range(17, 40)), 1);
+        series_behind(1000, 32'($urandom_range(16, 40)), 1);
+        series_behind(64'd1 << 32, 32'd16, 1);
+        series_behind(64'd1 << 32, 32'($urandom), 1);
+        series_behind(64'd1 << 40, 32'($urandom_range(16, 1000)), 0);
+        series_behind(1000, 32'($urandom_range(16, 40)), 0);
+        for (int k = 0; k < 6; k++)
+          series_behind(64'($urandom_range(1, 3000)), 32'($urandom_range(36, 200)), k % 2);
+      end
+      "jump": begin
+        series_jump(1, 0, 0);
+        series_jump(2, 0, 0);
+        series_jump(1000, 0, 0);
+        series_jump(64'd1 << 32, 0, 0);
+        series_jump(64'($urandom_range(3, 500)), 1, 0);
+        series_jump(64'($urandom_range(3, 500)), 1, 0);
+      end
+      "rearm", "mode": begin
+        int offsets[$] = '{3, 4, 5, 6, 100, 255, 256, 257, 259, 260, 261, 262, 300};
+        foreach (offsets[k]) search_dropped(mode == "mode", offsets[k]);
+        for (int k = 0; k < 8; k++) search_dropped(mode == "mode", $urandom_range(5, 262));
+        if (reports_dropped < 10) fail("too few dropped reports");
+      end
+      "held": begin
+        series_jump(64'($urandom_range(3, 500)), 0, 1);
+        series_jump(64'($urandom_range(3, 500)), 1, 1);
+        for (int k = 0; k < 3; k++) series_rejoin();
+        series_behind(64'($urandom_range(3, 5000)), 32'($urandom_range(16, 40)), 0);
+        series_behind(64'd1 << 32, 32'd16, 0);
+      end
+      default: fail($sformatf("unknown mode %s", mode));
+    endcase
+    skip_verdict();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -842,6 +1291,7 @@ module tb_pps;
     pps_mode = MODE_STEERED;
     pps_width = 32'd2;
     wait_cycles(4);
+    if ($value$plusargs("mode=%s", run_mode)) skip_cases(run_mode);
 
     // an arm in the first cycle after reset, under the mode seen in that cycle
     @(negedge clk);
@@ -1061,16 +1511,16 @@ module tb_pps;
     drain();
 
     // series started a few periods in the past, with the event port held or slowed while
-    // they catch up: the first edge that is not late fires in its cycle while the skip
-    // reports still wait, and every report is written once the port moves
+    // they catch up: the one skip report goes into the empty queue ahead of the first fired
+    // edge, which fires in its cycle
     set_mode(MODE_FREE);
     for (int round = 0; round < 12; round++) begin
       int lost_pps;
-      int skipped_before;
-      int after_before;
+      longint unsigned skipped_before;
+      int before_fire;
       lost_pps = lost_total[SOURCE_PPS];
-      skipped_before = skipped_count;
-      after_before = reports_after_fire;
+      skipped_before = skipped_edges;
+      before_fire = reports_before_fire;
       pps_period = 32'd16 + $urandom_range(0, 8);
       pps_period_frac = $urandom;
       pps_width = 32'd1;
@@ -1083,54 +1533,64 @@ module tb_pps;
       ready_random = 0;
       m_evt_ready  = 1'b1;
       wait_cycles(4 * 24 * 8);
-      if (skipped_count - skipped_before < 2 + round)
-        fail($sformatf("past series skipped %0d edges", skipped_count - skipped_before));
-      if (round % 2 == 0 && reports_after_fire == after_before)
-        fail($sformatf("no skip report followed the first fired edge in round %0d", round));
+      if (skipped_edges - skipped_before < 64'(2 + round))
+        fail($sformatf("past series skipped %0d edges", skipped_edges - skipped_before));
+      if (reports_before_fire != before_fire + 1)
+        fail($sformatf("round %0d gave %0d reports before its first fired edge", round,
+                       reports_before_fire - before_fire));
       if (lost_total[SOURCE_PPS] != lost_pps) fail("past series with a held port lost a record");
-      if (backlog.size() != 0) fail("skip reports still waiting");
+      if (report_state != REPORT_NONE) fail("a skip report still waits");
     end
     set_mode(MODE_STEERED);
     wait_cycles(40);
     drain();
 
-    // a new command and a mode change drop a series' waiting reports as lost records
-    for (int round = 0; round < 2; round++) begin
+    // a new command and a mode change drop a search with its open report, and a closed report
+    // that waits behind a held port, each as one lost record
+    for (int round = 0; round < 4; round++) begin
       int flagged_before;
       int dropped_before;
       flagged_before = lost_flagged[SOURCE_PPS];
-      dropped_before = backlog_dropped;
+      dropped_before = reports_dropped;
+      m_evt_ready = 1'b0;
+      if (round >= 2) begin
+        set_mode(MODE_STEERED);
+        wait_cycles(4);
+        arm_time(past_time());
+        wait_cycles(10);
+      end
       set_mode(MODE_FREE);
       pps_period = 32'd16;
       wait_cycles(4);
-      m_evt_ready = 1'b0;
       arm_time(far_past_time());
-      wait_cycles(300);
-      if (round == 0) arm_at_lead(200, random_fraction());
+      wait_cycles(round >= 2 ? 300 : 100);
+      if (round >= 2 && report_state != REPORT_CLOSED) fail("testbench: no closed report waits");
+      if (round < 2 && report_state != REPORT_OPEN) fail("testbench: no search runs");
+      if (round % 2 == 0) arm_at_lead(200, random_fraction());
       else set_mode(MODE_STEERED);
       wait_cycles(5);
       m_evt_ready = 1'b1;
-      if (round == 1) arm_at_lead(100, random_fraction());
+      if (round % 2 == 1) arm_at_lead(100, random_fraction());
       wait_cycles(300);
-      if (backlog_dropped == dropped_before || lost_flagged[SOURCE_PPS] == flagged_before)
-        fail("dropped skip reports were not counted and flagged");
+      if (reports_dropped != dropped_before + 1 || lost_flagged[SOURCE_PPS] == flagged_before)
+        fail("a dropped skip report was not counted and flagged");
     end
     set_mode(MODE_STEERED);
     wait_cycles(40);
     drain();
 
-    // a free-running series far in the past floods skips while epochs are dropped; its
-    // reports wait in the backlog, so no PPS record is lost
+    // a free-running series far in the past catches up while epochs are dropped, and falls
+    // behind again at every jump of the bus towards the next epoch; no record is lost while
+    // the port is ready
     begin
       int lost_pps;
       int lost_drop;
       int flagged_drop;
-      int peak_before;
+      int given_before;
       lost_pps = lost_total[SOURCE_PPS];
       lost_drop = lost_total[SOURCE_DROP];
       flagged_drop = lost_flagged[SOURCE_DROP];
-      peak_before = backlog_peak;
-      backlog_peak = 0;
+      given_before = reports_given;
       set_mode(MODE_FREE);
       pps_period = 32'd16;
       pps_period_frac = 32'd0;
@@ -1140,10 +1600,10 @@ module tb_pps;
       wait_epochs(8);
       if (lost_total[SOURCE_PPS] != lost_pps || lost_total[SOURCE_DROP] != lost_drop)
         fail("records lost during the flood with the event port ready");
-      if (backlog_peak < 20)
-        fail($sformatf("the series' skip reports never piled up (%0d at most)", backlog_peak));
+      if (reports_given == given_before)
+        fail("the series gave no skip report");
 
-      // the same with the event port held: dropped-epoch records are lost and counted
+      // the same with the event port held: dropped-epoch and fired records are lost and counted
       m_evt_ready = 1'b0;
       wait_epochs(5);
       ready_random = 1;
@@ -1152,8 +1612,7 @@ module tb_pps;
       m_evt_ready  = 1'b1;
       wait_epochs(2);
       stop_epochs();
-      if (lost_total[SOURCE_PPS] != lost_pps) fail("PPS records lost while the reports wait");
-      if (backlog_peak < peak_before) backlog_peak = peak_before;
+      if (series_reports_lost != 0) fail("a series lost a skip report");
       if (lost_total[SOURCE_DROP] == lost_drop || lost_flagged[SOURCE_DROP] == flagged_drop)
         fail("held port lost no dropped-epoch record or flagged none");
     end
@@ -1277,8 +1736,10 @@ module tb_pps;
              records_of[SOURCE_PPS], records_of[SOURCE_MARK], records_of[SOURCE_DROP],
              lost_total[SOURCE_PPS], lost_total[SOURCE_MARK], lost_total[SOURCE_DROP],
              lost_flagged[SOURCE_PPS], lost_flagged[SOURCE_MARK], lost_flagged[SOURCE_DROP]);
-    $display("tb_pps: skip reports: %0d at most waiting, %0d after a fired edge, %0d dropped",
-             backlog_peak, reports_after_fire, backlog_dropped);
+    $display("tb_pps: %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
+             searches, reports_given, skipped_edges, longest_run, reports_dropped);
+    $display("tb_pps: reports joined %0d, reopened %0d, split %0d; %0d decisions dropped",
+             reports_joined, reports_reopened, reports_split, decisions_dropped);
 
     if (lead_fired[0] != 0 || lead_skipped[0] != 6 || lead_fired[1] != 6 || lead_fired[2] != 6)
       fail("lead cases");
