@@ -513,11 +513,9 @@ int model_evt_lost(int source) {
 
 /* PPS and time mark */
 
-#define PPS_MIN_LEAD 14
 #define PPS_DECISION_CYCLES 5
 #define PPS_BACKLOG_CYCLES 4
 #define PPS_NEXT_FIRED 3
-#define PPS_NEXT_LATE 8
 #define PPS_DUE_CYCLES 2
 #define PPS_CHECK_CYCLES 4
 #define PPS_PERIOD_MIN 16
@@ -533,8 +531,28 @@ int model_evt_lost(int source) {
 #define GLOBAL_AT_ONCE_CYCLES 4
 #define GLOBAL_AT_EPOCH_CYCLES 3
 #define PPS_NEVER ((long long)1 << 62)
+#define PPS_SEARCH_CYCLES 256
+#define PPS_POSITION_BITS 67
+#define REPORT_NONE 0
+#define REPORT_OPEN 1
+#define REPORT_CLOSED 2
 
 typedef unsigned __int128 time96_t;
+
+#define TIME_MASK ((((time96_t)1) << 96) - 1)
+#define POSITION_MASK ((((time96_t)1) << PPS_POSITION_BITS) - 1)
+
+/*
+ * The skip report of a series: opened by a late edge, counting the edges of
+ * its searches, closed in the decision cycle of the edge that resumes the
+ * series, and given once the PPS queue is empty.
+ */
+typedef struct {
+  int state;
+  time96_t time;
+  uint64_t count;
+  long long close;
+} pps_report_t;
 
 typedef struct {
   long long cycle;
@@ -543,8 +561,8 @@ typedef struct {
 
 /*
  * An edge from its start cycle: a late steered command is skipped in start +
- * 5, a late edge of a series joins the backlog of skip reports in start + 4,
- * and any other edge fires in its own cycle.
+ * 5, a late edge of a series starts its search in start + 4, and any other
+ * edge fires in its own cycle.
  */
 typedef struct {
   long long start;
@@ -567,11 +585,7 @@ typedef struct {
   int edge_count;
   time96_t period;
 
-  time96_t *backlog;
-  long long *backlog_cycle;
-  int backlog_head;
-  int backlog_count;
-  int backlog_capacity;
+  pps_report_t report;
   long long report_check;
   long long last_pulse;
   long long last_report;
@@ -582,6 +596,7 @@ typedef struct {
   int fired;
   int skipped;
   int rises;
+  int searches;
 
   int have_mark;
   long long last_rise;
@@ -592,13 +607,7 @@ typedef struct {
 static pps_model_t pps;
 
 static void pps_reset(void) {
-  time96_t *backlog = pps.backlog;
-  long long *backlog_cycle = pps.backlog_cycle;
-  int capacity = pps.backlog_capacity;
   memset(&pps, 0, sizeof(pps));
-  pps.backlog = backlog;
-  pps.backlog_cycle = backlog_cycle;
-  pps.backlog_capacity = capacity;
   pps.pulse_start = -1;
   pps.pulse_end = -1;
   pps.write_cycle = -1;
@@ -616,6 +625,35 @@ static long long pps_edge_cycle(time96_t time, int32_t *qerr) {
   if (qerr) *qerr = (int32_t)(int64_t)(time - (eighths << 29));
   if (eighths >= ((time96_t)1 << 61)) return PPS_NEVER;
   return pps_origin() + (long long)eighths;
+}
+
+/* the bus position of a cycle, modulo 2^67: the PPS fires in the cycle whose position is its edge minus two */
+static time96_t pps_position(long long cycle) {
+  return ((time96_t)(cycle - pps_origin() - 2)) & POSITION_MASK;
+}
+
+static time96_t pps_edge_position(time96_t time) { return ((time + ((time96_t)1 << 28)) >> 29) & POSITION_MASK; }
+
+/* late when bit 66 of X - (R + 16) is set, modulo 2^67; otherwise the cycle in which it fires */
+static int pps_late(time96_t time, long long start, long long *fire) {
+  time96_t reference = pps_position(start);
+  time96_t edge = pps_edge_position(time);
+  time96_t lead = (edge - reference - 16) & POSITION_MASK;
+  time96_t ahead = (edge - reference - 2) & POSITION_MASK;
+  if ((lead >> (PPS_POSITION_BITS - 1)) & 1) {
+    if (fire) *fire = PPS_NEVER;
+    return 1;
+  }
+  if (fire) *fire = ahead >= ((time96_t)1 << 61) ? PPS_NEVER : start + (long long)ahead;
+  return 0;
+}
+
+/* edges that the search after a late edge started in cycle start skips: the least m >= 1 with m P >= H - T */
+static uint64_t pps_search_count(long long start, time96_t time) {
+  time96_t resume = (pps_position(start) + PPS_SEARCH_CYCLES + 16) & POSITION_MASK;
+  time96_t earliest = ((resume << 29) - ((time96_t)1 << 28)) & TIME_MASK;
+  time96_t distance = (earliest - time) & TIME_MASK;
+  return (uint64_t)((distance - 1) / pps.period) + 1;
 }
 
 static int pps_mode_at(long long cycle) {
@@ -644,9 +682,8 @@ static void add_edge(long long start, time96_t time, int series, int steered) {
   if (pps.edge_count == PPS_EDGES) return;
   edge = &pps.edges[pps.edge_count++];
   edge->start = start;
-  edge->time = time;
-  edge->fire = pps_edge_cycle(time, NULL);
-  edge->late = edge->fire < start + PPS_MIN_LEAD;
+  edge->time = time & TIME_MASK;
+  edge->late = pps_late(edge->time, start, &edge->fire);
   edge->series = series;
   edge->steered = steered;
   update_armed();
@@ -658,35 +695,10 @@ static void remove_edge(int index) {
   pps.edge_count--;
 }
 
-static void backlog_push(time96_t time, long long cycle) {
-  int tail;
-  if (pps.backlog_count == pps.backlog_capacity) {
-    int capacity = pps.backlog_capacity ? 2 * pps.backlog_capacity : 64;
-    time96_t *times = (time96_t *)malloc((size_t)capacity * sizeof(time96_t));
-    long long *cycles = (long long *)malloc((size_t)capacity * sizeof(long long));
-    int k;
-    for (k = 0; k < pps.backlog_count; k++) {
-      times[k] = pps.backlog[(pps.backlog_head + k) % pps.backlog_capacity];
-      cycles[k] = pps.backlog_cycle[(pps.backlog_head + k) % pps.backlog_capacity];
-    }
-    free(pps.backlog);
-    free(pps.backlog_cycle);
-    pps.backlog = times;
-    pps.backlog_cycle = cycles;
-    pps.backlog_head = 0;
-    pps.backlog_capacity = capacity;
-  }
-  tail = (pps.backlog_head + pps.backlog_count) % pps.backlog_capacity;
-  pps.backlog[tail] = time;
-  pps.backlog_cycle[tail] = cycle;
-  pps.backlog_count++;
-}
-
-/* a new command or mode change in cycle t: the waiting reports are counted as lost at the end of t + 1 */
-static void backlog_flush(long long cycle) {
-  if (pps.backlog_count > 0) writer_lose(SOURCE_PPS, cycle + 1, pps.backlog_count);
-  pps.backlog_count = 0;
-  pps.backlog_head = 0;
+/* a new command or mode change in cycle t drops an open or waiting report, one lost record at the end of t + 1 */
+static void report_drop(long long cycle) {
+  if (pps.report.state != REPORT_NONE) writer_lose(SOURCE_PPS, cycle + 1, 1);
+  pps.report.state = REPORT_NONE;
 }
 
 static void pps_fire(const pps_edge_t *edge) {
@@ -709,11 +721,12 @@ static void pps_fire(const pps_edge_t *edge) {
   pps.last_pulse = edge->fire;
 }
 
-static void pps_skip(time96_t time, long long cycle) {
+static void pps_skip(time96_t time, uint64_t count, long long cycle) {
   uint64_t words[5];
   memset(words, 0, sizeof(words));
   words[0] = (uint64_t)(time >> 32);
   words[1] = (uint64_t)(uint32_t)time;
+  words[2] = count;
   writer_offer(SOURCE_PPS, cycle, 0x21, (uint64_t)model_fe_index_at(cycle), words);
   regs_pps_skipped();
   pps.skipped++;
@@ -724,16 +737,21 @@ static void pps_skip(time96_t time, long long cycle) {
 static void pps_drop_all(long long cycle) {
   pps.edge_count = 0;
   update_armed();
-  backlog_flush(cycle);
+  report_drop(cycle);
   if (pps.pulse_end > cycle + 1) pps.pulse_end = cycle + 1;
 }
 
-/* an edge fires in cycle f, two cycles after it is due, so it is due in f - 2 */
+/*
+ * An edge fires in cycle f, two cycles after it is due, so it is due in f -
+ * 2. A pulse of an edge in the cycle itself also blocks a report, since the
+ * report check runs before the edge events of its cycle.
+ */
 static int edge_due_near(long long cycle) {
   int k;
   for (k = 0; k < pps.edge_count; k++) {
     const pps_edge_t *edge = &pps.edges[k];
-    if (!edge->late && (edge->fire == cycle + 1 || edge->fire == cycle + 2)) return 1;
+    if (!edge->late && edge->fire >= cycle && edge->fire <= cycle + 2) return 1;
+    if (edge->late && !edge->series && edge->start + PPS_DECISION_CYCLES == cycle) return 1;
   }
   return 0;
 }
@@ -747,35 +765,56 @@ static int mode_changes_in(long long cycle) {
 }
 
 /*
- * The oldest skip report is given in u + 1 when its late decision came in u
- * or before, the PPS queue is empty and nothing else of the PPS meets it, so a
- * late edge that finds both empty is reported in a + 5.
+ * A report closes in the decision cycle of the edge that resumes its series
+ * and is given in u + 1 for the first u from then on in which the PPS queue
+ * is empty and nothing else of the PPS meets it.
  */
 static void report_check(long long cycle) {
   pps.report_check = cycle + 1;
-  if (pps.backlog_count == 0 || pps.backlog_cycle[pps.backlog_head] > cycle) return;
+  if (pps.report.state == REPORT_NONE || pps.report.close > cycle) return;
+  pps.report.state = REPORT_CLOSED;
   if (pps.last_pulse == cycle || edge_due_near(cycle) || pps.last_arm == cycle || mode_changes_in(cycle)) return;
   writer_run(cycle);
   if (occupancy(SOURCE_PPS, cycle) != 0) return;
-  pps_skip(pps.backlog[pps.backlog_head], cycle + 1);
+  pps_skip(pps.report.time, pps.report.count, cycle + 1);
   pps.last_report = cycle + 1;
-  pps.backlog_head = (pps.backlog_head + 1) % pps.backlog_capacity;
-  pps.backlog_count--;
+  pps.report.state = REPORT_NONE;
 }
 
 static long long next_report_check(void) {
-  long long earliest;
-  if (pps.backlog_count == 0) return PPS_NEVER;
-  earliest = pps.backlog_cycle[pps.backlog_head];
-  return earliest > pps.report_check ? earliest : pps.report_check;
+  if (pps.report.state == REPORT_NONE) return PPS_NEVER;
+  return pps.report.close > pps.report_check ? pps.report.close : pps.report_check;
 }
 
-/* bring the model up to a cycle: edge events, then mode changes, then the report check, in cycle order */
+/* a late series edge opens the report or adds to it, and the search resumes the series 256 cycles on */
+static void series_search(const pps_edge_t *edge) {
+  uint64_t count = pps_search_count(edge->start, edge->time);
+  time96_t resume = (edge->time + (time96_t)count * pps.period) & TIME_MASK;
+  if (pps.report.state == REPORT_NONE) {
+    pps.report.time = edge->time;
+    pps.report.count = 0;
+  }
+  pps.report.state = REPORT_OPEN;
+  pps.report.count += count;
+  pps.report.close = edge->start + PPS_SEARCH_CYCLES + PPS_BACKLOG_CYCLES;
+  pps.searches++;
+  add_edge(edge->start + PPS_SEARCH_CYCLES, resume, 1, 0);
+}
+
+/*
+ * Bring the model up to a cycle in cycle order. A mode change goes before the
+ * report check of its cycle and before a late series decision in it, which it
+ * drops uncounted, but after a pulse in it. The report check goes before the
+ * edge events of its cycle, so a late decision in the cycle in which a report
+ * is given opens a new one.
+ */
 static void pps_advance(long long cycle) {
   for (;;) {
     long long next = cycle + 1;
     long long report = next_report_check();
+    long long change = pps.applied < pps.change_count ? pps.changes[pps.applied].cycle : PPS_NEVER;
     int chosen = -1;
+    int change_first;
     int k;
     for (k = 0; k < pps.edge_count; k++) {
       if (edge_event(&pps.edges[k]) < next) {
@@ -783,14 +822,14 @@ static void pps_advance(long long cycle) {
         chosen = k;
       }
     }
-    if (pps.applied < pps.change_count && pps.changes[pps.applied].cycle < next &&
-        pps.changes[pps.applied].cycle <= report) {
-      int before = pps_mode_at(pps.changes[pps.applied].cycle - 1);
+    change_first = change < next || (change == next && chosen >= 0 && pps.edges[chosen].late && pps.edges[chosen].series);
+    if (change_first && change <= report && change <= cycle) {
+      int before = pps_mode_at(change - 1);
       pps.applied++;
-      if (pps.changes[pps.applied - 1].mode != before) pps_drop_all(pps.changes[pps.applied - 1].cycle);
+      if (pps.changes[pps.applied - 1].mode != before) pps_drop_all(change);
       continue;
     }
-    if (report < next && report <= cycle) {
+    if (report <= next && report <= cycle) {
       report_check(report);
       continue;
     }
@@ -800,10 +839,9 @@ static void pps_advance(long long cycle) {
       pps_edge_t edge = pps.edges[chosen];
       remove_edge(chosen);
       if (edge.late && edge.series) {
-        backlog_push(edge.time, next);
-        add_edge(edge.start + PPS_NEXT_LATE, edge.time + pps.period, 1, 0);
+        series_search(&edge);
       } else if (edge.late) {
-        pps_skip(edge.time, next);
+        pps_skip(edge.time, 1, next);
       } else {
         pps_fire(&edge);
         if (edge.series) add_edge(next + PPS_NEXT_FIRED, edge.time + pps.period, 1, 0);
@@ -853,8 +891,8 @@ static void pps_global_taken(uint64_t epoch, int at_once) {
 
 /*
  * The write of PPS_TIME_HI in its handshake cycle; pps_arm follows two
- * cycles later. The new command drops every edge still in its check and
- * every armed edge not yet due, and empties the backlog of skip reports.
+ * cycles later. The new command drops every edge still in its check, every
+ * armed edge not yet due and a search, and an open or waiting skip report.
  */
 void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long handshake) {
   time96_t time = ((time96_t)time_hi << 64) | ((time96_t)time_lo << 32) | time_frac;
@@ -863,7 +901,7 @@ void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long h
   int k;
 
   pps_advance(arm - 1);
-  if (pps.last_report > arm) time_fault("a skip report was decided before the arm that empties its backlog");
+  if (pps.last_report > arm) time_fault("a skip report was decided before the arm that drops it");
   mode = pps_mode_at(arm);
   if (mode != PPS_MODE_STEERED && mode != PPS_MODE_FREE) return;
   pps.last_arm = arm;
@@ -877,7 +915,7 @@ void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long h
       edge->steered = 0;
     }
   }
-  backlog_flush(arm);
+  report_drop(arm);
   if (mode == PPS_MODE_FREE) {
     uint32_t whole = regs_value(0x10230);
     pps.period = ((time96_t)whole << 32) | regs_value(0x10250);
@@ -928,14 +966,14 @@ static int pulse_meets(long long fire, long long first, long long last) {
 
 /*
  * No pulse is high and no edge fires, is skipped or is reported from cycle
- * first to cycle last, as far as the model knows now. Skip reports wait for
- * the event writer, so a series with reports pending or to come is never
- * quiet.
+ * first to cycle last, as far as the model knows now. A skip report waits for
+ * the event writer, so a series with a report open or waiting, or with a late
+ * edge to come, is never quiet.
  */
 int model_pps_quiet(long long first, long long last) {
   int k;
   if (pps.pulse_end > first && pps.pulse_start <= last) return 0;
-  if (pps.backlog_count > 0) return 0;
+  if (pps.report.state != REPORT_NONE) return 0;
   for (k = 0; k < pps.edge_count; k++) {
     const pps_edge_t *edge = &pps.edges[k];
     time96_t time = edge->time;
@@ -951,9 +989,8 @@ int model_pps_quiet(long long first, long long last) {
       if (pulse_meets(fire, first, last)) return 0;
       if (!edge->series || fire > last) break;
       start = fire + PPS_NEXT_FIRED;
-      time += pps.period;
-      fire = pps_edge_cycle(time, NULL);
-      late = fire < start + PPS_MIN_LEAD;
+      time = (time + pps.period) & TIME_MASK;
+      late = pps_late(time, start, &fire);
     }
   }
   return 1;
@@ -962,7 +999,8 @@ int model_pps_quiet(long long first, long long last) {
 int model_pps_fired(void) { return pps.fired; }
 int model_pps_skipped(void) { return pps.skipped; }
 int model_pps_rises(void) { return pps.rises; }
-int model_pps_backlog(void) { return pps.backlog_count; }
+int model_pps_report(void) { return pps.report.state; }
+int model_pps_searches(void) { return pps.searches; }
 int model_pps_mode(long long cycle) {
   pps_advance(cycle);
   return pps_mode_at(cycle);

@@ -3,7 +3,8 @@
   import "DPI-C" function int model_tm_mark(input longint edge_cycle);
   import "DPI-C" function int model_pps_mode(input longint cycle);
   import "DPI-C" function int model_pps_quiet(input longint first, input longint last);
-  import "DPI-C" function int model_pps_backlog();
+  import "DPI-C" function int model_pps_report();
+  import "DPI-C" function int model_pps_searches();
   import "DPI-C" function void model_meas_hold(input longint first, input longint last);
   import "DPI-C" function int model_meas_flag_episodes();
   import "DPI-C" function int model_time_faults();
@@ -311,8 +312,8 @@
     pps_expect_status("after a late first edge");
     pps_clear_status();
 
-    // a series several periods in the past is checked edge by edge, each check eight cycles after the last
-    // start, and skipped until an edge lies far enough ahead
+    // a series several periods in the past is skipped by one search and one record, and resumes with the first
+    // edge that can fire after it
     pps_reg_write(ADDR_PPS_PERIOD, 32'd16);
     pps_reg_write(ADDR_PPS_PERIOD_FRAC, $urandom);
     pps_reg_write(ADDR_PPS_WIDTH, 32'd2);
@@ -956,81 +957,195 @@
     end
   endtask
 
-  // run until the series has fired a number of edges and its backlog is empty, draining as it goes
+  // run until the series has fired a number of edges and its skip report is written, draining as it goes
   task automatic pps_series_run(input int edges, input longint limit);
     int fired_before = model_pps_fired();
     do begin
       repeat (3000) @(posedge clk);
       pps_series_scan();
-      if (longint'(cycle) > limit) fail($sformatf("the series fired %0d edges with %0d reports waiting by cycle %0d",
-                                                  model_pps_fired() - fired_before, model_pps_backlog(), limit));
-    end while (model_pps_fired() - fired_before < edges || model_pps_backlog() != 0);
+      if (longint'(cycle) > limit) fail($sformatf("the series fired %0d edges with its report in state %0d by cycle %0d",
+                                                  model_pps_fired() - fired_before, model_pps_report(), limit));
+    end while (model_pps_fired() - fired_before < edges || model_pps_report() != 0);
     repeat (500) @(posedge clk);
     pps_series_scan();
   endtask
 
-  localparam longint PPS_MIN_CHECK = 14;
-  localparam int SERIES_EDGES_MAX = 1 << 20;
+  localparam longint PPS_SEARCH = 256;
+  localparam longint PPS_RESUME_LEAD = 270;
 
-  // from the arming cycle and the series alone: edge k starts its check 8 cycles after a late edge and 3 after a
-  // fired one, is late when it fires less than 14 cycles after its start (16 positions after R), and every record
-  // of the series comes once, the skipped ones in edge order and the fired ones in edge order
-  function automatic int series_check(input logic [95:0] first, input logic [95:0] period, input longint arm);
-    logic [95:0] edge_time = first;
-    longint start = arm;
-    int skipped = 0;
-    int next_fire = 0;
-    series_record_t fired_records[$];
-    series_record_t skip_records[$];
-    foreach (series_records[k]) begin
-      logic [95:0] offset = series_records[k].series_time - first;
-      if (offset % period != 96'd0 || offset / period >= 96'(SERIES_EDGES_MAX)) continue;
-      if (series_records[k].code == EVT_PPS_FIRED) fired_records.push_back(series_records[k]);
-      else skip_records.push_back(series_records[k]);
-    end
-    for (int k = 0; k < SERIES_EDGES_MAX && next_fire < fired_records.size(); k++) begin
-      logic [95:0] rounded = edge_time + 96'(1 << 28);
-      logic [66:0] position = rounded[95:29];
-      longint fire = model_pps_origin() + longint'(position);
-      logic [31:0] error = {{3{edge_time[28]}}, edge_time[28:0]};
-      if (fire < start + PPS_MIN_CHECK) begin
-        if (skipped >= skip_records.size() || skip_records[skipped].series_time !== edge_time) begin
-          fail($sformatf("series edge %0d at %h is late, but skip record %0d of %0d has another time", k, edge_time,
-                         skipped, skip_records.size()));
-          return skipped;
-        end
-        skipped++;
-        start += 8;
-      end else begin
-        if (fired_records[next_fire].series_time !== edge_time ||
-            fired_records[next_fire].words[1] !== 64'(position >> 3) ||
-            fired_records[next_fire].words[4][2:0] !== position[2:0] ||
-            fired_records[next_fire].words[3][63:32] !== error) begin
-          fail($sformatf("series edge %0d at %h fires at %0d.%0d with error %h; fired record %h %h %h", k, edge_time,
-                         position >> 3, position[2:0], error, fired_records[next_fire].words[1],
-                         fired_records[next_fire].words[3], fired_records[next_fire].words[4]));
-          return skipped;
-        end
-        next_fire++;
-        start = fire + 3;
-      end
-      edge_time += period;
-    end
-    if (skipped != skip_records.size()) fail($sformatf("%0d skip records, %0d late edges", skip_records.size(), skipped));
-    return skipped;
+  // the count of the search after a late edge checked from cycle start: the least m >= 1 whose edge fires at least
+  // 270 cycles after the start, 14 after the start of its own check 256 cycles on
+  function automatic longint unsigned pps_search_edges(input logic [95:0] edge_time, input logic [95:0] period,
+                                                       input longint start);
+    logic [95:0] earliest = time_at_edge(start + PPS_RESUME_LEAD, 0) - 96'h1000_0000;
+    logic [95:0] distance = earliest - edge_time;
+    return 64'((distance - 96'd1) / period) + 64'd1;
   endfunction
 
-  // free-running series whose times lie far in the past: every edge before the series catches up is skipped with
-  // its own report, which the event writer paces, and every later edge fires on its nearest cycle; a new command
-  // and a mode change while reports wait count them as lost
+  // From the series alone: its first skipped edges are in one skipped record with the time of edge 0 and their
+  // count, and every later edge fires on its nearest cycle, once and in order, each with its own error. Records of
+  // other series are left out by their times.
+  task automatic series_check(input string what, input logic [95:0] first, input logic [95:0] period,
+                              input longint unsigned skipped, input int fired_min);
+    series_record_t fired_records[$];
+    int skip_records = 0;
+    foreach (series_records[k]) begin
+      logic [95:0] offset = series_records[k].series_time - first;
+      if (offset % period != 96'd0 || offset / period >= (96'd1 << 62)) continue;
+      if (series_records[k].code == EVT_PPS_FIRED) begin
+        fired_records.push_back(series_records[k]);
+      end else begin
+        skip_records++;
+        if (offset != 96'd0 || series_records[k].words[4] != 64'(skipped)) begin
+          fail($sformatf("%s: skipped record of edge %0d counts %0d edges, expected edge 0 and %0d", what,
+                         offset / period, series_records[k].words[4], skipped));
+        end
+      end
+    end
+    if (skip_records != (skipped != 0 ? 1 : 0)) fail($sformatf("%s: %0d skipped records", what, skip_records));
+    if (fired_records.size() < fired_min) fail($sformatf("%s: %0d fired records", what, fired_records.size()));
+    foreach (fired_records[k]) begin
+      logic [127:0] advance = 128'(skipped + 64'(k)) * {32'd0, period};
+      logic [95:0] edge_time = first + advance[95:0];
+      logic [95:0] rounded = edge_time + 96'(1 << 28);
+      logic [66:0] position = rounded[95:29];
+      logic [31:0] error = {{3{edge_time[28]}}, edge_time[28:0]};
+      if (fired_records[k].series_time !== edge_time || fired_records[k].words[1] !== 64'(position >> 3) ||
+          fired_records[k].words[4][2:0] !== position[2:0] || fired_records[k].words[3][63:32] !== error) begin
+        fail($sformatf("%s: fired record %0d is of %h at %0d.%0d with error %h, expected edge %0d at %h, %0d.%0d, %h",
+                       what, k, fired_records[k].series_time, fired_records[k].words[1], fired_records[k].words[4][2:0],
+                       fired_records[k].words[3][63:32], skipped + 64'(k), edge_time, position >> 3, position[2:0],
+                       error));
+        return;
+      end
+    end
+  endtask
+
+  // a free-running series armed in a planned cycle whose edge number behind is the first that can fire after the
+  // search, slack cycles after the earliest such edge; edges 0 to behind - 1 lie in the past
+  function automatic logic [95:0] pps_behind_time(input longint planned, input longint unsigned behind,
+                                                  input logic [95:0] period, input int slack);
+    logic [127:0] back = 128'(behind) * {32'd0, period};
+    return time_at_edge(planned + 2 + PPS_RESUME_LEAD + longint'(slack), random_error()) - back[95:0];
+  endfunction
+
+  task automatic pps_series_period(input logic [31:0] whole, output logic [95:0] period);
+    period = {32'd0, whole, 32'($urandom)};
+    if (whole < 32'd16) period = {32'd0, 32'd16, 32'd0};
+    pps_reg_write(ADDR_PPS_PERIOD, whole);
+    pps_reg_write(ADDR_PPS_PERIOD_FRAC, period[31:0]);
+  endtask
+
+  // series 1, 2, 1,000, 2^32 and 2^40 edges behind, and a few at random: each gives one skipped record with the time
+  // of its edge 0 and its count, then fires every edge from the one it resumes with
+  task automatic test_pps_skip_behind();
+    longint unsigned behind[$] = '{1, 2, 1000, 64'd1 << 32, 64'd1 << 32, 64'd1 << 40};
+    logic [31:0] whole[$] = '{32'(urandom_range_int(38, 60)), 32'(urandom_range_int(19, 40)),
+                              32'(urandom_range_int(16, 40)), 32'd16, 32'(urandom_range_int(16, 100)),
+                              32'(urandom_range_int(16, 1000))};
+    for (int k = 0; k < 4; k++) begin
+      behind.push_back(64'(urandom_range_int(1, 5000)));
+      whole.push_back(32'(urandom_range_int(38, 200)));
+    end
+
+    pps_bring_up_ring(10);
+    memory.configure(100, 100, 1, 20);
+    pps_mode_apply(PPS_FREE);
+    foreach (behind[k]) begin
+      logic [95:0] period;
+      logic [95:0] first;
+      longint planned;
+      int searches = model_pps_searches();
+      pps_series_period(whole[k], period);
+      pps_reg_write(ADDR_PPS_WIDTH, 32'(urandom_range_int(0, 3)));
+      planned = arming_cycle_after(longint'(cycle) + 60);
+      first = pps_behind_time(planned, behind[k], period, urandom_range_int(0, 40));
+      series_records.delete();
+      series_scanned = ring_checked[3];
+      pps_command(first, planned);
+      pps_series_run(6, planned + 400000);
+      if (model_pps_searches() != searches + 1) fail("testbench: the model did not search once");
+      series_check($sformatf("series %0d behind", behind[k]), first, period, behind[k], 6);
+      pps_expect_status($sformatf("after the series %0d behind", behind[k]));
+      pps_clear_status();
+      $display("test_pps_skip_behind: series %0d edges behind, period %h, armed in cycle %0d", behind[k], period,
+               planned + 2);
+    end
+    pps_mode_apply(PPS_STEERED);
+    pps_drain();
+    time_verdict();
+    pps_verdict("test_pps_skip_behind", 10000);
+  endtask
+
+  // A series far behind is replaced by a new command, or dropped by a mode change, a chosen number of cycles after
+  // its arm: just after its first edge's late decision, during the search, in the check of the edge it resumes with,
+  // in the cycle of the report's pulse and after it. A dropped report is one lost record, which the next PPS record
+  // flags. Two register writes cannot land closer than five cycles apart, and the mode changes four cycles after
+  // the APPLY write, so the late decision's own cycle is left to the unit test.
+  task automatic pps_skip_drop(input bit by_mode, input int offset);
+    logic [95:0] period;
+    logic [95:0] first;
+    longint planned;
+    int lost = model_evt_lost(SOURCE_PPS);
+    int skipped = model_pps_skipped();
+    longint edge_cycle;
+    pps_series_period(32'(urandom_range_int(16, 40)), period);
+    planned = arming_cycle_after(longint'(cycle) + 60);
+    first = pps_behind_time(planned, 64'd1 << urandom_range_int(4, 40), period, urandom_range_int(0, 40));
+    if (by_mode) pps_reg_write(ADDR_PPS_MODE, PPS_STEERED);
+    pps_command(first, planned);
+
+    // the second write lands offset cycles after the arm, which follows its handshake by two cycles
+    if (by_mode) begin
+      timed_write_planned(ADDR_MEAS_CTRL, MEAS_APPLY, planned + longint'(offset) - 2);
+    end else begin
+      timed_write_planned(ADDR_PPS_TIME_HI, first[95:64] + 32'd1, planned + longint'(offset));
+    end
+    repeat (400) @(posedge clk);
+    void'(model_pps_level(longint'(cycle)));
+    $display("pps_skip_drop: %s %0d cycles after the arm: %0d lost, %0d skipped records", by_mode ? "mode change" :
+             "new command", offset, model_evt_lost(SOURCE_PPS) - lost, model_pps_skipped() - skipped);
+    if (offset > 4 && offset <= 260 && model_evt_lost(SOURCE_PPS) != lost + 1)
+      fail($sformatf("testbench: the model did not lose the report dropped %0d cycles after the arm", offset));
+    if (offset > 260 && model_pps_skipped() != skipped + 1)
+      fail($sformatf("testbench: the model did not write the report given by %0d cycles after the arm", offset));
+
+    // a steered edge whose record carries the count
+    if (!by_mode) begin
+      pps_reg_write(ADDR_PPS_MODE, PPS_STEERED);
+      pps_mode_apply(PPS_STEERED);
+    end
+    pps_command_lead(urandom_range_int(100, 300), random_error(), edge_cycle);
+    wait_cycle(edge_cycle + 100);
+    pps_drain();
+    pps_expect_status($sformatf("after a %s %0d cycles after the arm", by_mode ? "mode change" : "new command", offset));
+    pps_clear_status();
+    pps_mode_apply(PPS_FREE);
+  endtask
+
+  task automatic test_pps_skip_drop(input bit by_mode);
+    int offsets[$] = by_mode ? '{7, 8, 100, 255, 256, 257, 260, 261, 262, 300} :
+                               '{5, 6, 100, 255, 256, 257, 260, 261, 262, 300};
+    for (int k = 0; k < 3; k++) offsets.push_back(urandom_range_int(9, 262));
+    pps_bring_up_ring(10);
+    memory.configure(100, 100, 1, 20);
+    pps_mode_apply(PPS_FREE);
+    foreach (offsets[k]) pps_skip_drop(by_mode, offsets[k]);
+    time_verdict();
+    pps_verdict(by_mode ? "test_pps_skip_mode" : "test_pps_skip_rearm", 10000);
+  endtask
+
+  // free-running series whose times lie far in the past: every edge before the series catches up is in its one
+  // skipped record, and every later edge fires on its nearest cycle; a new command and a mode change during the
+  // search lose the report, and the next PPS record flags it
   task automatic test_pps_past();
     logic [95:0] first;
     logic [95:0] period;
     longint planned;
     longint lag;
     int width;
-    int skipped;
     int lost;
+    longint unsigned skipped;
 
     pps_bring_up_ring(12);
     memory.configure(100, 100, 1, 20);
@@ -1049,8 +1164,9 @@
       series_records.delete();
       series_scanned = ring_checked[3];
       pps_command(first, planned);
-      pps_series_run(12, planned + 16 * lag + 200000);
-      skipped = series_check(first, period, planned + 2);
+      pps_series_run(12, planned + 200000);
+      skipped = pps_search_edges(first, period, planned + 2);
+      series_check($sformatf("series %0d", series), first, period, skipped, 12);
       if (skipped < 100) fail($sformatf("testbench: only %0d edges of series %0d were late", skipped, series));
       pps_expect_status($sformatf("after series %0d caught up", series));
       pps_clear_status();
@@ -1058,29 +1174,26 @@
                lag, period, skipped, model_pps_fired());
     end
 
-    // a new command while reports wait: they are lost and the next PPS record carries the count
+    // a new command during the search: the report is lost and the next PPS record carries the count
     lost = model_evt_lost(SOURCE_PPS);
     planned = arming_cycle_after(longint'(cycle) + 60);
     pps_command(time_at_edge(planned - 8 * (sample_now() / 2), random_error()), planned);
-    repeat (800) @(posedge clk);
-    if (model_pps_backlog() == 0) fail("testbench: no reports wait for the replacement");
-    planned = longint'(cycle) + 40;
+    planned = planned + 2 + longint'(urandom_range_int(40, 200));
     pps_command(time_at_edge(planned + longint'(urandom_range_int(400, 800)), random_error()), planned);
     repeat (200) @(posedge clk);
-    if (model_evt_lost(SOURCE_PPS) == lost) fail("testbench: the replacement lost no report in the model");
+    if (model_evt_lost(SOURCE_PPS) != lost + 1) fail("testbench: the replacement lost no report in the model");
     pps_series_run(4, longint'(cycle) + 400000);
-    pps_expect_status("after a series replaced with reports waiting");
+    pps_expect_status("after a series replaced during its search");
     pps_clear_status();
 
-    // a mode change while reports wait loses them too
+    // a mode change during the search loses the report too
     lost = model_evt_lost(SOURCE_PPS);
     planned = arming_cycle_after(longint'(cycle) + 60);
     pps_command(time_at_edge(planned - 8 * (sample_now() / 2), random_error()), planned);
-    repeat (800) @(posedge clk);
-    if (model_pps_backlog() == 0) fail("testbench: no reports wait for the mode change");
-    pps_mode_apply_now(PPS_STEERED);
-    repeat (200) @(posedge clk);
-    if (model_evt_lost(SOURCE_PPS) == lost) fail("testbench: the mode change lost no report in the model");
+    pps_reg_write(ADDR_PPS_MODE, PPS_STEERED);
+    timed_write_planned(ADDR_MEAS_CTRL, MEAS_APPLY, planned + longint'(urandom_range_int(40, 200)));
+    repeat (300) @(posedge clk);
+    if (model_evt_lost(SOURCE_PPS) != lost + 1) fail("testbench: the mode change lost no report in the model");
     pps_command_lead(urandom_range_int(100, 400), random_error(), planned);
     wait_cycle(planned + 200);
     pps_series_scan();
@@ -1101,6 +1214,9 @@
       "slew_replaced": test_slew_replaced();
       "epoch_dropped": test_epoch_dropped();
       "pps_past": test_pps_past();
+      "pps_skip_behind": test_pps_skip_behind();
+      "pps_skip_rearm": test_pps_skip_drop(0);
+      "pps_skip_mode": test_pps_skip_drop(1);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
