@@ -33,6 +33,7 @@ extern "C" {
 #define EVT_PHASE_UNLOCK 0x13
 #define EVT_START_LATE 0x14
 #define EVT_UPDATE_LATE 0x15
+#define EVT_RUN_REFUSED 0x16
 
 /* engine dump flags */
 #define DUMP_PARTIAL 0x01
@@ -147,6 +148,7 @@ void model_emit_meas_record(const record_t *record);
 void regs_mode_applied(int channel);
 void regs_meas_event(int late, int epoch, int dropped);
 void regs_start_late(int channel);
+void regs_run_refused(int channel);
 int regs_start_refused(int channel);
 uint32_t regs_value(uint32_t address);
 void regs_pps_fired(uint32_t qerr);

@@ -1,4 +1,5 @@
 #include <math.h>
+#include <stdio.h>
 #include <string.h>
 
 #include "dm_dpi.h"
@@ -16,8 +17,41 @@
 #define E1_SLOTS 100
 #define HALF_CHIP 0x80000000ll
 #define RUN_TAGS 16
+#define TAG_SPANS 32
+#define SPAN_OPEN UINT64_MAX
+
+/*
+ * A dump's tag is live while it waits in a dm_trk entry. The model does not
+ * time the loop processor's reads, so an entry may be read at once or up to
+ * the cycle budget of 13,248 cycles (1,656 samples) after the last dump of a
+ * sample, plus the cycles of the close beats that hold the feed. Within this
+ * many samples of its boundary a dump's tag decides nothing.
+ */
+#define ENTRY_SAMPLES 2500
+
+/*
+ * ch_state and the command's arrival fall somewhere in a sample, and a run
+ * counts as live for 32 cycles (four samples) after it stops, so a command
+ * this close to the edges of a span is not decided by the model.
+ */
+#define SPAN_MARGIN 2
+
+#define SPAN_RUN 0
+#define SPAN_START 1
+#define SPAN_DUMP 2
+#define TAG_ACCEPTED 0
+#define TAG_REFUSED 1
+#define TAG_UNDECIDED 2
 
 typedef __int128 wide_t;
+
+/* the samples over which a tag of a channel is live, as a run, a START held, or a dump in a dm_trk entry */
+typedef struct {
+  int kind;
+  uint32_t tag;
+  uint64_t from;
+  uint64_t until;
+} tag_span_t;
 
 typedef struct {
   int valid;
@@ -81,9 +115,84 @@ typedef struct {
   int update_valid;
   update_t update;
   int pending_jump;
+
+  tag_span_t spans[TAG_SPANS];
+  int span_count;
+  int run_span;
+  int start_span;
+  int refused;
 } channel_t;
 
 static channel_t channels[MODEL_CHANNELS];
+static int engine_faults;
+static char engine_fault_reason[256];
+
+static void engine_fault(const char *reason) {
+  if (engine_faults++ == 0) snprintf(engine_fault_reason, sizeof(engine_fault_reason), "%s", reason);
+}
+
+static int span_open(channel_t *ch, int kind, uint32_t tag, uint64_t from, uint64_t until) {
+  tag_span_t *span;
+  if (ch->span_count == TAG_SPANS) {
+    int k;
+    for (k = 1; k < TAG_SPANS; k++) ch->spans[k - 1] = ch->spans[k];
+    ch->span_count--;
+    if (ch->run_span >= 0) ch->run_span--;
+    if (ch->start_span >= 0) ch->start_span--;
+  }
+  span = &ch->spans[ch->span_count];
+  span->kind = kind;
+  span->tag = tag;
+  span->from = from;
+  span->until = until;
+  return ch->span_count++;
+}
+
+static void span_close(channel_t *ch, int *index, uint64_t until) {
+  if (*index >= 0) ch->spans[*index].until = until;
+  *index = -1;
+}
+
+/*
+ * Is tag N live for a START or STOP written in sample c? A run counts from
+ * its first sample to four samples after the sample in which it stops, a START
+ * from its write to the sample that cancels, replaces or begins it, and a dump
+ * may count from its boundary for ENTRY_SAMPLES.
+ */
+static int tag_state(const channel_t *ch, uint32_t tag, uint64_t c) {
+  int maybe = 0;
+  int k;
+  for (k = 0; k < ch->span_count; k++) {
+    const tag_span_t *span = &ch->spans[k];
+    uint64_t sure_from;
+    uint64_t sure_until;
+    uint64_t maybe_from;
+    uint64_t maybe_until;
+    if (span->tag != tag) continue;
+    if (span->kind == SPAN_DUMP) {
+      if (c + SPAN_MARGIN >= span->from && c <= span->from + ENTRY_SAMPLES) maybe = 1;
+      continue;
+    }
+    if (span->kind == SPAN_RUN) {
+      sure_from = span->from + SPAN_MARGIN;
+      sure_until = span->until == SPAN_OPEN ? SPAN_OPEN : span->until + 4 - SPAN_MARGIN;
+      maybe_until = span->until == SPAN_OPEN ? SPAN_OPEN : span->until + 4 + SPAN_MARGIN;
+    } else {
+      sure_from = span->from + 1;
+      sure_until = span->until == SPAN_OPEN ? SPAN_OPEN : span->until - SPAN_MARGIN;
+      maybe_until = span->until == SPAN_OPEN ? SPAN_OPEN : span->until + SPAN_MARGIN;
+    }
+    maybe_from = span->from > SPAN_MARGIN ? span->from - SPAN_MARGIN : 0;
+    if (c >= sure_from && c <= sure_until) return TAG_REFUSED;
+    if (c >= maybe_from && c <= maybe_until) maybe = 1;
+  }
+  return maybe ? TAG_UNDECIDED : TAG_ACCEPTED;
+}
+
+/* the dump of a boundary, whose tag waits in a dm_trk entry until the loop processor reads it */
+static void dump_emitted(channel_t *ch, const dump_t *dump, uint64_t boundary) {
+  (void)span_open(ch, SPAN_DUMP, dump->run, boundary, boundary);
+}
 static uint64_t next_index;
 static uint32_t code_memory[MODEL_CODE_WORDS];
 static int cos_table[64];
@@ -270,8 +379,10 @@ static void emit_running_latch(const channel_t *ch, int channel, uint64_t index,
   model_emit_latch(&latch);
 }
 
-static void begin_run(channel_t *ch) {
+static void begin_run(channel_t *ch, uint64_t n) {
   int slot = mode_pilot_slot(ch->start.mode);
+  span_close(ch, &ch->start_span, n);
+  ch->run_span = span_open(ch, SPAN_RUN, ch->start.run, n, SPAN_OPEN);
   ch->length = slot < E1_SLOTS ? E1_CHIPS : GPS_CHIPS;
   ch->period = slot < E1_SLOTS ? E1_SECONDARY : GPS_SECONDARY;
   ch->phase = phase_of(ch, ch->start.phase);
@@ -299,6 +410,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
   uint32_t old_chip;
 
   if (ch->start.valid && !ch->start.effective && n >= ch->start.index + CMD_LEAD) {
+    if (ch->running) span_close(ch, &ch->run_span, n);
     ch->running = 0;
     ch->integrating = 0;
     if (ch->mode_cmd.valid && ch->mode_cmd.older) ch->mode_cmd.valid = 0;
@@ -313,6 +425,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
   /* a STOP older than the pending START cancels nothing */
   if (!ch->running && ch->stop.valid && n >= ch->stop.index + CMD_LEAD) {
     if (!(ch->stop.older && ch->start.valid)) {
+      if (ch->start.valid) span_close(ch, &ch->start_span, n);
       ch->start.valid = 0;
       ch->waiting = 0;
       clear_pending_after_stop(ch);
@@ -321,7 +434,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
   }
 
   if (ch->waiting && ch->start.valid && n == ch->start.start_index) {
-    begin_run(ch);
+    begin_run(ch, n);
     first_of_run = 1;
   }
 
@@ -352,6 +465,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
     /* the loop run of this dump ends long after the boundary, so its update
        is handed over only after the pending registers have applied */
     if (ch->stop.valid && n >= ch->stop.index + CMD_LEAD) {
+      span_close(ch, &ch->run_span, n);
       ch->running = 0;
       ch->integrating = 0;
       ch->stop.valid = 0;
@@ -360,6 +474,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
       } else {
         clear_pending_after_stop(ch);
       }
+      dump_emitted(ch, &finished, n);
       trk_dump(&finished);
       if (latch_now) emit_idle_latch(channel, n);
       return;
@@ -418,6 +533,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
         ch->phase = wrap(ch, ch->phase + move);
       }
     }
+    dump_emitted(ch, &finished, n);
     trk_dump(&finished);
   }
 
@@ -434,17 +550,56 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
 }
 
 void engine_reset(void) {
+  int channel;
   memset(channels, 0, sizeof(channels));
+  for (channel = 0; channel < MODEL_CHANNELS; channel++) {
+    channels[channel].run_span = -1;
+    channels[channel].start_span = -1;
+  }
   next_index = 0;
+  engine_faults = 0;
+  engine_fault_reason[0] = 0;
   if (!tables_ready) build_tables();
 }
+
+/* a START or STOP written in sample index: 0 taken, 1 refused for its run tag, 2 not decided by the model */
+int model_run_tag_check(int channel, long long index) {
+  const channel_t *ch;
+  if (channel < 0 || channel >= MODEL_CHANNELS) return TAG_ACCEPTED;
+  ch = &channels[channel];
+  return tag_state(ch, (ch->issued + 1) % RUN_TAGS, (uint64_t)index);
+}
+
+int model_run_refusals(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return channels[channel].refused;
+}
+
+int model_engine_faults(void) { return engine_faults; }
+const char *model_engine_fault_reason(void) { return engine_fault_reason; }
 
 /*
  * A command with the sample index of its write. Every accepted START and STOP
  * takes the channel's next run tag and sends the run pulse, which restarts the
- * channel in the loop processor and closes its open symbol record; a START
- * refused as late changes nothing. Returns 0 for a refused START.
+ * channel in the loop processor and closes its open symbol record. A START
+ * refused as late, and a START or STOP whose new tag is live, change nothing.
+ * Returns 0 for a refused command.
  */
+static int run_tag_refused(channel_t *ch, int channel, uint64_t index) {
+  int state = tag_state(ch, (ch->issued + 1) % RUN_TAGS, index);
+  if (state == TAG_UNDECIDED) {
+    char reason[160];
+    snprintf(reason, sizeof(reason), "a START or STOP of channel %d in sample %llu came while tag %u may or may not be live",
+             channel, (unsigned long long)index, (ch->issued + 1) % RUN_TAGS);
+    engine_fault(reason);
+  }
+  if (state != TAG_REFUSED) return 0;
+  ch->refused++;
+  model_emit_event(channel, EVT_RUN_REFUSED, index, NULL);
+  regs_run_refused(channel);
+  return 1;
+}
+
 int engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
                    uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew) {
   channel_t *ch;
@@ -458,8 +613,11 @@ int engine_command(int op, int channel, uint64_t index, uint64_t start_index, co
         regs_start_late(channel);
         return 0;
       }
+      if (run_tag_refused(ch, channel, index)) return 0;
       ch->issued = (ch->issued + 1) % RUN_TAGS;
       model_emit_run(channel, ch->issued);
+      span_close(ch, &ch->start_span, index);
+      ch->start_span = span_open(ch, SPAN_START, ch->issued, index, SPAN_OPEN);
       ch->start.run = ch->issued;
       ch->start.valid = 1;
       ch->start.effective = 0;
@@ -476,6 +634,7 @@ int engine_command(int op, int channel, uint64_t index, uint64_t start_index, co
       break;
 
     case OP_STOP:
+      if (run_tag_refused(ch, channel, index)) return 0;
       ch->issued = (ch->issued + 1) % RUN_TAGS;
       model_emit_run(channel, ch->issued);
       ch->stop.valid = 1;

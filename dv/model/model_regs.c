@@ -88,8 +88,8 @@ static void build(void) {
   add(0x10004, 0x00010000u, 0, 0, REG_RO);
   add(0x10008, caps, 0, 0, REG_RO);
   add(0x1000C, 0, 0, 0, REG_UNDEFINED);
-  add(0x10010, 0, 0, 0x1fffff, 0);
-  add(0x10014, 0, 0x1fffff, 0, 0);
+  add(0x10010, 0, 0, 0x7fffff, 0);
+  add(0x10014, 0, 0x7fffff, 0, 0);
   add(0x10018, 0, 0, 0, REG_RO | REG_VOLATILE);
   add(0x1001C, 0, 0, 0, REG_RO);
   add(0x10020, 0, 0x1ffffff, 0, 0);
@@ -166,7 +166,7 @@ static void build(void) {
     uint32_t keep = absent ? 0 : 0xffffffffu;
     int flags = absent ? REG_RO : 0;
     add(base + 0x00, 0, 0, 0, REG_WO | REG_COMMAND);
-    add(base + 0x04, 0, 0, absent ? 0 : 0x300, 0);
+    add(base + 0x04, 0, 0, absent ? 0 : 0x700, 0);
     add(base + 0x08, 0, keep & 0x13fffff, 0, flags);
     add(base + 0x0C, 0, keep, 0, flags);
     add(base + 0x10, 0, keep & 0xffff, 0, flags);
@@ -406,6 +406,12 @@ void regs_start_late(int channel) {
   set_bits(0x10010, 1u << 12);
 }
 
+/* CH_STATUS.RUN_REFUSED and IRQ_STATUS.RUN_REFUSED from the engine's event 0x16 */
+void regs_run_refused(int channel) {
+  set_bits(0x11004 + 0x80 * (uint32_t)channel, 1u << 10);
+  set_bits(0x10010, 1u << 22);
+}
+
 uint32_t regs_value(uint32_t address) { return value_at(address); }
 
 static void set_value(uint32_t address, uint32_t value) {
@@ -464,7 +470,7 @@ void regs_mode_applied(int channel) {
   pending_valid[channel] = 0;
 }
 
-/* the last START of a channel was refused as late */
+/* the last START of a channel was refused, as late or for its run tag */
 int regs_start_refused(int channel) { return channel >= 0 && channel < CHANNELS && start_refused[channel]; }
 
 /* CH_STATUS.APPLY_PENDING */

@@ -1441,6 +1441,193 @@
              channels[0], commands[0], held[0], channels[1], restart, held[1]);
   endtask
 
+  import "DPI-C" function int model_run_tag_check(input int channel, input longint index);
+  import "DPI-C" function int model_run_refusals(input int channel);
+  import "DPI-C" function int model_engine_faults();
+  import "DPI-C" function string model_engine_fault_reason();
+
+  localparam int CH_RUN_REFUSED = 'h400;
+  localparam int IRQ_RUN_REFUSED = 1 << 22;
+  localparam int TAG_UNDECIDED = 2;
+  localparam int STORM_COMMANDS = 22;
+  localparam int TAGS_ACCEPTED = 15;
+
+  // reset and alignment without the interrupt watch, because this test enables RUN_REFUSED
+  task automatic run_tags_bring_up();
+    fe_set_front(2.5, 32, 0.5, 0.3, -0.2, 0);
+    model_reset();
+    model_regs_reset(ENGINES);
+    random_backpressure();
+    start_front_end();
+    reset_for(urandom_range_int(4, 20));
+    wait_aligned();
+    load_codes();
+    host.set_delays(2, 2);
+  endtask
+
+  // CH_STATUS.RUN_REFUSED and START_LATE, IRQ_STATUS.RUN_REFUSED and the irq pin against the model, then cleared
+  task automatic run_tags_status(input int channel, input string what);
+    int irq_status;
+    int irq_enable;
+    repeat (100) @(posedge clk);
+    model_read(channel_register(channel, CH_STATUS), CH_RUN_REFUSED | CH_START_LATE);
+    model_read(ADDR_IRQ_STATUS, IRQ_RUN_REFUSED | IRQ_START_LATE);
+    void'(model_reg_read(ADDR_IRQ_STATUS, irq_status));
+    void'(model_reg_read(ADDR_IRQ_ENABLE, irq_enable));
+    if (irq !== 1'((irq_status & irq_enable) != 0)) begin
+      fail($sformatf("%s: irq is %b with IRQ_STATUS %h and IRQ_ENABLE %h in the model", what, irq, irq_status, irq_enable));
+    end
+    channel_write(channel, CH_STATUS, CH_RUN_REFUSED | CH_START_LATE);
+    reg_write(ADDR_IRQ_STATUS, IRQ_RUN_REFUSED | IRQ_START_LATE);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail($sformatf("%s: irq still high after RUN_REFUSED was cleared", what));
+  endtask
+
+  // A START or STOP in the first sample from earliest on whose outcome the model decides: a command whose new tag
+  // is the tag of a dump that may or may not have left its dm_trk entry is moved past that window.
+  task automatic run_tag_command(input int channel, input int command, input longint earliest, output longint index,
+                                 output bit refused);
+    int refusals_before = model_run_refusals(channel);
+    index = earliest;
+    while (model_run_tag_check(channel, index) == TAG_UNDECIDED) index++;
+    write_in_sample(channel_register(channel, CH_CMD), 32'(command), index);
+    model_chan_command(channel, command);
+    refused = model_run_refusals(channel) != refusals_before;
+  endtask
+
+  // 22 START and STOP commands on a running channel within one integration: 15 STOPs, each replacing the one before
+  // and taking a new tag, then STOPs, STARTs and late STARTs in random order, whose new tag is the run's own and
+  // which are refused (a late START as late only). The run ends at the boundary after them.
+  task automatic run_tags_storm(input int channel, input longint first, input longint far_start, output int refused,
+                                output int late);
+    longint at = first;
+    refused = 0;
+    late = 0;
+    channel_write(channel, CH_START_LO, 32'(far_start));
+    channel_write(channel, CH_START_HI, 32'(far_start >> 32));
+    for (int k = 0; k < STORM_COMMANDS; k++) begin
+      int choice = k < TAGS_ACCEPTED ? 0 : urandom_range_int(0, 2);
+      longint index;
+      bit was_refused;
+      if (choice == 2) begin
+        channel_write(channel, CH_START_LO, 32'(at - 10));
+        channel_write(channel, CH_START_HI, 32'((at - 10) >> 32));
+      end
+      run_tag_command(channel, choice == 0 ? CMD_STOP : CMD_START, at, index, was_refused);
+      if (choice == 2) begin
+        channel_write(channel, CH_START_LO, 32'(far_start));
+        channel_write(channel, CH_START_HI, 32'(far_start >> 32));
+        late++;
+      end
+      if (was_refused != (k >= TAGS_ACCEPTED && choice != 2)) begin
+        fail($sformatf("testbench: command %0d (%s) in sample %0d %s by the model", k,
+                       choice == 0 ? "STOP" : choice == 1 ? "START" : "late START", index,
+                       was_refused ? "refused" : "taken"));
+      end
+      refused += int'(was_refused);
+      at = index + longint'(urandom_range_int(8, 60));
+    end
+  endtask
+
+  // The 32 channels dump in the same sample at every boundary while one of them gets two storms of START and STOP
+  // commands, one in a full integration and one in the integration of a START dump, with the memory stalling at
+  // random and held while the 32 dumps of a boundary are written. Each storm takes 15 tags and refuses every later
+  // START and STOP, and between and after the storms the channel is started again. The storms begin once the loop
+  // processor has surely read the dumps of the boundary before them, because the model does not time those reads.
+  // Every dump record and event is compared with the model, so no dump, update, jump or feed of an old run reaches a
+  // new one.
+  task automatic test_chan_run_tags();
+    int target = urandom_range_int(0, 31);
+    int background = (target + 1) % 32;
+    logic [31:0] code_rate = 32'(longint'(CHIP_RATE / SAMPLE_RATE * TWO_POW_32 + 0.5)) + 32'(urandom_range_int(-2000, 2000));
+    int chip = GPS_CHIPS - urandom_range_int(100, 900);
+    logic [31:0] fraction = $urandom;
+    longint start;
+    longint boundary[6];
+    longint restart[2];
+    longint index;
+    longint firsts[$];
+    longint stale[$];
+    int refused[2];
+    int late[2];
+    bit was_refused;
+
+    run_tags_bring_up();
+    ring_setup(1, DUMP_RING, 9);
+    ring_setup(3, CHAN_EVENT_RING, 8);
+    chan_records.delete();
+    chan_dumps.delete();
+    chan_scanned = 0;
+    chan_dumps_scanned = 0;
+    reg_write(ADDR_IRQ_ENABLE, IRQ_RUN_REFUSED);
+    memory.configure(25, 25, 500, 1000);
+
+    // all 32 channels on one common phase
+    host.set_delays(0, 0);
+    start = sample_now() + 1300;
+    for (int channel = 0; channel < 32; channel++) begin
+      start_gps_channel(channel, GPS_SLOT0 + channel, GPS_SLOT0 + (channel + 7) % 32, start, chip, fraction, code_rate,
+                        32'h8000_4000);
+    end
+    wait_sample(start + 1);
+    for (int k = 0; k < 6; k++) boundary[k] = model_boundary_after(background, k + 2);
+    if (boundary[0] < start || model_boundary_after(target, 2) != boundary[0]) fail("testbench: the channels do not share their boundaries");
+
+    // the 32 dumps of boundary 0 are written while the memory holds its write channels, then storm 1
+    wait_sample(boundary[0] - 200);
+    memory.configure(0, 0, 500, 1000);
+    wait_sample(boundary[0] + 600);
+    memory.configure(25, 25, 500, 1000);
+    run_tags_storm(target, boundary[0] + 2600, boundary[3] + 20000, refused[0], late[0]);
+    run_tags_status(target, "after the first storm");
+
+    // once the run's last dump has surely been read, a START on the common phase is taken with the run's old tag
+    chan_run_until(boundary[1] + 100);
+    if (model_channel_running(target) != 0) fail("testbench: the first storm's STOP did not end the run in the model");
+    restart[0] = boundary[1] + 3000;
+    restart_setup(target, start, chip, fraction, code_rate, restart[0]);
+    run_tag_command(target, CMD_START, restart[0] - 300, index, was_refused);
+    if (was_refused || index + 64 > restart[0]) fail("testbench: the restart after the first storm was not taken");
+
+    // storm 2 while the START dump integrates
+    wait_sample(restart[0] + 2);
+    run_tags_storm(target, restart[0] + 10, boundary[4] + 20000, refused[1], late[1]);
+    run_tags_status(target, "after the second storm");
+
+    // the run ends with its START dump at boundary 2, and a last START runs to the end
+    chan_run_until(boundary[2] + 100);
+    restart[1] = boundary[2] + 3000;
+    restart_setup(target, start, chip, fraction, code_rate, restart[1]);
+    run_tag_command(target, CMD_START, restart[1] - 300, index, was_refused);
+    if (was_refused || index + 64 > restart[1]) fail("testbench: the last restart was not taken");
+    chan_run_until(boundary[4] + 4000);
+    host.set_delays(1, 1);
+
+    // the first run's STOP dump at boundary 1 and the second run's START dump at boundary 2 are stale; the third
+    // run's START dump at boundary 3 and its full dump after it are not
+    restart_dumps(target, firsts, stale);
+    if (stale.size() != 1 || stale[0] != boundary[0]) fail($sformatf("the stale full dumps start at %p", stale));
+    begin
+      int found = 0;
+      foreach (chan_dumps[k]) begin
+        if (chan_dumps[k].channel == target && chan_dumps[k].first == longint'(boundary[3])) begin
+          found++;
+          if (chan_dumps[k].header[9] != 1'b0 || chan_dumps[k].header[15] != 1'b1) fail("the last run's first full dump is stale");
+        end
+      end
+      if (found != 1) fail($sformatf("%0d full dumps of the last run start at %0d", found, boundary[3]));
+    end
+    expect_chan_status(target, CH_RUNNING, "CH_STATUS in the last run");
+    run_tags_status(target, "at the end");
+    if (refused[0] < STORM_COMMANDS - TAGS_ACCEPTED - late[0] || refused[1] < STORM_COMMANDS - TAGS_ACCEPTED - late[1])
+      fail("testbench: too few refusals");
+    if (model_engine_faults() != 0) fail($sformatf("reference model: %s", model_engine_fault_reason()));
+    expect_register(ADDR_TRK_OVERRUN, 32'd0, 32'hffff_ffff, "TRK_OVERRUN with 32 dumps in one sample");
+    chan_finish(8000);
+    $display("test_chan_run_tags: channel %0d, storms after %0d and %0d: %0d and %0d refused, %0d and %0d late; %0d dump records, %0d events",
+             target, boundary[0], restart[0], refused[0], refused[1], late[0], late[1], ring_compared[1], ring_compared[3]);
+  endtask
+
   task automatic run_chan_test(input string name);
     case (name)
       "chan_gps_track": test_chan_gps_track();
@@ -1458,6 +1645,7 @@
       "chan_restarts": test_chan_restarts();
       "chan_stop_mode": test_chan_stop_mode();
       "chan_start_replace": test_chan_start_replace();
+      "chan_run_tags": test_chan_run_tags();
       "sync_stop_close": test_sync_stop_close();
       default: fail($sformatf("unknown test %s", name));
     endcase
