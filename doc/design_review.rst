@@ -291,8 +291,9 @@ series rules of ``time.rst``.
        command changes nothing and gives event 0x16, CH_STATUS.RUN_REFUSED
        and IRQ_STATUS.RUN_REFUSED (``engine.rst``, ``trk.rst``,
        ``registers.rst``).
-     - engine unit and top-level tests of the refusal, once written;
-       checker ``a_run_refused``
+     - ``chan_run_tags`` (refusals while the run's own tag is live); an
+       engine unit test of the refusal, once written; checker
+       ``a_run_refused``
    * - F2
      - A running channel has a MODE pending after CH_MODE and APPLY, and a
        START with *S0* < *c* + 64 is refused. ``dm_regs`` had made the
@@ -343,7 +344,8 @@ series rules of ``time.rst``.
      - low
      - Removed with the fix of P2: there is no backlog, and the event port
        never delays the checks or the searches of a series (``time.rst``).
-     - ``pps_skip_*`` (unit, tb_pps, and top level), once written
+     - ``pps_skip_behind``, ``pps_skip_unit_behind`` (series 2^32 edges
+       behind at the shortest period)
    * - P2
      - A series 2^32 edges behind at a 16-sample period writes one skipped
        record per edge, some 4.6e9 records, and floods the event ring for
@@ -354,8 +356,8 @@ series rules of ``time.rst``.
        run of consecutive skipped edges gives one skipped record with the
        time of its first edge and a 64-bit edge count in word 4
        (``time.rst``, Free-running mode and Skip reports).
-     - ``pps_skip_*`` (unit, tb_pps, and top level), once written; proof
-       ``time_pps_free`` (make formal)
+     - ``pps_skip_behind``, ``pps_past``, ``pps_skip_unit_behind``,
+       ``pps_skip_unit_jump``; proof ``time_pps_free`` (make formal)
    * - P3
      - The late rule was given twice, as a signed difference and as bit 66
        of *X* - (*R* + 16), which disagree for *X* - *R* from 2^66 to
@@ -375,7 +377,8 @@ series rules of ``time.rst``.
        whose decision would fall in *t*, uncounted, and drops a report that
        is open or waits, counted as one lost record. A report whose pulse is
        in *t* is written (``time.rst``, Skip reports).
-     - ``pps_skip_*`` (unit, tb_pps), once written
+     - ``pps_skip_unit_rearm``, ``pps_skip_unit_mode``, and from 5 and 7
+       cycles after the arm ``pps_skip_rearm``, ``pps_skip_mode``
    * - P5
      - A late decision in the cycle after the last backlog report: whether
        the edge finds the backlog empty and is reported directly, or joins
@@ -385,7 +388,8 @@ series rules of ``time.rst``.
        closed report waits joins it, and one in the cycle in which the report
        is given opens a new report. Both need a bus that jumps
        (``time.rst``, Skip reports).
-     - ``pps_skip_*`` (unit, tb_pps), once written
+     - the first case in ``pps_skip_unit_held``; the second is reached by
+       no test (``verification.rst``, Not covered)
 
 Sign-change hypotheses
 ----------------------

@@ -645,7 +645,8 @@ time-mark and event-writer rules that predicts every pulse, level and status
 value, and the event port beat by beat. The model rounds with its own 128-bit
 arithmetic and places each edge by its position, not by the pipeline. It keeps
 the three queues, the round robin, the lost counts, the check schedule of a
-series and its backlog of skip reports. The run covers an arm in the first
+series, its searches, which it computes with a 96-bit division, and its skip
+report. The run covers an arm in the first
 cycle after reset, leads of 15, 16 and 17 cycles, random steered commands on
 both sides of the carry with a quarter of them exactly between two cycles,
 commands written after their time, replacements during the check, one cycle
@@ -668,21 +669,57 @@ bench starts epochs at the shortest period with the record port held, so every
 epoch from the third on is dropped, and skips the sample bus ahead between
 epochs. Twelve series start 2 to 13 periods in the past, with the event port
 held, or randomly ready, until their first fired edge. Each must skip at
-least as many edges as it started periods behind, fire its first edge that
-is not late in its cycle, write every skip report, and lose no record, and
-with the port held, reports must follow the fired edge. A series started in
-the past with the port held is then replaced by a new command and, once more,
-by a mode change, and its waiting reports must be counted as lost and flagged
-in the next PPS record. A free-running series about 16 million samples in the
-past floods skip reports meanwhile, first with the event port ready, where
-no record of any source may be lost and at least 20 reports must wait at
-once, and then with the port held, where dropped-epoch records are lost,
-counted and flagged while the series still loses none. Near the end, the bus is
+least as many edges as it started periods behind, give its one skip report
+ahead of its first fired edge, which fires in its cycle, and lose no record.
+A new command and a mode change then drop a search with its open report,
+and a closed report that waits behind a held port, and each drop must be
+counted as one lost record and flagged in the next PPS record. A
+free-running series about 16 million samples in the past catches up while
+epochs are dropped, and falls behind again at each jump of the bus towards
+the next epoch, which the bench makes only while no edge is in its check or
+armed. With the event port ready no record of any source may be lost, and
+with the port held dropped-epoch and fired records are lost, counted and
+flagged while the series loses no skip report. Near the end, the bus is
 moved to 1 to 21 positions below the 2^67 wrap of the position, and steered
 commands 3, 15, 16, 17 and 40 positions ahead must be skipped below 16 and
 fired from 16 on, once each, before a series runs across the wrap. Time marks 16 cycles apart follow such a flood with
 no loss, and marks 20 cycles apart with the port held lose records that the
 next mark flags. A reset in the middle of a record closes the directed cases.
+
+The tests ``pps_skip_unit_*`` run the same bench and model with a ``mode``
+plusarg. Besides the model's beat-by-beat checks, each series is accounted
+from the records that the event port wrote: every edge from edge 0 must lie
+in exactly one fired record or in the run of one skipped record, and every
+fired record must have fired in the cycle whose position is its edge minus
+two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Cases
+   * - ``behind``
+     - series 1, 2, 1,000, 2^32 (at 16 samples and at a random period) and
+       2^40 edges behind, and six at random, with the port ready or randomly
+       held; each must give one skipped record with the time of edge 0 and
+       exactly that count
+   * - ``jump``
+     - series that fire and then fall behind when the bus jumps 1, 2, 1,000
+       or 2^32 periods ahead between a fired edge and the next start, and
+       twice where the bus jumps again during the search, so that the
+       resumed edge is late and its search adds to the open report
+   * - ``rearm``, ``mode``
+     - a new command or a mode change 3, 4, 5, 6, 100, 255, 256, 257, 259,
+       260, 261, 262 and 300 cycles after the arm of a series far behind,
+       and at eight random offsets: in the late decision's cycle nothing is
+       counted, from the cycle after it to the resumed edge's decision the
+       open report is one lost record, and a report given in the command's
+       cycle is written
+   * - ``held``
+     - the ``jump`` cases with the event port held, so that the closed
+       report waits while fired records are lost, a late edge that joins a
+       closed report waiting behind the held port, and series behind with
+       the port randomly held
 
 ``dv/checkers/dm_time_checker.sv`` asserts the strobe timing, the latch
 records and the record stream rules. For the PPS it asserts that ``pps`` rises

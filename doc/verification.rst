@@ -145,7 +145,7 @@ checks.
      - ``ring_full``, *ring_full_32*, ``ring_error``, ``ring_disable``, ``reset_burst`` and ``dma_random``, ``dma_stall``, ``dma_overflow``, ``recmux_random``, ``recmux_full``, *recmux_all* (every source waiting behind a stalling output), *recmux5_random*, *recmux5_full*, *recmux5_all* (the same with five sources) (unit)
      - ``dm_dma_checker.c_ring_full``, ``dm_dma_checker.c_meas_ring_full``, ``dm_dma_checker.c_queue_drop``, ``dm_rec_mux_checker.c_back_to_back``, ``dm_bj_evt_checker.c_full``
    * - PPS fires on the core cycle nearest its commanded time, and a late command is skipped and flagged
-     - ``pps_steered``, ``pps_free``, *pps_mode_epoch* and ``pps_unit`` (unit)
+     - ``pps_steered``, ``pps_free``, *pps_mode_epoch*, *pps_skip_behind* (series 1, 2, 1,000, 2^32 and 2^40 edges behind, each with one skipped record) and ``pps_unit``, *pps_skip_unit_behind*, *pps_skip_unit_jump* (a series that falls behind when the bus jumps) (unit)
      - ``dm_time_checker.c_pps_steered``, ``dm_time_checker.c_pps_free``, ``dm_time_checker.c_pps_late``
    * - **Corner cases of the requirements**
      -
@@ -220,7 +220,7 @@ checks.
      - ``pps_time_mark`` and ``time_unit``, ``pps_unit`` (unit)
      - ``dm_time_checker.c_time_mark``, ``dm_time_checker.c_mark_missed``
    * - Event queues of ``dm_time``: the loss count, the LOST flag and dropped epochs
-     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *pps_past* (series far in the past, their reports lost to a new command and a mode change) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit`` (unit)
+     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *pps_past* (series far in the past, their reports lost to a new command and a mode change during the search), *pps_skip_rearm*, *pps_skip_mode* (a new command or mode change from 5 or 7 to 300 cycles after the arm of a series behind) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit``, *pps_skip_unit_rearm*, *pps_skip_unit_mode* (the same from 3 cycles on), *pps_skip_unit_held* (a skip report behind a held event port) (unit)
      - ``dm_time_checker.c_event_lost``, ``dm_time_checker.c_epoch_dropped``
    * - DMA: eight bursts outstanding, backpressure, error responses and halted rings
      - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall``, ``dma_smooth`` (no record dropped under moderate backpressure) (unit)
@@ -229,7 +229,7 @@ checks.
      - ``reg_reset``, ``reg_access``, *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
    * - Run tags, refused STARTs, restarts and the order of a channel's commands
-     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
+     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_run_tags* (two storms of 22 START and STOP commands on one channel, each in one integration, with 32 channels dumping and the memory stalling: 15 taken, the rest refused for the run tag or as late, then restarts), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
      - none
    * - RAM wrapper tiles of the macro build
      - ``ram_tiles`` (unit)
@@ -366,7 +366,7 @@ cover them.
      - none
    * - F1
      - run tags that wrap within one integration
-     - none (a firmware rule, text)
+     - *chan_run_tags* (refusals while the run's own tag is live)
      - none
    * - F2
      - a refused START with a pending MODE
@@ -382,11 +382,11 @@ cover them.
      - none
    * - P1
      - the skip-report backlog full at the shortest period
-     - none (text)
+     - *pps_skip_behind* and *pps_skip_unit_behind* (unit), series 2^32 edges behind at the shortest period
      - none
    * - P2
      - one skipped record per edge of a series far behind
-     - none (not built)
+     - *pps_skip_behind*, *pps_past* and *pps_skip_unit_behind*, *pps_skip_unit_jump* (unit)
      - none
    * - P3
      - the late rule given twice
@@ -394,11 +394,11 @@ cover them.
      - none
    * - P4
      - a re-arm or mode change in the cycle of a decision
-     - none (not stated)
+     - *pps_skip_unit_rearm*, *pps_skip_unit_mode* (unit), and from 5 and 7 cycles after the arm *pps_skip_rearm*, *pps_skip_mode*
      - none
    * - P5
-     - a late decision just after the last backlog report
-     - none (not stated)
+     - a late decision while a closed report waits, or in the cycle in which it is given
+     - the first case in *pps_skip_unit_held* (unit); the second is not reached (see below)
      - none
    * - H1
      - the accuracy target measured with FLIP
@@ -514,3 +514,22 @@ does not reach it.
 
 These rows are not covered at all: N8, which is a firmware rule. A time mark
 inside a flop's setup window cannot be simulated.
+
+The top level cannot reach a series that falls behind while it runs, a late
+edge that joins a waiting skip report, or a skip report behind a held event
+port, because the front end's sample bus never jumps and ``dm_dma`` keeps
+the event port ready. These cases run in ``pps_skip_unit_jump`` and
+``pps_skip_unit_held`` only. A late decision in the very cycle in which a
+waiting report is given (P5) is reached by no test, and by reasoning it
+cannot happen: such a decision comes seven cycles after a fired edge, whose
+record is then still in the PPS queue or was lost to a queue too full to
+empty by then, or it comes after a search, during which the report is
+open.
+
+The top-level model does not time the loop processor's reads of its dump
+entries, so it cannot tell whether a dump still holds its entry from its
+boundary until 2,500 samples later. ``chan_run_tags`` therefore writes no
+START or STOP whose new tag is that of such a dump in that window, and a
+refusal that only an occupied ``dm_trk`` entry decides is not tested at the
+top level. The model records a fault, which ``chan_run_tags`` checks, when a
+command falls in such a window.
