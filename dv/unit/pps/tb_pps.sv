@@ -1249,7 +1249,8 @@ module tb_pps;
         series_behind(2, 32'($urandom_range(17, 40)), 1);
         series_behind(1000, 32'($urandom_range(16, 40)), 1);
         series_behind(64'd1 << 32, 32'd16, 1);
-        series_behind(64'd1 << 32, 32'($urandom), 1);
+        // below 2^30 samples, so the series lies less than 2^62 samples behind and counts as past
+        series_behind(64'd1 << 32, 32'($urandom_range(16, 32'h3fff_ffff)), 1);
         series_behind(64'd1 << 40, 32'($urandom_range(16, 1000)), 0);
         series_behind(1000, 32'($urandom_range(16, 40)), 0);
         for (int k = 0; k < 6; k++)
