@@ -20,6 +20,9 @@ module tb_pps;
   localparam longint APPROACH = 40;
   localparam longint WATCHDOG = 400000;
   localparam longint SEARCH_CYCLES = 256;
+  localparam longint STEP_CYCLES = 8;
+  localparam int SEARCH_EVERY = 16;
+  localparam longint RESUME_CYCLES = (SEARCH_EVERY - 1) * STEP_CYCLES + SEARCH_CYCLES;
   localparam int REPORT_NONE = 0;
   localparam int REPORT_OPEN = 1;
   localparam int REPORT_CLOSED = 2;
@@ -154,12 +157,13 @@ module tb_pps;
     string what;
   } record_t;
 
-  // the decision cycle of a series edge, with the count of the search that a late one starts
+  // the decision cycle of a series edge, with its start and reference for a late one
   typedef struct {
     longint cycle;
     bit late;
     logic [95:0] time_value;
-    longint unsigned count;
+    longint start;
+    logic [66:0] reference;
   } decision_t;
 
   typedef struct {
@@ -212,6 +216,7 @@ module tb_pps;
   longint last_report_decision = -1;
   logic [95:0] report_time;
   longint unsigned report_count;
+  int report_late = 0;
   lost_add_t lost_adds[$];
   longint pps_until = 0;
   logic [31:0] width_before = 32'd0;
@@ -274,6 +279,7 @@ module tb_pps;
   int reports_reopened = 0;
   int reports_split = 0;
   int searches = 0;
+  int steps = 0;
   int series_reports_lost = 0;
   int decisions_dropped = 0;
   int bus_jumps = 0;
@@ -343,17 +349,8 @@ module tb_pps;
       decision.cycle = start + 4;
       decision.late = late;
       decision.time_value = time_value;
-      decision.count = 0;
-      if (late) begin
-        // the search resumes the series 256 cycles on, with the first edge that is not late then
-        logic [127:0] advance;
-        decision.count = search_count(reference, time_value, series_period);
-        advance = 128'(decision.count) * {32'd0, series_period};
-        series_next = time_value + advance[95:0];
-        restart_pending = 1;
-        restart_cycle = start + SEARCH_CYCLES;
-        searches++;
-      end
+      decision.start = start;
+      decision.reference = reference;
       decisions.push_back(decision);
       if (late) return;
     end
@@ -441,6 +438,7 @@ module tb_pps;
       restart_pending = 0;
       decisions.delete();
       report_state = REPORT_NONE;
+      report_late = 0;
       lost_adds.delete();
       if (pps_until > cycle + 1) pps_until = cycle + 1;
       armed_expected = 0;
@@ -648,21 +646,39 @@ module tb_pps;
         end
       end
 
-      // a late decision opens a report, or joins the one still waiting, after the report of this cycle is given
+      // a late decision opens a report, or joins the one still waiting, after the report of this cycle
+      // is given; the late edges of a report are numbered from 1, every 16th starts a search and
+      // every other steps to the next edge eight cycles on
       if (!arm && !mode_change) begin
         foreach (decisions[k]) begin
           if (decisions[k].cycle == cycle && decisions[k].late) begin
+            longint unsigned count;
+            logic [127:0] advance;
             if (report_state == REPORT_NONE) begin
-              report_state = REPORT_OPEN;
-              report_time  = decisions[k].time_value;
-              report_count = decisions[k].count;
+              report_time = decisions[k].time_value;
+              report_count = 0;
+              report_late = 0;
               if (cycle == last_report_decision) reports_split++;
+            end else if (report_state == REPORT_CLOSED) begin
+              reports_reopened++;
             end else begin
-              if (report_state == REPORT_CLOSED) reports_reopened++;
-              else reports_joined++;
-              report_state = REPORT_OPEN;
-              report_count += decisions[k].count;
+              reports_joined++;
             end
+            report_state = REPORT_OPEN;
+            report_late++;
+            if (report_late % SEARCH_EVERY == 0) begin
+              count = search_count(decisions[k].reference, decisions[k].time_value, series_period);
+              restart_cycle = decisions[k].start + SEARCH_CYCLES;
+              searches++;
+            end else begin
+              count = 1;
+              restart_cycle = decisions[k].start + STEP_CYCLES;
+              steps++;
+            end
+            report_count += count;
+            advance = 128'(count) * {32'd0, series_period};
+            series_next = decisions[k].time_value + advance[95:0];
+            restart_pending = 1;
           end
         end
       end
@@ -1041,15 +1057,25 @@ module tb_pps;
     pps_arm = 1'b0;
   endtask
 
-  // the series time whose edge number behind is the first that can fire after the search,
-  // slack positions after the earliest such edge
+  // The time of a series armed with the bus at reference whose first behind edges are late.
+  // Up to 15 they are stepped through, eight cycles apart, and the period must then be whole
+  // samples. From 16 on the 16th late edge, 120 cycles after the arm, searches, and edge
+  // behind lies slack positions after the earliest edge that can fire 256 cycles later.
   function automatic logic [95:0] behind_time(logic [66:0] reference, longint unsigned behind,
                                               logic [95:0] period, int slack);
-    logic [66:0] resume;
+    logic [66:0] edge_position;
     logic [127:0] back;
-    resume = reference + 67'(SEARCH_CYCLES + LEAD) + 67'(slack);
+    if (behind < SEARCH_EVERY) begin
+      longint unsigned gain;
+      gain = longint'(period[95:29]) - STEP_CYCLES;
+      edge_position = reference + 67'(LEAD) - 67'((behind - 1) * gain) -
+                      67'($urandom_range(1, int'(gain)));
+      return {edge_position, 29'd0} - 96'h1000_0000 + 96'($urandom_range(0, 32'h1fff_ffff));
+    end
+    edge_position = reference + 67'((SEARCH_EVERY - 1) * STEP_CYCLES + SEARCH_CYCLES + LEAD) +
+                    67'(slack);
     back = 128'(behind) * {32'd0, period};
-    return {resume, 29'($urandom_range(0, 32'h0fff_ffff))} - back[95:0];
+    return {edge_position, 29'($urandom_range(0, 32'h0fff_ffff))} - back[95:0];
   endfunction
 
   // a series armed behind edges late, checked until it has fired some edges after its one
@@ -1065,7 +1091,7 @@ module tb_pps;
     int given_before;
     set_mode(MODE_FREE);
     pps_period = period;
-    pps_period_frac = $urandom;
+    pps_period_frac = behind < SEARCH_EVERY ? 32'd0 : $urandom;
     pps_width = 32'($urandom_range(0, 3));
     step = period_of(pps_period, pps_period_frac);
     ready_random = !ready;
@@ -1079,7 +1105,7 @@ module tb_pps;
     pps_arm = 1'b1;
     next_cycle();
     pps_arm = 1'b0;
-    wait_cycles(SEARCH_CYCLES + 40 + 6 * 8 * int'(period));
+    wait_cycles(RESUME_CYCLES + 40 + 6 * 8 * int'(period));
     ready_random = 0;
     m_evt_ready = 1'b1;
     set_mode(MODE_STEERED);
@@ -1134,13 +1160,15 @@ module tb_pps;
       bus_position = bus_position + 67'($urandom_range(300, 3000));
       bus_jumps++;
     end
-    wait_cycles(2 * SEARCH_CYCLES + 40 + 4 * 8 * int'(pps_period));
+    wait_cycles(2 * RESUME_CYCLES + 40 + 4 * 8 * int'(pps_period));
     m_evt_ready = 1'b1;
+    wait_cycles(100);
     set_mode(MODE_STEERED);
     drain();
     account_series($sformatf("series jumping %0d edges", jump_edges), first, step, from_record,
                    lost_total[SOURCE_PPS] - lost_before, fired, skipped, runs);
-    if (runs != 1 || skipped < jump_edges || fired < 5)
+    // a whole-sample jump of jump_edges periods passes fewer edges of a fractional period
+    if (runs != 1 || skipped * (longint'(pps_period) + 1) < jump_edges * longint'(pps_period) || fired < 5)
       fail($sformatf("series jumping %0d edges: %0d edges in %0d skipped records, %0d fired",
                      jump_edges, skipped, runs, fired));
     $display("tb_pps: series jumping %0d edges%s%s: %0d skipped in %0d record, %0d fired",
@@ -1171,7 +1199,7 @@ module tb_pps;
     while (!pps_fired) next_cycle();
     bus_position = bus_position + 67'(7000 + $urandom_range(0, 300));
     bus_jumps++;
-    wait_cycles(SEARCH_CYCLES + 200);
+    wait_cycles(RESUME_CYCLES + 200);
     m_evt_ready = 1'b1;
     wait_cycles(300);
     set_mode(MODE_STEERED);
@@ -1180,8 +1208,8 @@ module tb_pps;
   endtask
 
   // a new command or a mode change at a chosen cycle after the arm of a series far behind:
-  // in the late decision of its first edge, just after it, in the search, at the restart,
-  // in the decision of the resumed edge, and in the cycle of the report's pulse
+  // in the late decision of its first edge, just after it, in the steps, in the search, at
+  // the restart, in the decision of the resumed edge, and in the cycle of the report's pulse
   task automatic search_dropped(bit by_mode, int offset);
     longint arm_cycle;
     int dropped_before;
@@ -1196,7 +1224,7 @@ module tb_pps;
     wait_cycles(8);
     next_cycle();
     arm_cycle = cycle;
-    pps_time = behind_time({sample_index, slot}, 64'd1 << $urandom_range(4, 40),
+    pps_time = behind_time({sample_index, slot}, 64'd1 << $urandom_range(5, 40),
                            period_of(pps_period, pps_period_frac), $urandom_range(0, 40));
     pps_arm = 1'b1;
     next_cycle();
@@ -1217,19 +1245,19 @@ module tb_pps;
              reports_given - given_before, decisions_dropped - decisions_before);
     if (offset == 4 && (reports_dropped != dropped_before || reports_given != given_before))
       fail("a new command in the late decision cycle left a report");
-    if (offset > 4 && offset <= int'(SEARCH_CYCLES) + 4 && reports_dropped != dropped_before + 1)
-      fail($sformatf("a new command %0d cycles into the search dropped %0d reports", offset,
+    if (offset > 4 && offset <= int'(RESUME_CYCLES) + 4 && reports_dropped != dropped_before + 1)
+      fail($sformatf("a new command %0d cycles after the arm dropped %0d reports", offset,
                      reports_dropped - dropped_before));
-    if (offset == int'(SEARCH_CYCLES) + 5 && reports_given != given_before + 1)
+    if (offset == int'(RESUME_CYCLES) + 5 && reports_given != given_before + 1)
       fail("the report given in the cycle of the new command was not written");
   endtask
 
   task automatic skip_verdict();
     $display("tb_pps: %0d fired, %0d skipped pulses, %0d records checked, %0d bus jumps",
              fired_count, skipped_count, records_checked, bus_jumps);
-    $display("tb_pps: %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
-             searches, reports_given, skipped_edges, longest_run, reports_dropped);
-    $display("tb_pps: reports joined %0d, reopened %0d, split %0d; %0d decisions dropped",
+    $display("tb_pps: %0d steps, %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
+             steps, searches, reports_given, skipped_edges, longest_run, reports_dropped);
+    $display("tb_pps: late edges in open reports %0d, reopened %0d, split %0d; %0d decisions dropped",
              reports_joined, reports_reopened, reports_split, decisions_dropped);
     if (series_reports_lost != 0) fail($sformatf("%0d series reports lost", series_reports_lost));
     if (errors == 0) $display("TEST PASSED");
@@ -1245,16 +1273,18 @@ module tb_pps;
     wait_cycles(20);
     case (mode)
       "behind": begin
-        series_behind(1, 32'($urandom_range(36, 60)), 1);
-        series_behind(2, 32'($urandom_range(17, 40)), 1);
+        series_behind(1, 32'($urandom_range(16, 60)), 1);
+        series_behind(2, 32'($urandom_range(16, 40)), 1);
+        series_behind(15, 32'($urandom_range(16, 40)), 1);
+        series_behind(16, 32'($urandom_range(38, 60)), 1);
+        series_behind(17, 32'($urandom_range(19, 40)), 1);
         series_behind(1000, 32'($urandom_range(16, 40)), 1);
         series_behind(64'd1 << 32, 32'd16, 1);
-        // below 2^30 samples, so the series lies less than 2^62 samples behind and counts as past
-        series_behind(64'd1 << 32, 32'($urandom_range(16, 32'h3fff_ffff)), 1);
+        series_behind(64'd1 << 32, 32'($urandom_range(16, 1000)), 1);
         series_behind(64'd1 << 40, 32'($urandom_range(16, 1000)), 0);
         series_behind(1000, 32'($urandom_range(16, 40)), 0);
         for (int k = 0; k < 6; k++)
-          series_behind(64'($urandom_range(1, 3000)), 32'($urandom_range(36, 200)), k % 2);
+          series_behind(64'($urandom_range(1, 3000)), 32'($urandom_range(38, 200)), k % 2);
       end
       "jump": begin
         series_jump(1, 0, 0);
@@ -1265,9 +1295,10 @@ module tb_pps;
         series_jump(64'($urandom_range(3, 500)), 1, 0);
       end
       "rearm", "mode": begin
-        int offsets[$] = '{3, 4, 5, 6, 100, 255, 256, 257, 259, 260, 261, 262, 300};
+        int offsets[$] = '{3, 4, 5, 6, 8, 12, 13, 100, 123, 124, 125, 200, 375, 376, 377, 379,
+                           380, 381, 382, 420};
         foreach (offsets[k]) search_dropped(mode == "mode", offsets[k]);
-        for (int k = 0; k < 8; k++) search_dropped(mode == "mode", $urandom_range(5, 262));
+        for (int k = 0; k < 8; k++) search_dropped(mode == "mode", $urandom_range(5, 382));
         if (reports_dropped < 10) fail("too few dropped reports");
       end
       "held": begin
@@ -1564,7 +1595,7 @@ module tb_pps;
       pps_period = 32'd16;
       wait_cycles(4);
       arm_time(far_past_time());
-      wait_cycles(round >= 2 ? 300 : 100);
+      wait_cycles(round >= 2 ? 450 : 100);
       if (round >= 2 && report_state != REPORT_CLOSED) fail("testbench: no closed report waits");
       if (round < 2 && report_state != REPORT_OPEN) fail("testbench: no search runs");
       if (round % 2 == 0) arm_at_lead(200, random_fraction());
@@ -1592,9 +1623,11 @@ module tb_pps;
       lost_drop = lost_total[SOURCE_DROP];
       flagged_drop = lost_flagged[SOURCE_DROP];
       given_before = reports_given;
+      // one position more than 16 samples, so the fired edges move through every slot and the
+      // bus finds a slot 0 with no edge armed
       set_mode(MODE_FREE);
       pps_period = 32'd16;
-      pps_period_frac = 32'd0;
+      pps_period_frac = 32'h2000_0000;
       wait_cycles(10);
       start_epochs();
       arm_time(far_past_time());
@@ -1737,9 +1770,9 @@ module tb_pps;
              records_of[SOURCE_PPS], records_of[SOURCE_MARK], records_of[SOURCE_DROP],
              lost_total[SOURCE_PPS], lost_total[SOURCE_MARK], lost_total[SOURCE_DROP],
              lost_flagged[SOURCE_PPS], lost_flagged[SOURCE_MARK], lost_flagged[SOURCE_DROP]);
-    $display("tb_pps: %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
-             searches, reports_given, skipped_edges, longest_run, reports_dropped);
-    $display("tb_pps: reports joined %0d, reopened %0d, split %0d; %0d decisions dropped",
+    $display("tb_pps: %0d steps, %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
+             steps, searches, reports_given, skipped_edges, longest_run, reports_dropped);
+    $display("tb_pps: late edges in open reports %0d, reopened %0d, split %0d; %0d decisions dropped",
              reports_joined, reports_reopened, reports_split, decisions_dropped);
 
     if (lead_fired[0] != 0 || lead_skipped[0] != 6 || lead_fired[1] != 6 || lead_fired[2] != 6)
