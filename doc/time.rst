@@ -654,8 +654,8 @@ time-mark and event-writer rules that predicts every pulse, level and status
 value, and the event port beat by beat. The model rounds with its own 128-bit
 arithmetic and places each edge by its position, not by the pipeline. It keeps
 the three queues, the round robin, the lost counts, the check schedule of a
-series, its searches, which it computes with a 96-bit division, and its skip
-report. The run covers an arm in the first
+series, its steps and searches, which it computes with a 96-bit division,
+and its skip report. The run covers an arm in the first
 cycle after reset, leads of 15, 16 and 17 cycles, random steered commands on
 both sides of the carry with a quarter of them exactly between two cycles,
 commands written after their time, replacements during the check, one cycle
@@ -708,22 +708,23 @@ two.
    * - Mode
      - Cases
    * - ``behind``
-     - series 1, 2, 1,000, 2^32 (at 16 samples and at a random period) and
-       2^40 edges behind, and six at random, with the port ready or randomly
-       held; each must give one skipped record with the time of edge 0 and
-       exactly that count
+     - series 1, 2 and 15 edges behind, which only step, 16 and 17, whose
+       16th late edge searches, 1,000, 2^32 and 2^40, and six at random,
+       with the port ready or randomly held; each must give one skipped
+       record with the time of edge 0 and exactly that count
    * - ``jump``
      - series that fire and then fall behind when the bus jumps 1, 2, 1,000
        or 2^32 periods ahead between a fired edge and the next start, and
-       twice where the bus jumps again during the search, so that the
-       resumed edge is late and its search adds to the open report
+       twice where the bus jumps again during the steps or the search, so
+       that a later edge is late and adds to the open report
    * - ``rearm``, ``mode``
-     - a new command or a mode change 3, 4, 5, 6, 100, 255, 256, 257, 259,
-       260, 261, 262 and 300 cycles after the arm of a series far behind,
-       and at eight random offsets: in the late decision's cycle nothing is
-       counted, from the cycle after it to the resumed edge's decision the
-       open report is one lost record, and a report given in the command's
-       cycle is written
+     - a new command or a mode change 3, 4, 5, 6, 8, 12, 13, 100, 123, 124,
+       125, 200, 375, 376, 377, 379, 380, 381, 382 and 420 cycles after the
+       arm of a series at least 32 edges behind, and at eight random
+       offsets: in the first late decision's cycle nothing is counted, from
+       the cycle after it to the decision of the edge that resumes the
+       series (cycle 380) the open report is one lost record, and a report
+       given in the command's cycle is written
    * - ``held``
      - the ``jump`` cases with the event port held, so that the closed
        report waits while fired records are lost, a late edge that joins a

@@ -145,7 +145,7 @@ checks.
      - ``ring_full``, *ring_full_32*, ``ring_error``, ``ring_disable``, ``reset_burst`` and ``dma_random``, ``dma_stall``, ``dma_overflow``, ``recmux_random``, ``recmux_full``, *recmux_all* (every source waiting behind a stalling output), *recmux5_random*, *recmux5_full*, *recmux5_all* (the same with five sources) (unit)
      - ``dm_dma_checker.c_ring_full``, ``dm_dma_checker.c_meas_ring_full``, ``dm_dma_checker.c_queue_drop``, ``dm_rec_mux_checker.c_back_to_back``, ``dm_bj_evt_checker.c_full``
    * - PPS fires on the core cycle nearest its commanded time, and a late command is skipped and flagged
-     - ``pps_steered``, ``pps_free``, *pps_mode_epoch*, *pps_skip_behind* (series 1, 2, 1,000, 2^32 and 2^40 edges behind, each with one skipped record) and ``pps_unit``, *pps_skip_unit_behind*, *pps_skip_unit_jump* (a series that falls behind when the bus jumps) (unit)
+     - ``pps_steered``, ``pps_free``, *pps_mode_epoch*, *pps_skip_behind* (series 1, 2, 15, 16, 17, 1,000, 2^32 and 2^40 edges behind, each with one skipped record) and ``pps_unit``, *pps_skip_unit_behind*, *pps_skip_unit_jump* (a series that falls behind when the bus jumps) (unit)
      - ``dm_time_checker.c_pps_steered``, ``dm_time_checker.c_pps_free``, ``dm_time_checker.c_pps_late``
    * - **Corner cases of the requirements**
      -
@@ -220,7 +220,7 @@ checks.
      - ``pps_time_mark`` and ``time_unit``, ``pps_unit`` (unit)
      - ``dm_time_checker.c_time_mark``, ``dm_time_checker.c_mark_missed``
    * - Event queues of ``dm_time``: the loss count, the LOST flag and dropped epochs
-     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *pps_past* (series far in the past, their reports lost to a new command and a mode change during the search), *pps_skip_rearm*, *pps_skip_mode* (a new command or mode change from 5 or 7 to 300 cycles after the arm of a series behind) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit``, *pps_skip_unit_rearm*, *pps_skip_unit_mode* (the same from 3 cycles on), *pps_skip_unit_held* (a skip report behind a held event port) (unit)
+     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *pps_past* (series far in the past, their reports lost to a new command and a mode change during the search), *pps_skip_rearm*, *pps_skip_mode* (a new command or mode change from 5 or 7 to 420 cycles after the arm of a series behind) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit``, *pps_skip_unit_rearm*, *pps_skip_unit_mode* (the same from 3 cycles on), *pps_skip_unit_held* (a skip report behind a held event port) (unit)
      - ``dm_time_checker.c_event_lost``, ``dm_time_checker.c_epoch_dropped``
    * - DMA: eight bursts outstanding, backpressure, error responses and halted rings
      - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall``, ``dma_smooth`` (no record dropped under moderate backpressure) (unit)
@@ -523,8 +523,8 @@ the event port ready. These cases run in ``pps_skip_unit_jump`` and
 waiting report is given (P5) is reached by no test, and by reasoning it
 cannot happen: such a decision comes seven cycles after a fired edge, whose
 record is then still in the PPS queue or was lost to a queue too full to
-empty by then, or it comes after a search, during which the report is
-open.
+empty by then, or it comes after a step or a search, during which the
+report is open.
 
 The top-level model does not time the loop processor's reads of its dump
 entries, so it cannot tell whether a dump still holds its entry from its

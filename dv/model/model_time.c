@@ -532,6 +532,8 @@ int model_evt_lost(int source) {
 #define GLOBAL_AT_EPOCH_CYCLES 3
 #define PPS_NEVER ((long long)1 << 62)
 #define PPS_SEARCH_CYCLES 256
+#define PPS_STEP_CYCLES 8
+#define PPS_SEARCH_EVERY 16
 #define PPS_POSITION_BITS 67
 #define REPORT_NONE 0
 #define REPORT_OPEN 1
@@ -543,14 +545,15 @@ typedef unsigned __int128 time96_t;
 #define POSITION_MASK ((((time96_t)1) << PPS_POSITION_BITS) - 1)
 
 /*
- * The skip report of a series: opened by a late edge, counting the edges of
- * its searches, closed in the decision cycle of the edge that resumes the
- * series, and given once the PPS queue is empty.
+ * The skip report of a series: opened by a late edge, counting its late
+ * edges and the edges of its searches, closed in the decision cycle of the
+ * edge that resumes the series, and given once the PPS queue is empty.
  */
 typedef struct {
   int state;
   time96_t time;
   uint64_t count;
+  int late;
   long long close;
 } pps_report_t;
 
@@ -561,8 +564,8 @@ typedef struct {
 
 /*
  * An edge from its start cycle: a late steered command is skipped in start +
- * 5, a late edge of a series starts its search in start + 4, and any other
- * edge fires in its own cycle.
+ * 5, a late edge of a series steps or starts its search in start + 4, and
+ * any other edge fires in its own cycle.
  */
 typedef struct {
   long long start;
@@ -786,19 +789,33 @@ static long long next_report_check(void) {
   return pps.report.close > pps.report_check ? pps.report.close : pps.report_check;
 }
 
-/* a late series edge opens the report or adds to it, and the search resumes the series 256 cycles on */
-static void series_search(const pps_edge_t *edge) {
-  uint64_t count = pps_search_count(edge->start, edge->time);
-  time96_t resume = (edge->time + (time96_t)count * pps.period) & TIME_MASK;
+/*
+ * A late series edge opens the report or adds to it. The late edges of a
+ * report are numbered from 1: every 16th searches and resumes the series 256
+ * cycles on, every other steps to the next edge eight cycles on. The report
+ * closes in the decision cycle of the next edge if that one is not late.
+ */
+static void series_late(const pps_edge_t *edge) {
+  uint64_t count = 1;
+  long long next = edge->start + PPS_STEP_CYCLES;
   if (pps.report.state == REPORT_NONE) {
     pps.report.time = edge->time;
     pps.report.count = 0;
+    pps.report.late = 0;
   }
   pps.report.state = REPORT_OPEN;
+  pps.report.late++;
+  if (pps.report.late % PPS_SEARCH_EVERY == 0) {
+    count = pps_search_count(edge->start, edge->time);
+    next = edge->start + PPS_SEARCH_CYCLES;
+    pps.searches++;
+  }
   pps.report.count += count;
-  pps.report.close = edge->start + PPS_SEARCH_CYCLES + PPS_BACKLOG_CYCLES;
-  pps.searches++;
-  add_edge(edge->start + PPS_SEARCH_CYCLES, resume, 1, 0);
+  pps.report.close = PPS_NEVER;
+  add_edge(next, edge->time + (time96_t)count * pps.period, 1, 0);
+  if (pps.edge_count > 0 && pps.edges[pps.edge_count - 1].start == next && !pps.edges[pps.edge_count - 1].late) {
+    pps.report.close = next + PPS_BACKLOG_CYCLES;
+  }
 }
 
 /*
@@ -839,7 +856,7 @@ static void pps_advance(long long cycle) {
       pps_edge_t edge = pps.edges[chosen];
       remove_edge(chosen);
       if (edge.late && edge.series) {
-        series_search(&edge);
+        series_late(&edge);
       } else if (edge.late) {
         pps_skip(edge.time, 1, next);
       } else {

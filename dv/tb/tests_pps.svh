@@ -971,7 +971,11 @@
   endtask
 
   localparam longint PPS_SEARCH = 256;
-  localparam longint PPS_RESUME_LEAD = 270;
+  localparam longint PPS_STEP = 8;
+  localparam int PPS_SEARCH_EVERY = 16;
+  localparam longint PPS_MIN_CHECK = 14;
+  localparam longint PPS_RESUME_LEAD = PPS_SEARCH + PPS_MIN_CHECK;
+  localparam longint PPS_FIRST_SEARCH = (PPS_SEARCH_EVERY - 1) * PPS_STEP;
 
   // the count of the search after a late edge checked from cycle start: the least m >= 1 whose edge fires at least
   // 270 cycles after the start, 14 after the start of its own check 256 cycles on
@@ -980,6 +984,21 @@
     logic [95:0] earliest = time_at_edge(start + PPS_RESUME_LEAD, 0) - 96'h1000_0000;
     logic [95:0] distance = earliest - edge_time;
     return 64'((distance - 96'd1) / period) + 64'd1;
+  endfunction
+
+  // the edges that a series armed in cycle arm skips on a steady bus: the first 15 late edges step, each checked
+  // eight cycles after the one before, and the 16th searches
+  function automatic longint unsigned pps_skipped_edges(input logic [95:0] first, input logic [95:0] period,
+                                                        input longint arm);
+    for (int k = 0; k < PPS_SEARCH_EVERY; k++) begin
+      logic [127:0] advance = 128'(k) * {32'd0, period};
+      logic [95:0] edge_time = first + advance[95:0];
+      logic [95:0] rounded = edge_time + 96'(1 << 28);
+      longint fire = model_pps_origin() + longint'(rounded[95:29]);
+      if (fire >= arm + PPS_STEP * longint'(k) + PPS_MIN_CHECK) return 64'(k);
+      if (k == PPS_SEARCH_EVERY - 1) return 64'(k) + pps_search_edges(edge_time, period, arm + PPS_FIRST_SEARCH);
+    end
+    return 0;
   endfunction
 
   // From the series alone: its first skipped edges are in one skipped record with the time of edge 0 and their
@@ -1021,28 +1040,37 @@
     end
   endtask
 
-  // a free-running series armed in a planned cycle whose edge number behind is the first that can fire after the
-  // search, slack cycles after the earliest such edge; edges 0 to behind - 1 lie in the past
+  // The time of a free-running series armed in a planned cycle whose first behind edges are late. Up to 15 they are
+  // stepped through, eight cycles apart, and the period must then be whole samples. From 16 on the 16th late edge,
+  // 120 cycles after the arm, searches, and edge behind fires slack cycles after the earliest edge that can fire
+  // 256 cycles later.
   function automatic logic [95:0] pps_behind_time(input longint planned, input longint unsigned behind,
                                                   input logic [95:0] period, input int slack);
+    longint arm = planned + 2;
     logic [127:0] back = 128'(behind) * {32'd0, period};
-    return time_at_edge(planned + 2 + PPS_RESUME_LEAD + longint'(slack), random_error()) - back[95:0];
+    if (behind < 64'(PPS_SEARCH_EVERY)) begin
+      longint gain = 8 * longint'(period[63:32]) - PPS_STEP;
+      return time_at_edge(arm + PPS_MIN_CHECK - longint'(behind - 1) * gain - longint'(urandom_range_int(1, int'(gain))),
+                          random_error());
+    end
+    return time_at_edge(arm + PPS_FIRST_SEARCH + PPS_RESUME_LEAD + longint'(slack), random_error()) - back[95:0];
   endfunction
 
-  task automatic pps_series_period(input logic [31:0] whole, output logic [95:0] period);
-    period = {32'd0, whole, 32'($urandom)};
+  task automatic pps_series_period(input logic [31:0] whole, input bit fraction, output logic [95:0] period);
+    period = {32'd0, whole, fraction ? 32'($urandom) : 32'd0};
     if (whole < 32'd16) period = {32'd0, 32'd16, 32'd0};
     pps_reg_write(ADDR_PPS_PERIOD, whole);
     pps_reg_write(ADDR_PPS_PERIOD_FRAC, period[31:0]);
   endtask
 
-  // series 1, 2, 1,000, 2^32 and 2^40 edges behind, and a few at random: each gives one skipped record with the time
-  // of its edge 0 and its count, then fires every edge from the one it resumes with
+  // series 1, 2, 15, 16, 17, 1,000, 2^32 and 2^40 edges behind, and a few at random: each gives one skipped record
+  // with the time of its edge 0 and its count, then fires every edge from the one it resumes with
   task automatic test_pps_skip_behind();
-    longint unsigned behind[$] = '{1, 2, 1000, 64'd1 << 32, 64'd1 << 32, 64'd1 << 40};
-    logic [31:0] whole[$] = '{32'(urandom_range_int(38, 60)), 32'(urandom_range_int(19, 40)),
-                              32'(urandom_range_int(16, 40)), 32'd16, 32'(urandom_range_int(16, 100)),
-                              32'(urandom_range_int(16, 1000))};
+    longint unsigned behind[$] = '{1, 2, 15, 16, 17, 1000, 64'd1 << 32, 64'd1 << 32, 64'd1 << 40};
+    logic [31:0] whole[$] = '{32'(urandom_range_int(16, 60)), 32'(urandom_range_int(16, 40)),
+                              32'(urandom_range_int(16, 40)), 32'(urandom_range_int(38, 60)),
+                              32'(urandom_range_int(19, 40)), 32'(urandom_range_int(16, 40)), 32'd16,
+                              32'(urandom_range_int(16, 100)), 32'(urandom_range_int(16, 1000))};
     for (int k = 0; k < 4; k++) begin
       behind.push_back(64'(urandom_range_int(1, 5000)));
       whole.push_back(32'(urandom_range_int(38, 200)));
@@ -1056,7 +1084,7 @@
       logic [95:0] first;
       longint planned;
       int searches = model_pps_searches();
-      pps_series_period(whole[k], period);
+      pps_series_period(whole[k], behind[k] >= 64'(PPS_SEARCH_EVERY), period);
       pps_reg_write(ADDR_PPS_WIDTH, 32'(urandom_range_int(0, 3)));
       planned = arming_cycle_after(longint'(cycle) + 60);
       first = pps_behind_time(planned, behind[k], period, urandom_range_int(0, 40));
@@ -1064,7 +1092,9 @@
       series_scanned = ring_checked[3];
       pps_command(first, planned);
       pps_series_run(6, planned + 400000);
-      if (model_pps_searches() != searches + 1) fail("testbench: the model did not search once");
+      if (model_pps_searches() != searches + (behind[k] >= 64'(PPS_SEARCH_EVERY) ? 1 : 0)) begin
+        fail("testbench: the model searched a wrong number of times");
+      end
       series_check($sformatf("series %0d behind", behind[k]), first, period, behind[k], 6);
       pps_expect_status($sformatf("after the series %0d behind", behind[k]));
       pps_clear_status();
@@ -1078,8 +1108,8 @@
   endtask
 
   // A series far behind is replaced by a new command, or dropped by a mode change, a chosen number of cycles after
-  // its arm: just after its first edge's late decision, during the search, in the check of the edge it resumes with,
-  // in the cycle of the report's pulse and after it. A dropped report is one lost record, which the next PPS record
+  // its arm: just after its first edge's late decision, during its steps and its search, in the check of the edge it
+  // resumes with, in the cycle of the report's pulse and after it. A dropped report is one lost record, which the next PPS record
   // flags. Two register writes cannot land closer than five cycles apart, and the mode changes four cycles after
   // the APPLY write, so the late decision's own cycle is left to the unit test.
   task automatic pps_skip_drop(input bit by_mode, input int offset);
@@ -1089,9 +1119,9 @@
     int lost = model_evt_lost(SOURCE_PPS);
     int skipped = model_pps_skipped();
     longint edge_cycle;
-    pps_series_period(32'(urandom_range_int(16, 40)), period);
+    pps_series_period(32'(urandom_range_int(16, 40)), 1, period);
     planned = arming_cycle_after(longint'(cycle) + 60);
-    first = pps_behind_time(planned, 64'd1 << urandom_range_int(4, 40), period, urandom_range_int(0, 40));
+    first = pps_behind_time(planned, 64'd1 << urandom_range_int(5, 40), period, urandom_range_int(0, 40));
     if (by_mode) pps_reg_write(ADDR_PPS_MODE, PPS_STEERED);
     pps_command(first, planned);
 
@@ -1105,9 +1135,9 @@
     void'(model_pps_level(longint'(cycle)));
     $display("pps_skip_drop: %s %0d cycles after the arm: %0d lost, %0d skipped records", by_mode ? "mode change" :
              "new command", offset, model_evt_lost(SOURCE_PPS) - lost, model_pps_skipped() - skipped);
-    if (offset > 4 && offset <= 260 && model_evt_lost(SOURCE_PPS) != lost + 1)
+    if (offset > 4 && offset <= PPS_FIRST_SEARCH + PPS_SEARCH + 4 && model_evt_lost(SOURCE_PPS) != lost + 1)
       fail($sformatf("testbench: the model did not lose the report dropped %0d cycles after the arm", offset));
-    if (offset > 260 && model_pps_skipped() != skipped + 1)
+    if (offset > PPS_FIRST_SEARCH + PPS_SEARCH + 4 && model_pps_skipped() != skipped + 1)
       fail($sformatf("testbench: the model did not write the report given by %0d cycles after the arm", offset));
 
     // a steered edge whose record carries the count
@@ -1124,9 +1154,9 @@
   endtask
 
   task automatic test_pps_skip_drop(input bit by_mode);
-    int offsets[$] = by_mode ? '{7, 8, 100, 255, 256, 257, 260, 261, 262, 300} :
-                               '{5, 6, 100, 255, 256, 257, 260, 261, 262, 300};
-    for (int k = 0; k < 3; k++) offsets.push_back(urandom_range_int(9, 262));
+    int offsets[$] = by_mode ? '{7, 8, 12, 100, 124, 125, 375, 376, 377, 380, 381, 382, 420} :
+                               '{5, 6, 12, 100, 124, 125, 375, 376, 377, 380, 381, 382, 420};
+    for (int k = 0; k < 3; k++) offsets.push_back(urandom_range_int(9, 382));
     pps_bring_up_ring(10);
     memory.configure(100, 100, 1, 20);
     pps_mode_apply(PPS_FREE);
@@ -1165,7 +1195,7 @@
       series_scanned = ring_checked[3];
       pps_command(first, planned);
       pps_series_run(12, planned + 200000);
-      skipped = pps_search_edges(first, period, planned + 2);
+      skipped = pps_skipped_edges(first, period, planned + 2);
       series_check($sformatf("series %0d", series), first, period, skipped, 12);
       if (skipped < 100) fail($sformatf("testbench: only %0d edges of series %0d were late", skipped, series));
       pps_expect_status($sformatf("after series %0d caught up", series));
