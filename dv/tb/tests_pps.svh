@@ -1110,8 +1110,10 @@
   // A series far behind is replaced by a new command, or dropped by a mode change, a chosen number of cycles after
   // its arm: just after its first edge's late decision, during its steps and its search, in the check of the edge it
   // resumes with, in the cycle of the report's pulse and after it. A dropped report is one lost record, which the next PPS record
-  // flags. Two register writes cannot land closer than five cycles apart, and the mode changes four cycles after
-  // the APPLY write, so the late decision's own cycle is left to the unit test.
+  // flags. The model hears of a write only after its handshake, when it may have decided the cycles up to then, so
+  // the command never lands in the cycle of a late decision, of the resumed edge's decision or of a report's
+  // decision, and those cycles are left to the unit test. Two register writes cannot land closer than five cycles
+  // apart, and the mode changes four cycles after the APPLY write.
   task automatic pps_skip_drop(input bit by_mode, input int offset);
     logic [95:0] period;
     logic [95:0] first;
@@ -1154,9 +1156,9 @@
   endtask
 
   task automatic test_pps_skip_drop(input bit by_mode);
-    int offsets[$] = by_mode ? '{7, 8, 12, 100, 124, 125, 375, 376, 377, 380, 381, 382, 420} :
-                               '{5, 6, 12, 100, 124, 125, 375, 376, 377, 380, 381, 382, 420};
-    for (int k = 0; k < 3; k++) offsets.push_back(urandom_range_int(9, 382));
+    int offsets[$] = by_mode ? '{7, 14, 102, 125, 126, 200, 375, 376, 377, 381, 382, 420} :
+                               '{5, 6, 14, 102, 125, 126, 200, 375, 376, 377, 381, 382, 420};
+    for (int k = 0; k < 3; k++) offsets.push_back(urandom_range_int(130, 370));
     pps_bring_up_ring(10);
     memory.configure(100, 100, 1, 20);
     pps_mode_apply(PPS_FREE);
