@@ -229,7 +229,7 @@ checks.
      - ``reg_reset``, ``reg_access``, *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold`` (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
    * - Run tags, refused STARTs, restarts and the order of a channel's commands
-     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_run_tags* (two storms of 22 START and STOP commands on one channel, each in one integration, with 32 channels dumping and the memory stalling: 15 taken, the rest refused for the run tag or as late, then restarts), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
+     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_run_tags* (two storms of 22 START and STOP commands on one channel, each in one integration, with 32 channels dumping and the memory stalling: 15 taken, the rest refused for the run tag or as late, then restarts with carrier rates of their own, and a SLEW pending at the end of each stormed run), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
      - none
    * - RAM wrapper tiles of the macro build
      - ``ram_tiles`` (unit)
@@ -532,4 +532,11 @@ boundary until 2,500 samples later. ``chan_run_tags`` therefore writes no
 START or STOP whose new tag is that of such a dump in that window, and a
 refusal that only an occupied ``dm_trk`` entry decides is not tested at the
 top level. The model records a fault, which ``chan_run_tags`` checks, when a
-command falls in such a window.
+command falls in such a window. No channel of ``chan_run_tags`` jumps, so a
+jump of an old run reaching a new one is not tested there.
+
+The top-level model hears of a register write only after its handshake, by
+when it may have decided the cycles up to then, so ``pps_skip_rearm`` and
+``pps_skip_mode`` keep the new command or mode change out of the cycles of a
+late decision, of the resumed edge's decision and of a report's decision.
+Those cycles run in ``pps_skip_unit_rearm`` and ``pps_skip_unit_mode``.

@@ -1452,6 +1452,22 @@
   localparam int STORM_COMMANDS = 22;
   localparam int TAGS_ACCEPTED = 15;
 
+  // A carrier rate of the run's own, as commanded and as the override of its loop updates, so that an update of an
+  // older run that reached this one would show in the carrier rate of its dumps. The code rate stays the common one,
+  // which keeps the boundaries of all 32 channels in one sample.
+  task automatic run_tags_carrier(input int channel, input logic [31:0] carrier_rate);
+    channel_write(channel, CH_CARR_RATE, carrier_rate);
+    channel_write(channel, CH_LOOP_CTRL + 4 * 9, carrier_rate);
+  endtask
+
+  // a quarter-chip SLEW that the STOPs of the storm after it clear at the run's last boundary, so that it must not
+  // reach the next run
+  task automatic run_tags_slew(input int channel, input longint planned);
+    channel_write(channel, CH_SLEW_FRAC, 32'h4000_0000);
+    channel_write(channel, CH_SLEW_CHIPS, 32'd0);
+    write_in_sample(channel_register(channel, CH_CMD), CMD_SLEW, planned);
+  endtask
+
   // reset and alignment without the interrupt watch, because this test enables RUN_REFUSED
   task automatic run_tags_bring_up();
     fe_set_front(2.5, 32, 0.5, 0.3, -0.2, 0);
@@ -1532,10 +1548,11 @@
   // The 32 channels dump in the same sample at every boundary while one of them gets two storms of START and STOP
   // commands, one in a full integration and one in the integration of a START dump, with the memory stalling at
   // random and held while the 32 dumps of a boundary are written. Each storm takes 15 tags and refuses every later
-  // START and STOP, and between and after the storms the channel is started again. The storms begin once the loop
-  // processor has surely read the dumps of the boundary before them, because the model does not time those reads.
-  // Every dump record and event is compared with the model, so no dump, update, jump or feed of an old run reaches a
-  // new one.
+  // START and STOP, and between and after the storms the channel is started again, each time with a carrier rate
+  // of its own. The storms begin once the loop processor has surely read the dumps of the boundary before them,
+  // because the model does not time those reads. A SLEW is pending in each stormed run when it ends. Every dump
+  // record and event is compared with the model, so no dump, update, slew or feed of an old run reaches a new one. No
+  // channel jumps here.
   task automatic test_chan_run_tags();
     int target = urandom_range_int(0, 31);
     int background = (target + 1) % 32;
@@ -1578,6 +1595,7 @@
     memory.configure(0, 0, 500, 1000);
     wait_sample(boundary[0] + 600);
     memory.configure(25, 25, 500, 1000);
+    run_tags_slew(target, boundary[0] + 2000);
     run_tags_storm(target, boundary[0] + 2600, boundary[3] + 20000, refused[0], late[0]);
     run_tags_status(target, "after the first storm");
 
@@ -1586,11 +1604,13 @@
     if (model_channel_running(target) != 0) fail("testbench: the first storm's STOP did not end the run in the model");
     restart[0] = boundary[1] + 3000;
     restart_setup(target, start, chip, fraction, code_rate, restart[0]);
+    run_tags_carrier(target, 32'(urandom_range_int(1000, 200000)));
     run_tag_command(target, CMD_START, restart[0] - 300, index, was_refused);
     if (was_refused || index + 64 > restart[0]) fail("testbench: the restart after the first storm was not taken");
 
     // storm 2 while the START dump integrates
     wait_sample(restart[0] + 2);
+    run_tags_slew(target, restart[0] + 4);
     run_tags_storm(target, restart[0] + 10, boundary[4] + 20000, refused[1], late[1]);
     run_tags_status(target, "after the second storm");
 
@@ -1598,6 +1618,7 @@
     chan_run_until(boundary[2] + 100);
     restart[1] = boundary[2] + 3000;
     restart_setup(target, start, chip, fraction, code_rate, restart[1]);
+    run_tags_carrier(target, 32'(-urandom_range_int(1000, 200000)));
     run_tag_command(target, CMD_START, restart[1] - 300, index, was_refused);
     if (was_refused || index + 64 > restart[1]) fail("testbench: the last restart was not taken");
     chan_run_until(boundary[4] + 4000);
