@@ -799,6 +799,13 @@ module tb_pps;
     end
   end
 
+  function automatic bit fire_within(longint cycles);
+    foreach (edges[k]) begin
+      if (edges[k].kind == KIND_FIRE && edges[k].cycle <= cycle + cycles) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit edge_armed();
     foreach (edges[k]) begin
       if (edges[k].kind == KIND_FIRE) return 1;
@@ -1556,7 +1563,9 @@ module tb_pps;
       pps_period = 32'd16 + $urandom_range(0, 8);
       pps_period_frac = $urandom;
       pps_width = 32'd1;
+      // the port is held with no record waiting and no edge of the last series about to fire
       next_cycle();
+      while (writer_valid || source_queue[SOURCE_PPS].size() != 0 || fire_within(12)) next_cycle();
       ready_random = (round % 2 == 1);
       m_evt_ready  = 1'b0;
       arm_time({{sample_index, slot} - 67'(pps_period * 8 * (2 + round)) -
