@@ -642,3 +642,249 @@ need settled.
      - ``engine_cmd_order`` (the case above, and B written in the sample
        before A's *S0* and in that sample, with the channel status compared
        in every sample)
+
+Interference mitigation review
+------------------------------
+
+The mitigation unit (``ifm.rst``, ``ifm_notch.rst``), the two timelines of
+``interface.rst`` and the mitigation registers were reviewed against the
+requirements before they were built, by working cases through the text. The
+stage count, the cycle plan of a section (two multipliers, one 16 x 16
+product per stage, recursions that close from cycles 4 and 5 and from cycles
+6 and 7 of the sample before), the CORDIC range and accuracy, the widths of
+the powers and the angle step, and the rounding of the gain stage were
+recomputed and hold. Rows I1 to I5 are the faults of the plan that the
+specification sets out to fix. The fixes of I2 and I4 hold in the cases
+worked. I1 is fixed in ``interface.rst`` but not in ``time.rst`` (I6), and
+the fixes of I3 and I5 leave the cases of I7, I9 and I10. The notch figures
+in I8 and I9 come from a short calculation of the section arithmetic of
+``ifm_notch.rst`` with the recommended settings, tones in Gaussian noise at
+the bus and no blanking. It is not a script of the project and was not
+compared with the RTL or the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - ``dm_ifm`` delays every sample by 1,032 samples. A command whose index
+       came from ``dm_fe``'s bus would name a sample 1,032 samples ahead of
+       the one the engines see, and the engines' reports would not agree
+       with the capture time of the PPS and the time marks.
+     - high
+     - Two timelines. Command indices and leads, TIME_NOW, run reports,
+       epochs, the latch, the acquisition capture and every record's sample
+       index use the bus timeline. Only the PPS compare, its lead and the
+       time-mark stamp use the capture timeline (``interface.rst``, Sample
+       time).
+     - open
+   * - I2
+     - A blanked sample enters a notch as zero, so the section gives minus
+       its prediction and writes the tone back into the gap at full
+       amplitude.
+     - high
+     - On a blanked sample each filter takes its own prediction as input and
+       gives zero, and the adaptation, averages and detection are held
+       (``ifm_notch.rst``, Sample arithmetic).
+     - open
+   * - I3
+     - The blanker decides at the blank stage, over 1,000 samples after
+       ``dm_fe`` has put the same samples into its AGC count and DC
+       estimate, so pulses still drive the AGC and the DC estimate.
+     - medium
+     - The input stage raises ``fe_exclude`` for a sample inside a window
+       already open when it is taken, and ``dm_fe`` leaves that sample out
+       of the AGC count and the DC update. The hot sample and its
+       pre-window stay counted (``ifm.rst``, Input stage and exclusion).
+     - open
+   * - I4
+     - A tone whose ratio sits at SET, or an overload that changes state at
+       every AGC window, gives one event record per transition and floods
+       ring 3.
+     - medium
+     - At most one event of each kind per section per measurement epoch.
+       Later transitions are counted in the kind's next record, and every
+       transition is counted in the front-end record (``ifm.rst``, Events).
+     - open
+   * - I5
+     - With both sections on the same input, both converge on the same tone
+       of two, and the other tone is never removed.
+     - high
+     - Section 2 always takes section 1's output (``ifm.rst``, Section
+       interface).
+     - open
+   * - I6
+     - ``time.rst`` of this specification still gives ``dm_time`` one sample
+       bus, "from ``dm_fe``", and takes both the epochs and the PPS
+       positions from it. It has no ``epoch_index``, ``epoch_armed`` or
+       ``latch_epoch`` output for ``dm_ifm`` and writes no front-end record.
+       Read as written, ``latch_now`` comes in capture sample *E*, which the
+       engines see as bus sample *E* - 1,032, so every channel is latched
+       18.3 us before the epoch index that its record carries, and the
+       latch checker's index assertion fails. Fed from ``dm_ifm`` instead,
+       the PPS fires 8,256 cycles after its commanded time and every
+       time-mark stamp is 1,032 samples late. The timeline of word 1 of a
+       PPS skipped record (``sample_index`` in the cycle of the pulse) is
+       not stated either.
+     - high
+     - open
+     - open
+   * - I7
+     - ``ifm.rst`` does not say whether an excluded sample fills the AGC
+       window of ``dm_fe``. Take the reading in which a window holds 2^*W*
+       samples that were not excluded. BLANK_MODE 1, THRESHOLD 512, POST
+       16, and a CW tone of amplitude 28 at J/N +20 dB, so *p(n)* is about
+       600 to 1,000 in every sample. Every sample is hot, *e* never returns
+       to 0, and every sample from the second on is excluded, so no AGC
+       window closes. Overload is decided only when a window closes, so it
+       never starts. Every bus sample is blanked to zero while the tone
+       lasts, the sections never see the tone, the front-end gain is frozen
+       and *B* has no bound. BLANK_MODE 2 gives the same, because the mean
+       leaves out hot and excluded samples and never rises to the tone. So
+       does a pulse train whose hot samples are at most POST apart (1 us
+       pulses at 10 % duty are 562 samples apart, with POST 600). In the
+       other reading a window with a fraction *f* excluded counts (1 - *f*)
+       of its large components, and the AGC raises the gain while the
+       blanker is busy.
+     - high
+     - open
+     - open
+   * - I8
+     - Two tones at J/N 0 dB each, anywhere in the band. Section 1's input
+       power is 3 *N*, and its acquisition filter removes at most one tone,
+       so its output power is at least 2.07 *N* and rho is at most 1.6 dB,
+       below the recommended SET of 2.0 dB (170). Section 1 never detects.
+       In the calculation (-20 and +3 MHz, three seeds, 70,000 samples each)
+       section 2 went to the same tone and did not detect either, so
+       automatic mode inserted nothing and both tones stayed on the bus. The
+       targets ask for detection within 1 ms and 30 dB of suppression for
+       two tones at J/N 0 to +20 dB.
+     - high
+     - open
+     - open
+   * - I9
+     - Two tones start together, for example at +5 MHz (J/N +10 dB) and -12
+       MHz (+6 dB). Both sections start from the same angle with the same
+       settings, and section 1's narrow notch does not remove its tone
+       while the zero still moves with the acquisition step, so section 2
+       sees the same tone and detects it too (409 samples after the onset,
+       against 194 for section 1). Section 1 then removes that tone, and
+       section 2 holds DETECT on an empty notch, because in tracking it
+       adapts only on its narrow filter, until HOLD x 1,024 + 1 samples
+       below CLEAR. It found the second tone 59,355 samples (1.06 ms) after
+       the onset. Four of five two-tone cases in the calculation did this,
+       at 1.05 to 1.10 ms, and the fifth found its second tone in 80 us.
+     - medium
+     - open
+     - open
+   * - I10
+     - With excluded samples outside the 2^*W* of a window, as in I7, *B* is
+       compared with the samples that were not excluded while not
+       overloaded, and with the whole window while overloaded, where nothing
+       is excluded. BLANK_MODE 1, PRE 0, POST 99, *W* = 10, SET 128 (50 %),
+       CLEAR 110 (43 %), and one hot sample every 250 samples, so 40 % of
+       the samples are blanked. Not overloaded, 151 of every 250 samples are
+       counted, a window spans about 1,695 samples with *B* about 678, and
+       678 x 256 > 128 x 1,024, so overload starts (it does for any SET up
+       to 169). Overloaded, *B* is about 410, and 410 x 256 < 110 x 1,024,
+       so overload ends after HOLD windows and starts again one window
+       later. Blanking turns on and off every few windows for as long as
+       the train lasts, at a duty below SET.
+     - medium
+     - open
+     - open
+   * - I11
+     - Automatic mode inserts section 1 when only section 2 detects, and
+       section 1's output has no notch on section 2's tone. Tones A and B,
+       with section 1 on A and section 2 on B (source 2). A ends, and about
+       1 ms later *d1* falls, so the source becomes 1 and B reaches the bus
+       without a notch until section 1 has acquired and detected B. Where
+       section 2 detects a tone that section 1 does not (a ratio below SET
+       in section 1, as in I8), the source stays 1 and that tone is never
+       removed.
+     - low
+     - open
+     - open
+   * - I12
+     - The blank stage reads *h(n* + *P)* with *P* = PRE of sample *n*.
+       PRE goes from 0 to 100 at an apply with first sample *E*. Sample
+       *E* - 1 reads *h(E* - 1) and sample *E* reads *h(E* + 100), so the
+       hot flags of samples *E* to *E* + 99 are never read. A 1 us pulse in
+       *E* + 20 to *E* + 75 opens no window and reaches the bus at full
+       power, although ``dm_fe`` has excluded the samples after it.
+     - low
+     - open
+     - open
+   * - I13
+     - Both latch banks are full at epoch *k*, so the epoch is dropped with
+       its front-end record. Nothing says that ``latch_epoch`` skips a
+       dropped epoch, so the counts restart at *E(k)*, and the blanked,
+       saturated, inserted and transition counts of the interval before it
+       appear in no record. The plan asks for a front-end record that waits
+       rather than drops.
+     - low
+     - open
+     - open
+   * - I14
+     - The Coefficient section gives *X0* as the CORDIC gain of 16
+       iterations times 2^18. That product is 431,688. *X0* = 159,188 is
+       2^18 divided by the gain (159,187.7), which is the value that gives
+       a coefficient of magnitude 1.
+     - low
+     - open
+     - open
+   * - I15
+     - The correlator bound in ``ifm.rst`` and ``engine.rst`` gives a sum of
+       262,143 products of 7,936 as at most 2,080,367,424. The product is
+       2,080,366,848. The bound still holds.
+     - low
+     - open
+     - open
+
+PPS skip and run-tag review
+---------------------------
+
+The skip report and catch-up search of a free-running PPS series
+(``time.rst``, Free-running mode and Skip reports) and the refusal of a
+START or STOP whose run tag is live (``engine.rst``, Run tags) were reviewed
+against the requirements by working cases through the text. The search was
+checked against its bounds. The quotient of *D* - 1 by *P'* is below 2^60,
+so 60 steps are enough, *H* is the earliest time that is not late against
+*R* + 256, a series resumes within 376 cycles of its first late edge, and
+edges are at least 128 positions apart after a fire. No fault was found
+there. For the run tags, the cases worked were 16 STOPs behind a running
+START (F1), STARTs that replace a waiting START, a STOP whose boundary comes
+before a START takes effect, a command in the two cycles after a ``dm_trk``
+entry is read, a START that waits for a distant *S0*, and sync slews and
+loop updates around an accepted and a refused START. None delivered a dump,
+update, jump, slew or feed of an old run to a new one, so this section has
+no F row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P6
+     - A series is armed a million periods in the past. Its first late
+       decision opens a report, and steps and a search follow. Firmware
+       writes PPS_TIME_HI again 100 cycles later, during the steps. The arm
+       drops the open report as one lost PPS record, so ``pps_skipped``
+       never pulses. PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED stay
+       clear, and the time and count of the skipped edges appear nowhere.
+       The only trace is LOST in the next PPS record, which can come a
+       whole period later. A record lost to a full queue still sets the
+       status (``interface.rst``, PPS and time mark), and every skipped
+       edge is to be counted once.
+     - low
+     - open
+     - open
