@@ -845,6 +845,16 @@ compared with the RTL or the reference model.
      - low
      - open
      - open
+   * - I16
+     - ``ifm.rst`` places word *w* of the front-end record at ``rec_words``
+       [64 *w* - 129 : 64 *w* - 192]. For word 2 that is bits -1 to -64,
+       and word 7 lands on bits 319 to 256, so words 2 to 7 do not fill the
+       384-bit port. A reference model and ``dm_time`` that read the
+       formula as written place every field one word off. Bits
+       [64 *w* - 65 : 64 *w* - 128] fit the port.
+     - low
+     - open
+     - open
 
 PPS skip and run-tag review
 ---------------------------
