@@ -55,6 +55,8 @@ void model_fe_release(long long edge0);
 void model_fe_edge(long long edge, int value, int latch_now);
 long long model_fe_index_at(long long cycle);
 long long model_fe_input_cycle(long long n);
+long long model_fe_capture_index_at(long long cycle);
+long long model_fe_bus_input_cycle(long long n);
 int model_fe_aligned(void);
 void model_fe_config(int dc_enable, int dc_freeze, int dc_shift, int agc_window, int agc_threshold, int agc_target,
                      int agc_hysteresis, int gain_min, int gain_max);

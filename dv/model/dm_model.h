@@ -11,6 +11,7 @@ extern "C" {
 #define MODEL_CODE_WORDS 13824
 #define MODEL_RECORD_WORDS 16
 #define MODEL_RINGS 4
+#define MODEL_IFM_LATENCY 1032
 
 #define RING_MEAS 0
 #define RING_DUMP 1

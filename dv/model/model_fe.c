@@ -9,6 +9,7 @@
 #define DC_HALF (1 << 23)
 #define HISTORY 8
 #define GAIN_RESET 32
+#define DELAY_SAMPLES MODEL_IFM_LATENCY
 
 typedef struct {
   int released;
@@ -37,6 +38,8 @@ typedef struct {
   int64_t dc_cycle[HISTORY];
   int dc_value[2][HISTORY];
   int dc_changes;
+  int delay_i[DELAY_SAMPLES];
+  int delay_q[DELAY_SAMPLES];
 } fe_model_t;
 
 static fe_model_t state;
@@ -195,14 +198,22 @@ void model_fe_edge(long long edge, int value, int latch_now) {
     state.dc_value[0][state.dc_changes] = (int)floor_shift(state.estimate[0] + DC_HALF, 24);
     state.dc_value[1][state.dc_changes] = (int)floor_shift(state.estimate[1] + DC_HALF, 24);
     state.dc_changes++;
-    int latch = time_sample((uint64_t)state.samples) || latch_now;
-    engine_sample((uint64_t)state.samples, sample_i, sample_q, latch);
+
+    /* bus timeline: sample n - L leaves the delay line as sample n is captured */
+    slot = (int)(state.samples % DELAY_SAMPLES);
+    if (state.samples >= DELAY_SAMPLES) {
+      uint64_t bus = (uint64_t)(state.samples - DELAY_SAMPLES);
+      int latch = time_sample(bus) || latch_now;
+      engine_sample(bus, state.delay_i[slot], state.delay_q[slot], latch);
+    }
+    state.delay_i[slot] = sample_i;
+    state.delay_q[slot] = sample_q;
     state.samples++;
   }
 }
 
-/* sample_index on the bus in a cycle, from edge m(n) + 2 to m(n) + 9 */
-long long model_fe_index_at(long long cycle) {
+/* dm_fe's sample_index in a cycle, from edge m(n) + 2 to m(n) + 9 */
+long long model_fe_capture_index_at(long long cycle) {
   int64_t k;
   if (!state.released || !state.aligned) return 0;
   k = cycle - state.edge0 - 2;
@@ -210,7 +221,16 @@ long long model_fe_index_at(long long cycle) {
   return (k - state.first_capture) / 8;
 }
 
+/* sample_index on the bus in a cycle, from edge m(n + L) + 2 to m(n + L) + 9, and 0 before bus sample 0 */
+long long model_fe_index_at(long long cycle) {
+  long long capture = model_fe_capture_index_at(cycle);
+  return capture < DELAY_SAMPLES ? 0 : capture - DELAY_SAMPLES;
+}
+
 /* the cycle whose input value sample n takes: the one before its capture edge */
 long long model_fe_input_cycle(long long n) { return state.edge0 + state.first_capture + 8 * n - 1; }
+
+/* the same cycle for the bus timeline, which shows sample n where the capture timeline shows n + L */
+long long model_fe_bus_input_cycle(long long n) { return model_fe_input_cycle(n + DELAY_SAMPLES); }
 
 int model_fe_aligned(void) { return state.aligned; }

@@ -543,7 +543,7 @@ int model_reg_write_at(int address, int data, int strb, long long index) {
   access_index = -1;
   if (resp == RESP_OKAY && a == 0x1022C) {
     pps_arm((uint64_t)(uint32_t)data, value_at(0x10228), value_at(0x10224),
-            write_cycle >= 0 ? write_cycle : model_fe_input_cycle(index) + 1);
+            write_cycle >= 0 ? write_cycle : model_fe_bus_input_cycle(index) + 1);
   }
   if (resp == RESP_OKAY && a >= 0x10020 && a <= 0x1002C) trk_set_secondary_code((int)((a - 0x10020) >> 2), (uint32_t)data);
   return resp;

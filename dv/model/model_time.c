@@ -102,7 +102,7 @@ static void writer_offer(int source, long long cycle, int code, uint64_t index, 
 #define SOURCES 3
 
 /* the cycle in which the bus shows slot 0 of sample n */
-static long long sample_cycle(uint64_t n) { return model_fe_input_cycle((long long)n) + 3; }
+static long long sample_cycle(uint64_t n) { return model_fe_bus_input_cycle((long long)n) + 3; }
 
 void time_reset(int channels) {
   pps_reset();
@@ -193,7 +193,7 @@ static void drop_epoch(uint64_t index) {
 int time_sample(uint64_t index) {
   int channel;
   int bank;
-  long long now = model_fe_input_cycle((long long)index) + 1;
+  long long now = model_fe_bus_input_cycle((long long)index) + 1;
 
   pps_advance(now);
   writer_run(now + 1);
@@ -607,7 +607,7 @@ static void pps_reset(void) {
   pps.last_arm = -1;
 }
 
-/* the capture edge of sample 0, where sample time 0 lies */
+/* the capture edge of sample 0 on the capture timeline, where sample time 0 lies */
 static long long pps_origin(void) { return model_fe_input_cycle(0) + 1; }
 
 /* the cycle that begins at the edge nearest T, ties up, and the error T - edge in 2^-32 sample */
@@ -844,9 +844,9 @@ static void pps_global_taken(uint64_t epoch, int at_once) {
   pps.pending = 0;
   if (at_once) {
     cycle = pps.write_cycle >= 0 ? pps.write_cycle + GLOBAL_AT_ONCE_CYCLES
-                                 : model_fe_input_cycle((long long)epoch + 1) + 1;
+                                 : model_fe_bus_input_cycle((long long)epoch + 1) + 1;
   } else {
-    cycle = model_fe_input_cycle((long long)epoch) + 1 + GLOBAL_AT_EPOCH_CYCLES;
+    cycle = model_fe_bus_input_cycle((long long)epoch) + 1 + GLOBAL_AT_EPOCH_CYCLES;
   }
   pps_mode_change(cycle, pps.pending_mode);
 }

@@ -71,6 +71,8 @@ package dm_tb_pkg;
   import "DPI-C" function void model_fe_edge(input longint edge_number, input int value, input int latch_now);
   import "DPI-C" function longint model_fe_index_at(input longint cycle);
   import "DPI-C" function longint model_fe_input_cycle(input longint n);
+  import "DPI-C" function longint model_fe_capture_index_at(input longint cycle);
+  import "DPI-C" function longint model_fe_bus_input_cycle(input longint n);
   import "DPI-C" function int model_fe_aligned();
   import "DPI-C" function int model_word_ok(input int ring, input int record, input int word, input longint value);
   import "DPI-C" function longint model_next_boundary(input int channel);

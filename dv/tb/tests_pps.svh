@@ -432,7 +432,7 @@
     // steered, with a command armed past the epoch at which time-mark capture takes over
     origin = sample_now() + 400;
     meas_start(origin);
-    epoch_cycle = model_fe_input_cycle(origin) + 1;
+    epoch_cycle = model_fe_bus_input_cycle(origin) + 1;
     pps_reg_write(ADDR_PPS_MODE, PPS_TIME_MARK);
     pps_reg_write(ADDR_MEAS_CTRL, MEAS_APPLY);
     planned = arming_cycle_after(longint'(cycle) + 40);
@@ -452,7 +452,7 @@
     pps_reg_write(ADDR_PPS_MODE, PPS_FREE);
     pps_reg_write(ADDR_MEAS_CTRL, MEAS_APPLY);
     meas_start(origin);
-    epoch_cycle = model_fe_input_cycle(origin) + 1;
+    epoch_cycle = model_fe_bus_input_cycle(origin) + 1;
     pps_reg_write(ADDR_PPS_PERIOD, 32'd20);
     pps_reg_write(ADDR_PPS_PERIOD_FRAC, 32'd0);
     pps_reg_write(ADDR_PPS_WIDTH, 32'd1);
@@ -462,7 +462,7 @@
 
     // the next change lands half a period from the edges on either side
     origin = sample_now() + 400;
-    epoch_cycle = model_fe_input_cycle(origin) + 1;
+    epoch_cycle = model_fe_bus_input_cycle(origin) + 1;
     while ((epoch_cycle - edge_cycle) % (8 * 20) < 8 * 10 - 4 || (epoch_cycle - edge_cycle) % (8 * 20) >= 8 * 10 + 4) begin
       origin++;
       epoch_cycle += 8;
@@ -873,7 +873,7 @@
     meas_start(origins[2]);
 
     // the dropped-epoch record and five more past commands meet in the event writer
-    drop_cycle = model_fe_input_cycle(origins[2]) + 3;
+    drop_cycle = model_fe_bus_input_cycle(origins[2]) + 3;
     wait_cycle(drop_cycle - 300);
     pps_past_burst(5, drop_cycle - 9 - longint'(urandom_range_int(0, 6)));
     wait_sample(hold_until);
