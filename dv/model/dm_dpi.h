@@ -30,6 +30,11 @@ int fe_data_symbol(int sat, long long epoch);
 int fe_satellites(void);
 double fe_amplitude(int sat);
 double fe_noise_sigma(void);
+/* interferers, added before the gain and the quantizer; fe_init clears them */
+void fe_tone_config(int tone, double freq_hz, double jn_db, double drift_hz_per_s, long long onset_sample);
+void fe_pulse_config(double width_us, double duty, double power_db, double jitter, long long onset_sample);
+int fe_tone_value(int tone, long long sample, double *value_i, double *value_q);
+int fe_pulse_active(long long sample);
 
 int fe_check(long long seed);
 

@@ -204,6 +204,148 @@ static void check_quantizer(long long seed) {
   expect(clipped > 0, "the quantizer clips", (double)clipped, 1.0);
 }
 
+/*
+ * FNV-1a over the 4-bit samples of a fixed scene with the stand-in codes
+ * loaded, recorded from release 1.0's generator
+ */
+static void check_release_sequence(void) {
+  const unsigned long long recorded = 0xcb1849661df838a5ULL;
+  unsigned long long hash = 1469598103934665603ULL;
+  int gain = 32;
+  long long n;
+  fe_init(77);
+  fe_add_gps(105, 48.0, 300.25, -2100.0, 0.0, 0.3);
+  fe_add_e1(7, 57, 2, 50.0, 1000.5, 2100.0, 0.0, 0.3);
+  fe_tone_config(1, 3e6, -300.0, 0.0, 0);
+  fe_pulse_config(10.0, 0.0, 30.0, 0.0, 0);
+  for (n = 0; n < 300000; n++) {
+    int real;
+    int imag;
+    fe_next_sample(gain, &real, &imag);
+    hash = (hash ^ (unsigned long long)(real & 15)) * 1099511628211ULL;
+    hash = (hash ^ (unsigned long long)(imag & 15)) * 1099511628211ULL;
+    if (n % 5000 == 0) gain = 28 + (int)(n / 5000) % 9;
+  }
+  expect(hash == recorded, "no interferer gives release 1.0's samples", (double)(hash == recorded), 1.0);
+}
+
+/* tone level and frequency, and the noise left unchanged by the tone */
+static void check_tone(long long seed) {
+  const long long onset = 20000;
+  const long long samples = 420000;
+  const double sigma = 2.5;
+  const double jn_db = 10.0;
+  const double freq = -7.3e6;
+  const double drift = 2e5;
+  double tone_power = 0.0;
+  double before = 0.0;
+  double noise_error = 0.0;
+  double phase_error = 0.0;
+  double previous = 0.0;
+  long long n;
+  static double noise_i[420000];
+  static double noise_q[420000];
+
+  fe_init(seed);
+  fe_set_front(sigma, 32, 0.5, 0.0, 0.0, 0);
+  for (n = 0; n < samples; n++) fe_next_analog(32, &noise_i[n], &noise_q[n]);
+
+  fe_init(seed);
+  fe_set_front(sigma, 32, 0.5, 0.0, 0.0, 0);
+  fe_tone_config(0, freq, jn_db, drift, onset);
+  for (n = 0; n < samples; n++) {
+    double real;
+    double imag;
+    double value_i;
+    double value_q;
+    double residual_i;
+    double residual_q;
+    double amplitude;
+    fe_next_analog(32, &real, &imag);
+    residual_i = real - noise_i[n];
+    residual_q = imag - noise_q[n];
+    if (!fe_tone_value(0, n, &value_i, &value_q)) {
+      before += residual_i * residual_i + residual_q * residual_q;
+      continue;
+    }
+    tone_power += residual_i * residual_i + residual_q * residual_q;
+    amplitude = sqrt(residual_i * residual_i + residual_q * residual_q);
+    noise_error += fabs(residual_i * value_q - residual_q * value_i) / amplitude;
+    {
+      double angle = atan2(value_q, value_i);
+      double t = (double)(n - onset) / SAMPLE_RATE;
+      double step = (freq + drift * t) / SAMPLE_RATE;
+      if (n > onset) {
+        double turn = (angle - previous) / TWO_PI - step;
+        turn -= floor(turn + 0.5);
+        if (fabs(turn) > phase_error) phase_error = fabs(turn);
+      }
+      previous = angle;
+    }
+  }
+  tone_power /= (double)(samples - onset);
+  expect(before == 0.0, "no tone before its onset", before, 0.0);
+  expect(fabs(10.0 * log10(tone_power / (2.0 * sigma * sigma)) - jn_db) < 0.01, "tone J/N in dB",
+         10.0 * log10(tone_power / (2.0 * sigma * sigma)), jn_db);
+  expect(noise_error / (double)(samples - onset) < 1e-9, "tone is the configured phasor", noise_error, 0.0);
+  expect(phase_error < 1e-3, "tone frequency follows the drift (cycles)", phase_error, 0.0);
+}
+
+/* pulse duty, width and level, and the noise left unchanged outside the pulses */
+static void check_pulses(long long seed) {
+  const long long onset = 1000;
+  const long long samples = 600000;
+  const double sigma = 2.5;
+  const double width_us = 10.0;
+  const double duty = 0.05;
+  const double power_db = 30.0;
+  long long active = 0;
+  long long starts = 0;
+  long long outside_changed = 0;
+  long long longest = 0;
+  long long run = 0;
+  double pulse_power = 0.0;
+  long long n;
+  static double noise_i[600000];
+  static double noise_q[600000];
+
+  fe_init(seed);
+  fe_set_front(sigma, 32, 0.5, 0.0, 0.0, 0);
+  for (n = 0; n < samples; n++) fe_next_analog(32, &noise_i[n], &noise_q[n]);
+
+  fe_init(seed);
+  fe_set_front(sigma, 32, 0.5, 0.0, 0.0, 0);
+  fe_pulse_config(width_us, duty, power_db, 0.5, onset);
+  for (n = 0; n < samples; n++) {
+    double real;
+    double imag;
+    double residual_i;
+    double residual_q;
+    fe_next_analog(32, &real, &imag);
+    residual_i = real - noise_i[n];
+    residual_q = imag - noise_q[n];
+    if (fe_pulse_active(n)) {
+      active++;
+      run++;
+      if (run == 1) starts++;
+      if (run > longest) longest = run;
+      pulse_power += residual_i * residual_i + residual_q * residual_q;
+    } else {
+      run = 0;
+      if (residual_i != 0.0 || residual_q != 0.0) outside_changed++;
+    }
+  }
+  expect(outside_changed == 0, "samples outside the pulses unchanged", (double)outside_changed, 0.0);
+  expect(fabs((double)active / (double)(samples - onset) - duty) < 0.002, "pulse duty",
+         (double)active / (double)(samples - onset), duty);
+  expect(longest <= (long long)ceil(width_us * 56.25) && longest >= (long long)floor(width_us * 56.25),
+         "longest pulse in samples", (double)longest, width_us * 56.25);
+  expect(starts >= 50, "pulses seen", (double)starts, 53.0);
+  pulse_power /= (double)(active > 0 ? active : 1);
+  expect(fabs(10.0 * log10(pulse_power / (2.0 * sigma * sigma)) - power_db) < 0.01, "pulse power over the noise",
+         10.0 * log10(pulse_power / (2.0 * sigma * sigma)), power_db);
+}
+
 int fe_check(long long seed) {
   failures = 0;
   check_waveform(seed);
@@ -212,5 +354,8 @@ int fe_check(long long seed) {
   check_cn0(seed + 3, 45.0, 1);
   check_agc(seed + 4);
   check_quantizer(seed + 5);
+  check_release_sequence();
+  check_tone(seed + 6);
+  check_pulses(seed + 7);
   return failures;
 }

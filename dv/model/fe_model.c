@@ -21,6 +21,8 @@
 #define CODE_WORDS (GPS_WORD_BASE + GPS_SLOTS * GPS_SLOT_WORDS)
 #define MAX_SATELLITES 12
 #define MAX_SECONDARY 16
+#define TONES 2
+#define TONE_OFF_DB -200.0
 #define TWO_PI 6.283185307179586476925286766559
 
 typedef struct {
@@ -36,6 +38,24 @@ typedef struct {
   double carrier_phase;
   uint64_t data_seed;
 } satellite_t;
+
+typedef struct {
+  int enable;
+  double freq_hz;
+  double jn_db;
+  double drift_hz_per_s;
+  long long onset;
+  double phase;
+} tone_t;
+
+typedef struct {
+  int enable;
+  double width;
+  double period;
+  double power_db;
+  double jitter;
+  long long onset;
+} pulse_t;
 
 typedef struct {
   uint32_t code[CODE_WORDS];
@@ -54,6 +74,9 @@ typedef struct {
   long long sample;
   double spare;
   int have_spare;
+  uint64_t seed;
+  tone_t tone[TONES];
+  pulse_t pulse;
 } front_end_t;
 
 static front_end_t fe;
@@ -134,6 +157,9 @@ int fe_init(long long seed) {
   fe.sigma = 2.5;
   fe.agc_nominal = 32;
   fe.agc_step_db = 0.5;
+  fe.seed = (uint64_t)seed;
+  memset(fe.tone, 0, sizeof(fe.tone));
+  memset(&fe.pulse, 0, sizeof(fe.pulse));
   for (i = 0; i < 4; i++) fe.rng[i] = splitmix64((uint64_t)seed + 0x1234567ULL * (uint64_t)(i + 1));
   return 0;
 }
@@ -319,6 +345,118 @@ static double satellite_value(const satellite_t *sat, long long sample) {
   }
 }
 
+/*
+ * Interferers draw nothing from the noise generator: their phases come from
+ * hashes of the seed, so the noise and signal of a scene stay the same with
+ * or without them.
+ */
+static double hashed_uniform(uint64_t key) {
+  return ((double)(splitmix64(fe.seed ^ key) >> 11) + 0.5) * (1.0 / 9007199254740992.0);
+}
+
+static double relative_amplitude(double db) { return fe.sigma * sqrt(2.0 * pow(10.0, db / 10.0)); }
+
+void fe_tone_config(int tone, double freq_hz, double jn_db, double drift_hz_per_s, long long onset_sample) {
+  tone_t *entry;
+  if (tone < 0 || tone >= TONES) {
+    fprintf(stderr, "front end: bad tone %d\n", tone);
+    return;
+  }
+  entry = &fe.tone[tone];
+  entry->enable = jn_db >= TONE_OFF_DB;
+  entry->freq_hz = freq_hz;
+  entry->jn_db = jn_db;
+  entry->drift_hz_per_s = drift_hz_per_s;
+  entry->onset = onset_sample;
+  entry->phase = hashed_uniform(0x746f6e6530ULL + (uint64_t)tone);
+}
+
+void fe_pulse_config(double width_us, double duty, double power_db, double jitter, long long onset_sample) {
+  fe.pulse.enable = duty > 0.0 && width_us > 0.0;
+  if (!fe.pulse.enable) return;
+  if (duty > 1.0 || jitter < 0.0 || jitter > 1.0 - duty) {
+    fprintf(stderr, "front end: bad pulses (duty %g, jitter %g)\n", duty, jitter);
+    fe.pulse.enable = 0;
+    return;
+  }
+  fe.pulse.width = width_us * 1e-6 * SAMPLE_RATE;
+  fe.pulse.period = fe.pulse.width / duty;
+  fe.pulse.power_db = power_db;
+  fe.pulse.jitter = jitter;
+  fe.pulse.onset = onset_sample;
+}
+
+/* cycles of the tone's phase at a sample, its frequency measured from the onset */
+static double tone_cycles(const tone_t *tone, long long sample) {
+  double t = (double)(sample - tone->onset) / SAMPLE_RATE;
+  return tone->phase + tone->freq_hz * t + 0.5 * tone->drift_hz_per_s * t * t;
+}
+
+int fe_tone_value(int tone, long long sample, double *value_i, double *value_q) {
+  const tone_t *entry;
+  double angle;
+  *value_i = 0.0;
+  *value_q = 0.0;
+  if (tone < 0 || tone >= TONES) return 0;
+  entry = &fe.tone[tone];
+  if (!entry->enable || sample < entry->onset) return 0;
+  angle = TWO_PI * tone_cycles(entry, sample);
+  *value_i = cos(angle);
+  *value_q = sin(angle);
+  return 1;
+}
+
+/*
+ * Pulse k starts jitter x period x u(k) after onset + k x period, u uniform in
+ * [0, 1), and covers the samples s with start <= s < start + width.
+ */
+static double pulse_start(long long k) {
+  return (double)fe.pulse.onset + fe.pulse.period * ((double)k + fe.pulse.jitter * hashed_uniform(0x70756c7365ULL ^
+                                                                                                   ((uint64_t)k << 20)));
+}
+
+static long long pulse_number(long long sample) {
+  double start;
+  long long k;
+  if (!fe.pulse.enable || sample < fe.pulse.onset) return -1;
+  k = (long long)floor((double)(sample - fe.pulse.onset) / fe.pulse.period);
+  for (; k >= 0 && pulse_start(k) > (double)sample; k--) {
+  }
+  if (k < 0) return -1;
+  start = pulse_start(k);
+  return (double)sample < start + fe.pulse.width ? k : -1;
+}
+
+int fe_pulse_active(long long sample) { return pulse_number(sample) >= 0; }
+
+/* each pulse is a carrier burst of its own frequency (within 10 MHz) and phase */
+static void add_pulse(long long sample, double *real, double *imag) {
+  long long k = pulse_number(sample);
+  double amplitude;
+  double freq;
+  double angle;
+  if (k < 0) return;
+  amplitude = relative_amplitude(fe.pulse.power_db);
+  freq = 20e6 * (hashed_uniform(0x6672657100ULL ^ ((uint64_t)k << 20)) - 0.5);
+  angle = TWO_PI * (hashed_uniform(0x7068617300ULL ^ ((uint64_t)k << 20)) +
+                    freq * (double)(sample - fe.pulse.onset) / SAMPLE_RATE);
+  *real += amplitude * cos(angle);
+  *imag += amplitude * sin(angle);
+}
+
+static void add_tones(long long sample, double *real, double *imag) {
+  int k;
+  for (k = 0; k < TONES; k++) {
+    double value_i;
+    double value_q;
+    double amplitude;
+    if (!fe_tone_value(k, sample, &value_i, &value_q)) continue;
+    amplitude = relative_amplitude(fe.tone[k].jn_db);
+    *real += amplitude * value_i;
+    *imag += amplitude * value_q;
+  }
+}
+
 void fe_next_analog(int agc_word, double *sample_i, double *sample_q) {
   double gain = pow(10.0, (agc_word - fe.agc_nominal) * fe.agc_step_db / 20.0);
   double real = fe.sigma * gaussian();
@@ -335,6 +473,8 @@ void fe_next_analog(int agc_word, double *sample_i, double *sample_q) {
     real += value * cos(angle);
     imag += value * sin(angle);
   }
+  add_tones(fe.sample, &real, &imag);
+  add_pulse(fe.sample, &real, &imag);
 
   *sample_i = gain * real + fe.dc_i;
   *sample_q = gain * imag + fe.dc_q;

@@ -42,6 +42,27 @@ package dm_tb_pkg;
   import "DPI-C" function real fe_doppler(input int sat, input longint sample);
   import "DPI-C" function int fe_data_symbol(input int sat, input longint epoch);
   import "DPI-C" function int fe_satellites();
+  import "DPI-C" function void fe_tone_config(
+    input int tone,
+    input real freq_hz,
+    input real jn_db,
+    input real drift_hz_per_s,
+    input longint onset_sample
+  );
+  import "DPI-C" function void fe_pulse_config(
+    input real width_us,
+    input real duty,
+    input real power_db,
+    input real jitter,
+    input longint onset_sample
+  );
+  import "DPI-C" function int fe_tone_value(
+    input int tone,
+    input longint sample,
+    output real value_i,
+    output real value_q
+  );
+  import "DPI-C" function int fe_pulse_active(input longint sample);
 
   // reference model
   import "DPI-C" function void model_reset();
