@@ -35,6 +35,7 @@ void fe_tone_config(int tone, double freq_hz, double jn_db, double drift_hz_per_
 void fe_pulse_config(double width_us, double duty, double power_db, double jitter, long long onset_sample);
 int fe_tone_value(int tone, long long sample, double *value_i, double *value_q);
 int fe_pulse_active(long long sample);
+int fe_e1_parts(int sat, long long sample, long long *chip_count);
 
 int fe_check(long long seed);
 

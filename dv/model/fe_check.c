@@ -72,6 +72,29 @@ static void check_waveform(long long seed) {
   }
   expect(worst < 1e-4, "E1 composite across code and secondary wrap", worst, 0.0);
   expect(compared > samples * 9 / 10, "samples compared", (double)compared, (double)samples);
+  compared = 0;
+  worst = 0.0;
+  for (sample = 0; sample < samples; sample += 7) {
+    long long chip_count;
+    int parts = fe_e1_parts(sat, sample, &chip_count);
+    double boc_a = (parts & 1) ? -1.0 : 1.0;
+    double boc_b = (parts & 2) ? -1.0 : 1.0;
+    double data = (parts & 4) ? -1.0 : 1.0;
+    double pilot = (parts & 8) ? -1.0 : 1.0;
+    double value = (data * (sqrt(10.0 / 11.0) * boc_a + sqrt(1.0 / 11.0) * boc_b) -
+                    pilot * (sqrt(10.0 / 11.0) * boc_a - sqrt(1.0 / 11.0) * boc_b)) /
+                   sqrt(2.0);
+    double expected = reference_e1(sat, sample, data_slot, pilot_slot, fe_secondary_code(1));
+    if (isnan(expected)) continue;
+    if (chip_count % (E1_CHIPS * 25) != (long long)floor(fe_code_phase(sat, sample))) {
+      worst = 1.0;
+      break;
+    }
+    if (fabs(value - expected) > worst) worst = fabs(value - expected);
+    compared++;
+  }
+  expect(worst < 1e-4, "E1 parts rebuild the composite", worst, 0.0);
+  expect(compared > samples / 8, "parts compared", (double)compared, (double)(samples / 7));
 }
 
 static void check_levels(long long seed) {

@@ -537,3 +537,38 @@ double fe_amplitude(int sat) {
 }
 
 double fe_noise_sigma(void) { return fe.sigma; }
+
+/*
+ * Parts of an E1 satellite's value at a sample, for correlators outside the
+ * design: bit 0 BOC(1,1) negative, bit 1 BOC(6,1) negative, bit 2 data chip
+ * times symbol negative, bit 3 pilot chip times secondary chip negative. The
+ * chip count is the whole chips since code phase 0. -1 for a bad or GPS
+ * satellite.
+ */
+int fe_e1_parts(int sat, long long sample, long long *chip_count) {
+  const satellite_t *entry;
+  double phase;
+  double whole;
+  double fraction;
+  long long chips;
+  long long period;
+  int chip;
+  int secondary_chip;
+  int parts = 0;
+  if (sat < 0 || sat >= fe.count || fe.sat[sat].gps) return -1;
+  entry = &fe.sat[sat];
+  phase = absolute_code_phase(entry, sample);
+  whole = floor(phase);
+  fraction = phase - whole;
+  chips = (long long)whole;
+  period = floor_div(chips, E1_CHIPS);
+  chip = (int)(chips - period * E1_CHIPS);
+  secondary_chip = (int)(period - floor_div(period, SECONDARY_CHIPS) * SECONDARY_CHIPS);
+  if (fraction >= 0.5) parts |= 1;
+  if ((int)(fraction * 12.0) & 1) parts |= 2;
+  if (symbol_sign(entry, period) * chip_sign(entry->data_slot, chip) < 0) parts |= 4;
+  if ((((fe.secondary[entry->secondary] >> secondary_chip) & 1) ? -1 : 1) * chip_sign(entry->pilot_slot, chip) < 0)
+    parts |= 8;
+  *chip_count = chips;
+  return parts;
+}
