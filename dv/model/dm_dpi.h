@@ -68,6 +68,9 @@ void model_fe_config(int dc_enable, int dc_freeze, int dc_shift, int agc_window,
                      int agc_hysteresis, int gain_min, int gain_max);
 int model_fe_gain(long long cycle);
 int model_fe_dc(int component, long long cycle);
+int model_fe_faults(void);
+void model_fe_plain_bus(int on);
+const char *model_fe_fault_reason(void);
 int model_check(long long seed);
 void model_regs_reset(int build_engines);
 int model_reg_count(void);

@@ -148,13 +148,16 @@ int model_expected_words(int ring, int record) {
 /*
  * Records of different channels leave in an order the specification leaves
  * free, so a record is matched by its key: channel and first index for a
- * dump, code, channel and index for an event.
+ * dump, code, channel and index for an event, and the epoch index for a
+ * front-end record.
  */
 int model_find_record(int ring, long long word0, long long word1) {
   const record_list_t *list;
   int k;
   uint64_t key_mask = ring == RING_EVENT ? 0xffff000full : 0x00ff000full;
   if (ring < 0 || ring >= MODEL_RINGS) return -1;
+  /* a front-end record has no channel, and its flags are compared as data */
+  if (((uint64_t)word0 & 0xf) == REC_FRONT_END) key_mask = 0xf;
   list = &expected[ring];
   for (k = 0; k < list->count; k++) {
     if (list->matched[k]) continue;

@@ -22,6 +22,7 @@ extern "C" {
 #define REC_DUMP 2
 #define REC_ACQ 3
 #define REC_EVENT 4
+#define REC_FRONT_END 6
 
 #define OP_START 1
 #define OP_STOP 2
@@ -143,11 +144,14 @@ void time_stop(uint64_t index);
 void time_apply(uint32_t period, uint64_t index);
 void model_status_changed(int channel, uint64_t index, uint32_t status);
 void model_emit_meas_record(const record_t *record);
+void time_next_epoch(uint64_t *index, int *armed);
+void time_front_end_record(int flags, const uint64_t *words);
 
 /* registers */
 void regs_mode_applied(int channel);
 void regs_meas_event(int late, int epoch, int dropped);
 void regs_start_late(int channel);
+void regs_ifm_irq(void);
 int regs_start_refused(int channel);
 uint32_t regs_value(uint32_t address);
 void regs_pps_fired(uint32_t qerr);

@@ -1,8 +1,10 @@
 #include <stdint.h>
+#include <stdio.h>
 #include <string.h>
 
 #include "dm_dpi.h"
 #include "dm_model.h"
+#include "model_ifm.h"
 
 #define ALIGN_EDGES 2048
 #define DECISION_EDGE 2058
@@ -10,6 +12,8 @@
 #define HISTORY 8
 #define GAIN_RESET 32
 #define DELAY_SAMPLES MODEL_IFM_LATENCY
+#define WINDOW_EVENT_CYCLES 2
+#define LATCH_CYCLES 2
 
 typedef struct {
   int released;
@@ -38,11 +42,22 @@ typedef struct {
   int64_t dc_cycle[HISTORY];
   int dc_value[2][HISTORY];
   int dc_changes;
-  int delay_i[DELAY_SAMPLES];
-  int delay_q[DELAY_SAMPLES];
+  int64_t count_cycle[HISTORY];
+  int count_value[HISTORY];
+  int count_changes;
+  int exclude_next;
+  int plain;
+  int plain_i[DELAY_SAMPLES];
+  int plain_q[DELAY_SAMPLES];
+  int faults;
+  char fault_reason[256];
 } fe_model_t;
 
 static fe_model_t state;
+
+static void fe_fault(const char *reason) {
+  if (state.faults++ == 0) snprintf(state.fault_reason, sizeof(state.fault_reason), "%s", reason);
+}
 
 static int sign_extend4(int value) { return (value & 8) ? (value & 15) - 16 : (value & 15); }
 
@@ -61,6 +76,8 @@ void model_fe_reset(void) {
   state.gain_max = 63;
   state.gain_value[0] = GAIN_RESET;
   state.gain_changes = 1;
+  ifmm_reset();
+  ifmm_use_registers(1);
 }
 
 void model_fe_config(int dc_enable, int dc_freeze, int dc_shift, int agc_window, int agc_threshold, int agc_target,
@@ -116,19 +133,27 @@ int model_fe_dc(int component, long long cycle) {
 
 static int magnitude4(int x) { return x < 0 ? -x : x; }
 
-static void agc_sample(int64_t edge, int x_i, int x_q) {
+/* count of the last complete window in an absolute cycle */
+static int agc_count_at(long long cycle) {
+  return value_at(state.count_cycle, state.count_value, state.count_changes, cycle, 0);
+}
+
+/* one sample of the AGC; an excluded sample fills the window but adds nothing to its count; 1 when it closes one */
+static int agc_sample(int64_t edge, int x_i, int x_q, int exclude) {
   int window = state.agc_window < 4 ? 4 : (state.agc_window > 20 ? 20 : state.agc_window);
   int large = (magnitude4(x_i) >= state.agc_threshold) + (magnitude4(x_q) >= state.agc_threshold);
   int gain = model_fe_gain(edge + 3);
   int step = 0;
   int total;
 
+  if (exclude) large = 0;
   if (state.agc_samples < ((int64_t)1 << window) - 1) {
     state.agc_count += large;
     state.agc_samples++;
-    return;
+    return 0;
   }
   total = state.agc_count + large;
+  remember(state.count_cycle, state.count_value, &state.count_changes, edge + WINDOW_EVENT_CYCLES, total);
   state.agc_count = 0;
   state.agc_samples = 0;
   if (total < state.agc_target - state.agc_hysteresis) step = 1;
@@ -137,6 +162,7 @@ static void agc_sample(int64_t edge, int x_i, int x_q) {
   if (gain < state.gain_min) gain = state.gain_min;
   if (gain > state.gain_max) gain = state.gain_max;
   remember(state.gain_cycle, state.gain_value, &state.gain_changes, edge + 4, gain);
+  return 1;
 }
 
 /* edge 0 of the alignment: the first edge at which the core sees rst_n high */
@@ -145,14 +171,86 @@ void model_fe_release(long long edge0) {
   state.edge0 = edge0;
 }
 
-static int component(int64_t *estimate, int x) {
+/* an excluded sample leaves the estimate as it is */
+static int component(int64_t *estimate, int x, int exclude) {
   int k = state.dc_shift < 24 ? state.dc_shift : 24;
   int rounded = (int)floor_shift(*estimate + DC_HALF, 24);
   int y = state.dc_enable ? 2 * x - rounded : 2 * x;
-  if (state.dc_enable && !state.dc_freeze) *estimate += floor_shift(((int64_t)x << 25) - *estimate, k);
+  if (state.dc_enable && !state.dc_freeze && !exclude) *estimate += floor_shift(((int64_t)x << 25) - *estimate, k);
   if (!state.dc_enable) *estimate = 0;
   return y;
 }
+
+/*
+ * dm_ifm in the period of capture sample n: the bus shows sample n - L, so
+ * the epoch and latch of that bus sample are decided before the unit steps,
+ * and its output goes to the engines. The unit's exclusion after the step is
+ * the one that dm_fe takes with sample n + 1.
+ */
+static void mitigation_step(int64_t edge, int sample_i, int sample_q, int closed, int latch_now) {
+  long long latch_cycle = edge + LATCH_CYCLES;
+  int64_t bus = state.samples - DELAY_SAMPLES;
+  int latch = 0;
+  int valid;
+  uint64_t epoch_index;
+  int epoch_armed;
+  char reason[160];
+  int line = (int)(state.samples % DELAY_SAMPLES);
+  int plain_i = state.plain_i[line];
+  int plain_q = state.plain_q[line];
+
+  state.plain_i[line] = sample_i;
+  state.plain_q[line] = sample_q;
+  if (bus >= 0) latch = time_sample((uint64_t)bus) || latch_now;
+  time_next_epoch(&epoch_index, &epoch_armed);
+  ifmm_fe_window(closed, state.agc_window);
+  ifmm_fe_state(model_fe_gain(latch_cycle), agc_count_at(latch_cycle), model_fe_dc(0, latch_cycle),
+                model_fe_dc(1, latch_cycle));
+  ifmm_epoch((long long)epoch_index, epoch_armed);
+  valid = ifmm_step((long long)state.samples, sample_i, sample_q, 0, latch);
+  state.exclude_next = state.plain ? 0 : ifmm_exclude();
+
+  if (valid != (bus >= 0) || (valid && ifmm_out_index() != bus)) {
+    snprintf(reason, sizeof(reason), "mitigation model gave valid %d index %lld with capture sample %lld", valid,
+             ifmm_out_index(), (long long)state.samples);
+    fe_fault(reason);
+  }
+  if (valid && state.plain && (ifmm_out_i() != plain_i || ifmm_out_q() != plain_q)) {
+    snprintf(reason, sizeof(reason), "mitigation model gave (%d, %d) for bus sample %lld, the plain delay (%d, %d)",
+             ifmm_out_i(), ifmm_out_q(), (long long)bus, plain_i, plain_q);
+    fe_fault(reason);
+  }
+  if (valid) engine_sample((uint64_t)bus, state.plain ? plain_i : ifmm_out_i(), state.plain ? plain_q : ifmm_out_q(), latch);
+
+  while (ifmm_record_count() > 0) {
+    uint64_t words[IFMM_RECORD_WORDS];
+    int word;
+    for (word = 0; word < IFMM_RECORD_WORDS; word++) words[word] = (uint64_t)ifmm_record_word(0, word);
+    time_front_end_record(ifmm_record_flags(0), words);
+    ifmm_record_pop();
+  }
+  while (ifmm_event_count() > 0) {
+    record_t record;
+    int word;
+    memset(&record, 0, sizeof(record));
+    record.ring = RING_EVENT;
+    record.words = IFMM_EVENT_WORDS;
+    for (word = 0; word < IFMM_EVENT_WORDS; word++) record.word[word] = (uint64_t)ifmm_event_word(0, word);
+    model_emit_event_record(&record);
+    ifmm_event_pop();
+  }
+  if (ifmm_irq_pulses() > 0) regs_ifm_irq();
+}
+
+/*
+ * The plain bus: the DC-removed samples delayed by L with no exclusion,
+ * written here without the mitigation model, for the bypass test. The
+ * mitigation model still runs beside it and must give the same bus.
+ */
+void model_fe_plain_bus(int on) { state.plain = on; }
+
+int model_fe_faults(void) { return state.faults; }
+const char *model_fe_fault_reason(void) { return state.fault_reason; }
 
 /* value is {fe_i, fe_q} as the input register takes it at this edge */
 void model_fe_edge(long long edge, int value, int latch_now) {
@@ -181,11 +279,12 @@ void model_fe_edge(long long edge, int value, int latch_now) {
   }
 
   if (state.aligned && k >= state.first_capture && (k - state.first_capture) % 8 == 0) {
-    int sample_i = component(&state.estimate[0], sign_extend4(value >> 4));
-    int sample_q = component(&state.estimate[1], sign_extend4(value));
+    int exclude = state.exclude_next;
+    int sample_i = component(&state.estimate[0], sign_extend4(value >> 4), exclude);
+    int sample_q = component(&state.estimate[1], sign_extend4(value), exclude);
     int64_t absolute = edge;
     int slot;
-    agc_sample(absolute, sign_extend4(value >> 4), sign_extend4(value));
+    int closed = agc_sample(absolute, sign_extend4(value >> 4), sign_extend4(value), exclude);
     if (state.dc_changes == HISTORY) {
       for (slot = 1; slot < HISTORY; slot++) {
         state.dc_cycle[slot - 1] = state.dc_cycle[slot];
@@ -199,15 +298,7 @@ void model_fe_edge(long long edge, int value, int latch_now) {
     state.dc_value[1][state.dc_changes] = (int)floor_shift(state.estimate[1] + DC_HALF, 24);
     state.dc_changes++;
 
-    /* bus timeline: sample n - L leaves the delay line as sample n is captured */
-    slot = (int)(state.samples % DELAY_SAMPLES);
-    if (state.samples >= DELAY_SAMPLES) {
-      uint64_t bus = (uint64_t)(state.samples - DELAY_SAMPLES);
-      int latch = time_sample(bus) || latch_now;
-      engine_sample(bus, state.delay_i[slot], state.delay_q[slot], latch);
-    }
-    state.delay_i[slot] = sample_i;
-    state.delay_q[slot] = sample_q;
+    mitigation_step(absolute, sample_i, sample_q, closed, latch_now);
     state.samples++;
   }
 }

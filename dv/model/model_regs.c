@@ -4,6 +4,7 @@
 
 #include "dm_dpi.h"
 #include "dm_model.h"
+#include "model_ifm.h"
 
 #define RESP_OKAY 0
 #define RESP_SLVERR 2
@@ -18,6 +19,9 @@
 #define REG_VOLATILE 0x08
 #define REG_SIDE_EFFECT 0x10
 #define REG_UNDEFINED 0x20
+
+#define IRQ_BITS_MASK 0x7fffffu
+#define IRQ_IFM 21
 
 typedef struct {
   uint32_t address;
@@ -88,8 +92,8 @@ static void build(void) {
   add(0x10004, 0x00010000u, 0, 0, REG_RO);
   add(0x10008, caps, 0, 0, REG_RO);
   add(0x1000C, 0, 0, 0, REG_UNDEFINED);
-  add(0x10010, 0, 0, 0x1fffff, 0);
-  add(0x10014, 0, 0x1fffff, 0, 0);
+  add(0x10010, 0, 0, IRQ_BITS_MASK, 0);
+  add(0x10014, 0, IRQ_BITS_MASK, 0, 0);
   add(0x10018, 0, 0, 0, REG_RO | REG_VOLATILE);
   add(0x1001C, 0, 0, 0, REG_RO);
   add(0x10020, 0, 0x1ffffff, 0, 0);
@@ -208,6 +212,9 @@ static reg_t *find(uint32_t address) {
 }
 
 static int in_code_window(uint32_t address) { return address < 0x10000; }
+
+/* the mitigation block keeps its registers in the unit's model */
+static int in_ifm_block(uint32_t address) { return address >= IFMM_REG_BASE && address <= IFMM_REG_LAST; }
 
 static uint32_t value_at(uint32_t address);
 
@@ -342,6 +349,7 @@ int model_reg_write(int address, int data, int strb) {
     model_code_write((int)(a >> 2), data);
     return RESP_OKAY;
   }
+  if (in_ifm_block(a)) return ifmm_reg_write((int)a, data, strb, access_index) ? RESP_SLVERR : RESP_OKAY;
   r = find(a);
   if (!r || strb != 0xf) return RESP_SLVERR;
   if ((r->flags & REG_COMMAND) && __builtin_popcount((unsigned)data & command_bits(a)) > 1) return RESP_SLVERR;
@@ -361,6 +369,7 @@ int model_reg_read(int address, int *data) {
     *data = (int)code_window[a >> 2];
     return RESP_OKAY;
   }
+  if (in_ifm_block(a)) return ifmm_reg_read((int)a, data) ? RESP_SLVERR : RESP_OKAY;
   r = find(a);
   if (!r) return RESP_SLVERR;
   *data = (r->flags & REG_WO) ? 0 : (int)r->value;
@@ -400,6 +409,8 @@ void regs_meas_event(int late, int epoch, int dropped) {
     set_bits(0x10010, 1u << 16);
   }
 }
+
+void regs_ifm_irq(void) { set_bits(0x10010, 1u << IRQ_IFM); }
 
 void regs_start_late(int channel) {
   set_bits(0x11004 + 0x80 * (uint32_t)channel, 1u << 8);

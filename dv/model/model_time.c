@@ -13,6 +13,10 @@
 #define HISTORY 4
 #define BANKS 2
 #define EPOCH_DROPPED_BIT 9
+#define FE_FLAG_STATES 0x1f
+#define FE_FLAG_SHIFT 10
+#define FE_SOURCE_FLAG 5
+#define FE_SOURCE_SHIFT 16
 
 /*
  * The loop processor publishes a status word some cycles after the dump that
@@ -256,6 +260,31 @@ void time_latch(const latch_t *latch) {
   record.alternate_word = 5;
   record.alternates = model.latch_alternates[channel];
   for (k = 0; k < record.alternates; k++) record.alternate[k] = word5 | ((uint64_t)model.latch_alternate[channel][k] << 48);
+  model_emit_meas_record(&record);
+}
+
+/* the next epoch's index and whether epochs run, as dm_time gives them to dm_ifm */
+void time_next_epoch(uint64_t *index, int *armed) {
+  *index = model.running ? model.next_epoch : 0;
+  *armed = model.running;
+}
+
+/* the front-end record of the epoch just latched, after its channel records: header flags and words 2 to 7 */
+void time_front_end_record(int flags, const uint64_t *words) {
+  record_t record;
+  int k;
+  if (!model.latching) {
+    time_fault("a front-end record came without a latched epoch");
+    return;
+  }
+  memset(&record, 0, sizeof(record));
+  record.ring = RING_MEAS;
+  record.words = 8;
+  record.word[0] = REC_FRONT_END | ((uint64_t)(flags & FE_FLAG_STATES) << FE_FLAG_SHIFT) |
+                   ((uint64_t)((flags >> FE_SOURCE_FLAG) & 3) << FE_SOURCE_SHIFT);
+  if (model.latch_loose) record.loose_word0 = (uint64_t)1 << EPOCH_DROPPED_BIT;
+  record.word[1] = model.latch_index;
+  for (k = 2; k < 8; k++) record.word[k] = words[k];
   model_emit_meas_record(&record);
 }
 

@@ -93,7 +93,44 @@
     mismatch_lines++;
   endfunction
 
+  // mitigation records as they are published: the front-end record after its epoch's channel records, and the
+  // mitigation events by kind and sample index
+  typedef struct {
+    int code;
+    int channel;
+    longint unsigned index;
+  } ifm_event_seen_t;
+
+  int meas_records_at[longint unsigned];
+  bit front_end_at[longint unsigned];
+  longint unsigned front_end_epochs[$];
+  ifm_event_seen_t ifm_events_seen[$];
+  int front_end_order_errors;
+
+  function automatic void keep_mitigation(input int ring, input logic [63:0] words[16]);
+    if (ring == 0 && words[0][3:0] == 4'd1) begin
+      if (front_end_at.exists(words[1])) begin
+        front_end_order_errors++;
+        $display("mitigation: a measurement record of epoch %0d follows its front-end record", words[1]);
+      end
+      if (!meas_records_at.exists(words[1])) meas_records_at[words[1]] = 0;
+      meas_records_at[words[1]]++;
+    end
+    if (ring == 0 && words[0][3:0] == 4'd6) begin
+      front_end_at[words[1]] = 1;
+      front_end_epochs.push_back(words[1]);
+    end
+    if (ring == 3 && words[0][3:0] == 4'd4 && words[0][23:16] >= 8'h50 && words[0][23:16] <= 8'h53) begin
+      ifm_event_seen_t seen;
+      seen.code = int'(words[0][23:16]);
+      seen.channel = int'(words[0][31:24]);
+      seen.index = words[1];
+      ifm_events_seen.push_back(seen);
+    end
+  endfunction
+
   function automatic void keep_for_replay(input int ring, input logic [63:0] words[16]);
+    keep_mitigation(ring, words);
     if (ring == 1) begin
       dump_seen_t dump;
       dump.channel = int'(words[0][23:16]);
@@ -230,6 +267,7 @@
   endfunction
 
   function automatic void scoreboard_verdict();
+    if (model_fe_faults() != 0) fail($sformatf("reference model: %s", model_fe_fault_reason()));
     if (record_mismatches != 0) begin
       fail($sformatf("%0d records differ from the model in %0d words", record_mismatches, word_mismatches));
     end
