@@ -1626,6 +1626,7 @@
   `include "tests_pps.svh"
   `include "tests_chan.svh"
   `include "tests_model.svh"
+  `include "tests_ifm.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -1649,6 +1650,8 @@
       "model_status", "model_twelve", "model_sync_stall": run_model_test(name);
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past": run_pps_ring_test(name);
+      "ifm_top_bypass", "ifm_top_active", "ifm_top_record", "ifm_top_ring_full", "ifm_top_pps_leads", "ifm_top_apply",
+          "ifm_top_reset", "ifm_lock_tone": run_ifm_test(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
     scoreboard_verdict();
