@@ -237,6 +237,30 @@ checks.
    * - The front-end driver and the C models' own checks
      - *models* (``tb_models``)
      - none
+   * - **Interference mitigation at the top level**
+     -
+     -
+   * - The bus runs *L* = 1,032 samples behind the capture, and commands, epochs, latches and records use the bus timeline
+     - every top-level test above, with the model's bus delayed by *L*, and *ifm_top_apply* (APPLY writes around the first epoch of a start)
+     - none
+   * - PPS edges, their minimum lead and time-mark stamps use the capture timeline
+     - *ifm_top_pps_leads* (leads of K - 1, K and K + 1 cycles, their times formed from the bus index plus *L*, and marks in every slot, with the mitigation on), *pps_steered*, *pps_time_mark*
+     - none
+   * - Bypass gives the DC-removed samples *L* samples later
+     - *ifm_top_bypass* (every stage off with random thresholds, against a delay line of the model's own that does not use the mitigation model) and every top-level test above
+     - none
+   * - Blanking, notch sections and gain on the top-level bus, front-end records and mitigation events
+     - *ifm_top_active* (tone, drifting tone and pulses on four tracking channels, every record against the model), *ifm_top_record* (a flapping DETECT, an overload and its end, at most one event of a kind and section per epoch, IRQ_STATUS.IFM)
+     - none
+   * - The front-end record follows its epoch's channel records and is dropped, counted and flagged on a full ring
+     - *ifm_top_ring_full*
+     - none
+   * - Reset with the mitigation running
+     - *ifm_top_reset* (a reset in register traffic, an access in the first cycle after it, the block's reset values, an epoch after it)
+     - none
+   * - A tracking channel keeps lock through a tone's onset with the notch automatic and loses it with the notch off
+     - *ifm_lock_tone* (``make stats``)
+     - none
 
 Design review cases
 -------------------
