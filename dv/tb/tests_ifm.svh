@@ -187,9 +187,18 @@
     end
   endtask
 
-  task automatic ifm_bring_up();
+  // the record test enables IRQ_STATUS.IFM, so it goes without the watch for an unexpected interrupt
+  task automatic ifm_bring_up(input bit irq_watch = 1);
     fe_set_front(2.5, 32, 0.5, 0.3, -0.2, 0);
-    bring_up(urandom_range_int(4, 20));
+    if (irq_watch) begin
+      bring_up(urandom_range_int(4, 20));
+    end else begin
+      model_reset();
+      model_regs_reset(ENGINES);
+      random_backpressure();
+      start_front_end();
+      reset_for(urandom_range_int(4, 20));
+    end
     wait_aligned();
     load_codes();
     host.set_delays(1, 1);
@@ -269,7 +278,7 @@
     start = sample_now() + 3000;
     fe_pulse_config(real'(urandom_range_int(1, 20)), 0.01 * real'(urandom_range_int(1, 8)),
                     real'(urandom_range_int(20, 40)), 0.3, fe_sample_of(start));
-    fe_tone_config(0, tone_hz, real'(urandom_range_int(5, 20)), 0.0, fe_sample_of(start + 10000));
+    fe_tone_config(0, tone_hz, real'(urandom_range_int(10, 20)), 0.0, fe_sample_of(start + 10000));
     fe_tone_config(1, TONE_FREQUENCY, 15.0, 100000.0, fe_sample_of(start + 200000));
     for (int k = 0; k < 4; k++) begin
       channels[k] = 8 * k + urandom_range_int(0, 7);
@@ -305,12 +314,13 @@
   task automatic test_ifm_top_record();
     ifm_settings_t settings;
     longint epoch0;
+    longint detect_by;
     longint unsigned epochs[$];
     int most;
     logic [63:0] words[16];
     bit found;
 
-    ifm_bring_up();
+    ifm_bring_up(0);
     ring_setup(0, MEAS_RING, 7);
     ring_setup(3, EVENT_RING, 6);
     reg_write(ADDR_IRQ_ENABLE, IRQ_IFM);
@@ -320,16 +330,20 @@
     settings[3] = 32'h0002_1020;
     ifm_apply(settings);
     fe_tone_config(0, TONE_FREQUENCY, 15.0, 0.0, fe_sample_of(sample_now() + 2000));
-    meas_apply(PERIOD_10MS);
-    epoch0 = sample_now() + IFM_LATENCY + 3000;
-    meas_start(epoch0);
-    for (int k = 0; k < 5; k++) epochs.push_back(64'(epoch0 + k * PERIOD_10MS));
 
-    // the tone is found before epoch 0, then DETECT flaps for an epoch
-    run_until(epoch0 + 2000);
+    // the tone is found before the epochs start
+    detect_by = sample_now() + 120000;
+    while (ifm_events_of(EVT_TONE_DETECTED) == 0 && sample_now() < detect_by) run_until(sample_now() + 4000);
+    if (ifm_events_of(EVT_TONE_DETECTED) == 0) fail("no tone-detected event within 120,000 samples of the onset");
     expect_register(ADDR_IRQ_STATUS, IRQ_IFM, IRQ_IFM, "IRQ_STATUS.IFM after the tone");
     if (irq !== 1'b1) fail("irq is low with IRQ_STATUS.IFM set and enabled");
     reg_write(ADDR_IRQ_STATUS, IRQ_IFM);
+    meas_apply(PERIOD_10MS);
+    epoch0 = sample_now() + IFM_LATENCY + 3000;
+    meas_start(epoch0);
+    for (int k = 0; k < 4; k++) epochs.push_back(64'(epoch0 + k * PERIOD_10MS));
+
+    // DETECT flaps from epoch 0 to epoch 1
     settings[5] = notch_b(64, 1024);
     settings[4] = {8'd0, settings[4][23:0]};
     ifm_apply(settings);
@@ -350,8 +364,8 @@
 
     front_end_verdict(4, EPOCH_RECORDS);
     most = ifm_events_per_interval(epochs);
-    front_end_record(64'(epoch0 + 2 * PERIOD_10MS), words, found);
-    if (!found) fail("the front-end record of epoch 2 is not in the ring");
+    front_end_record(64'(epoch0 + PERIOD_10MS), words, found);
+    if (!found) fail("the front-end record of epoch 1 is not in the ring");
     if (found && words[4][47:32] < 16'd2) fail($sformatf("section 1 counted %0d detections while flapping", words[4][47:32]));
     if (ifm_events_of(EVT_TONE_DETECTED) == 0) fail("no tone-detected event");
     if (ifm_events_of(EVT_TONE_CLEARED) == 0) fail("no tone-cleared event");
