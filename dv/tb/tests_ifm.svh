@@ -53,6 +53,9 @@
       ADDR_IFM_GAIN_HYST
   };
 
+  // addresses of the block that hold no register
+  int ifm_unused[] = '{'h10118, 'h1011C, 'h1012C, 'h10134, 'h1015C, 'h10160, ADDR_IFM_LAST};
+
   // the shadow set in register order
   typedef logic [31:0] ifm_settings_t[IFM_SETTINGS];
 
@@ -612,6 +615,10 @@
     ifm_expect_settings("after reset");
     ifm_expect_live("after reset");
     expect_register(ADDR_IRQ_STATUS, 32'd0, IRQ_IFM, "IRQ_STATUS.IFM after reset");
+    foreach (ifm_unused[k]) begin
+      model_write(ifm_unused[k], $urandom, 4'hf);
+      model_read(ifm_unused[k], 32'hffff_ffff);
+    end
 
     // the block runs again from its reset state
     wait_aligned();
