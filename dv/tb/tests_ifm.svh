@@ -547,7 +547,8 @@
       wait_sample(applied - 20);
       timed_write_planned(ADDR_IFM_CTRL, IFM_APPLY, bus_slot0(applied) + longint'(slot));
       host.set_delays(1, 1);
-      if (distances[k] >= 0) model_read(ADDR_IFM_CTRL, 32'hffff_ffff);
+      // PENDING right after the APPLY, except where the set may be taken during the read
+      if (distances[k] != 1) model_read(ADDR_IFM_CTRL, 32'hffff_ffff);
       run_until(origin + 200);
       reg_write(ADDR_MEAS_CTRL, 32'd2);
       run_until(sample_now() + IFM_LATENCY + 200);
