@@ -7,10 +7,19 @@ rtl/dm_rst_sync.v
 rtl/dm_fe_dc.v
 rtl/dm_fe_agc.v
 rtl/dm_fe.v
+rtl/dm_ifm_line.v
+rtl/dm_ifm_blank.v
+rtl/dm_ifm_gain.v
+rtl/dm_ifm_evt.v
+rtl/dm_ifm_rec.v
+rtl/dm_ifm_cfg.v
+rtl/dm_ifm_notch.v
+rtl/dm_ifm.v
 rtl/dm_codemem.v
 rtl/dm_time_pps.v
 rtl/dm_time_mark.v
 rtl/dm_time_evt.v
+rtl/dm_time_rec.v
 rtl/dm_time.v
 rtl/dm_nco_slew.v
 rtl/dm_nco_stage.v
@@ -76,6 +85,7 @@ rtl/dm_regs_glob.v
 rtl/dm_regs_time.v
 rtl/dm_regs_acq.v
 rtl/dm_regs_fe.v
+rtl/dm_regs_ifm.v
 rtl/dm_regs_ring.v
 rtl/dm_regs_overrun.v
 rtl/dm_regs.v
