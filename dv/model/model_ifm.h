@@ -73,7 +73,8 @@ int ifmm_exclude(void);
 int ifmm_cfg_taken(void);
 int ifmm_irq_pulses(void);
 
-/* live state for the registers, as the status vector, 32 bits per word */
+/* live state for the registers after the step, as the status vector shows it in
+   slots 0 to 3 of the next period, 32 bits per word */
 int ifmm_status_word(int word);
 int ifmm_status_width(void);
 
@@ -82,12 +83,22 @@ int ifmm_event_count(void);
 long long ifmm_event_word(int event, int word);
 void ifmm_event_pop(void);
 
+/* a record left the four-record queue of the unit (its beat 7 shown); the model
+   loses records that find the queue full */
+void ifmm_event_leave(void);
+
 /* front-end records latched at latch_epoch: count, rec_flags, words 2 to 7 of
    record r (words 0 and 1 as the header and epoch index they belong with), pop */
 int ifmm_record_count(void);
 int ifmm_record_flags(int record);
 long long ifmm_record_word(int record, int word);
 void ifmm_record_pop(void);
+
+/* deviations from the specification that the unit is known to have; the model
+   follows the specification with 0 */
+#define IFMM_OPTION_BLANK_VALID_ONLY 0x1
+#define IFMM_OPTION_SECTION2_EARLY_CFG 0x2
+void ifmm_options(int options);
 
 /* internal state for debugging and coverage; unknown names return 0 */
 long long ifmm_probe(int what);
