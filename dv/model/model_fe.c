@@ -238,6 +238,9 @@ static void mitigation_step(int64_t edge, int sample_i, int sample_q, int closed
     for (word = 0; word < IFMM_EVENT_WORDS; word++) record.word[word] = (uint64_t)ifmm_event_word(0, word);
     model_emit_event_record(&record);
     ifmm_event_pop();
+
+    /* the channel-event mux takes a record within a few cycles, far inside a sample, so it leaves at once */
+    ifmm_event_leave();
   }
   if (ifmm_irq_pulses() > 0) regs_ifm_irq();
 }
