@@ -85,8 +85,8 @@
     settings[1] = 32'(urandom_range_int(120, 200)) | (32'(urandom_range_int(64, 112)) << 20) | (32'd10 << 28);
     settings[2] = 32'(urandom_range_int(2, 12)) | (32'(urandom_range_int(4, 40)) << 16);
     settings[3] = 32'h0004_2040;
-    settings[4] = notch_a(6, 8, urandom_range_int(6, 9), urandom_range_int(11, 13), 4);
-    settings[5] = notch_b(512, 256);
+    settings[4] = notch_a(8, 10, 11, 15, urandom_range_int(20, 55));
+    settings[5] = notch_b(170, 85);
     settings[6] = 32'h0C00_0100 | (32'd4 << 16);
     settings[7] = 32'd1024;
     settings[8] = 32'd128;
@@ -102,19 +102,21 @@
     reg_write(ADDR_IFM_CTRL, IFM_APPLY);
   endtask
 
-  // the live registers of the block against the model; the counters and state move with the signal, so they
-  // are read only where a test holds the signal still
+  // the live registers of the block against the model; the sections adapt on every bus sample, so their
+  // frequency and ratio are read only where no sample reaches them
   task automatic ifm_expect_settings(input string what);
     foreach (ifm_addresses[k]) model_read(ifm_addresses[k], 32'hffff_ffff);
     model_read(ADDR_IFM_CTRL, 32'hffff_ffff);
     if (failures != 0) $display("%s: mitigation settings differ", what);
   endtask
 
-  task automatic ifm_expect_live(input string what);
+  task automatic ifm_expect_live(input string what, input bit sections_still);
     model_read(ADDR_IFM_STATUS, 32'hffff_ffff);
     model_read(ADDR_IFM_GAIN_NOW, 32'hffff_ffff);
-    model_read(ADDR_IFM_FREQ, 32'hffff_ffff);
-    model_read(ADDR_IFM_RATIO, 32'hffff_ffff);
+    if (sections_still) begin
+      model_read(ADDR_IFM_FREQ, 32'hffff_ffff);
+      model_read(ADDR_IFM_RATIO, 32'hffff_ffff);
+    end
     model_read(ADDR_IFM_BLANKED, 32'hffff_ffff);
     model_read(ADDR_IFM_SATURATED, 32'hffff_ffff);
     model_read(ADDR_IFM_EVENTS_LOST, 32'hffff_ffff);
@@ -245,7 +247,7 @@
     meas_start(epoch0);
     run_until(epoch0 + 3000);
     ifm_expect_settings("bypass");
-    ifm_expect_live("bypass");
+    ifm_expect_live("bypass", 0);
     reg_write(ADDR_MEAS_CTRL, 32'd2);
     run_until(start + 2 * 225000 + 20000);
 
@@ -353,7 +355,7 @@
     run_until(epoch0 + PERIOD_10MS + 2000);
 
     // pulses of 10 us at 40% overload the blanker for an epoch, and SET = 0 ends it
-    settings[5] = notch_b(512, 256);
+    settings[5] = notch_b(170, 85);
     ifm_apply(settings);
     fe_pulse_config(10.0, 0.4, 35.0, 0.0, fe_sample_of(sample_now()));
     run_until(epoch0 + 2 * PERIOD_10MS + 2000);
@@ -391,7 +393,11 @@
       ring_read(0, RING_ALLOC, alloc);
       ring_read(0, RING_PROD, prod);
       ring_read(0, RING_DROPS, drops);
-      if (++waited > 400) fail("the epoch's records never settled");
+      if (++waited > 400) begin
+        fail($sformatf("the epoch's records never settled: %0d allocated, %0d dropped and %0d published since the start, %0d expected",
+                       int'(alloc) - allocated_before, int'(drops) - drops_before, prod, records));
+        break;
+      end
     end while (!((int'(alloc) - allocated_before) + (int'(drops) - drops_before) == records && prod == alloc));
   endtask
 
@@ -504,12 +510,12 @@
     repeat (400) @(posedge clk);
     pps_drain();
     if (marks_bounded < 8) fail($sformatf("only %0d time-mark stamps checked against their marks", marks_bounded));
-    pps_verdict("test_ifm_top_pps_leads", 5000);
+    pps_verdict("test_ifm_top_pps_leads", 2000);
   endtask
 
   // APPLY writes around the first epoch of a start: a set that is pending in slot 7 of bus sample E - L - 1
   // reaches epoch E, a later one waits and is taken at once when the epochs stop. The manual gain of each set
-  // is read back from the front-end record of E.
+  // is read back from the front-end record of E. Each start comes after the set before it has left the unit.
   task automatic test_ifm_top_apply();
     ifm_settings_t settings;
     int distances[$] = '{3, 2, 1, 1, 0, -1, -40};
@@ -531,6 +537,9 @@
     settings[6] = {settings[6][31:12], 12'(gain_before)};
     ifm_apply(settings);
     distances.shuffle();
+
+    // a set taken at once is in flight for L samples, and none may be in flight at an epoch's apply point
+    run_until(sample_now() + IFM_LATENCY + 200);
 
     foreach (distances[k]) begin
       origin = sample_now() + IFM_LATENCY + 300 + longint'(urandom_range_int(0, 200));
@@ -614,7 +623,7 @@
     ifm_reset_values(reset_settings);
     foreach (reset_settings[k]) expect_register(ifm_addresses[k], reset_settings[k], 32'hffff_ffff, "after reset");
     ifm_expect_settings("after reset");
-    ifm_expect_live("after reset");
+    ifm_expect_live("after reset", 1);
     expect_register(ADDR_IRQ_STATUS, 32'd0, IRQ_IFM, "IRQ_STATUS.IFM after reset");
     foreach (ifm_unused[k]) begin
       model_write(ifm_unused[k], $urandom, 4'hf);
