@@ -415,6 +415,9 @@
     ifm_apply(settings);
     fe_pulse_config(5.0, 0.05, 30.0, 0.2, fe_sample_of(sample_now()));
 
+    // RECORD acts at the bus, so it is in force once the set has come through the unit
+    run_until(sample_now() + IFM_LATENCY + 200);
+
     // the channel records take all 32 slots
     epoch_now(epochs[0]);
     wait_records_settled(0, 0, records);
