@@ -145,7 +145,7 @@ void time_apply(uint32_t period, uint64_t index);
 void model_status_changed(int channel, uint64_t index, uint32_t status);
 void model_emit_meas_record(const record_t *record);
 void time_next_epoch(uint64_t *index, int *armed);
-void time_front_end_record(int flags, const uint64_t *words);
+void time_front_end_record(int flags, const uint64_t *words, uint64_t epoch);
 
 /* registers */
 void regs_mode_applied(int channel);

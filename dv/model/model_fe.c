@@ -14,6 +14,11 @@
 #define DELAY_SAMPLES MODEL_IFM_LATENCY
 #define WINDOW_EVENT_CYCLES 2
 #define LATCH_CYCLES 2
+#define IFMM_PROBE_BUS_VALID 20
+#define IFMM_PROBE_BUS_I 21
+#define IFMM_PROBE_BUS_Q 22
+#define IFMM_PROBE_BUS_INDEX 23
+#define IFM_STATUS_RECORD 7
 
 typedef struct {
   int released;
@@ -46,6 +51,14 @@ typedef struct {
   int count_value[HISTORY];
   int count_changes;
   int exclude_next;
+  int step_due;
+  int64_t step_edge;
+  int step_i;
+  int step_q;
+  int step_closed;
+  int step_latch;
+  int step_record;
+  int64_t step_bus;
   int plain;
   int plain_i[DELAY_SAMPLES];
   int plain_q[DELAY_SAMPLES];
@@ -182,51 +195,73 @@ static int component(int64_t *estimate, int x, int exclude) {
 }
 
 /*
- * dm_ifm in the period of capture sample n: the bus shows sample n - L, so
- * the epoch and latch of that bus sample are decided before the unit steps,
- * and its output goes to the engines. The unit's exclusion after the step is
- * the one that dm_fe takes with sample n + 1.
+ * dm_ifm in the period of capture sample n. The bus shows sample n - L, which
+ * the unit's last step left in its bus register, so the epoch and latch of
+ * that bus sample are decided and the sample goes to the engines at the
+ * period's start. The unit's step for sample n models the whole period, its
+ * slot 7 apply check included, so it runs at the end of the period, after
+ * every register write of the period, and its exclusion is the one that
+ * dm_fe takes with sample n + 1.
  */
-static void mitigation_step(int64_t edge, int sample_i, int sample_q, int closed, int latch_now) {
-  long long latch_cycle = edge + LATCH_CYCLES;
+static void mitigation_bus(int64_t edge, int sample_i, int sample_q, int closed, int latch_now) {
   int64_t bus = state.samples - DELAY_SAMPLES;
-  int latch = 0;
-  int valid;
-  uint64_t epoch_index;
-  int epoch_armed;
-  char reason[160];
   int line = (int)(state.samples % DELAY_SAMPLES);
   int plain_i = state.plain_i[line];
   int plain_q = state.plain_q[line];
+  int valid = (int)ifmm_probe(IFMM_PROBE_BUS_VALID);
+  int bus_i = (int)ifmm_probe(IFMM_PROBE_BUS_I);
+  int bus_q = (int)ifmm_probe(IFMM_PROBE_BUS_Q);
+  int latch = 0;
+  char reason[160];
 
   state.plain_i[line] = sample_i;
   state.plain_q[line] = sample_q;
   if (bus >= 0) latch = time_sample((uint64_t)bus) || latch_now;
+
+  if (valid != (bus >= 0) || (valid && ifmm_probe(IFMM_PROBE_BUS_INDEX) != bus)) {
+    snprintf(reason, sizeof(reason), "mitigation model shows valid %d index %lld with capture sample %lld", valid,
+             ifmm_probe(IFMM_PROBE_BUS_INDEX), (long long)state.samples);
+    fe_fault(reason);
+  }
+  if (valid && state.plain && (bus_i != plain_i || bus_q != plain_q)) {
+    snprintf(reason, sizeof(reason), "mitigation model shows (%d, %d) for bus sample %lld, the plain delay (%d, %d)",
+             bus_i, bus_q, (long long)bus, plain_i, plain_q);
+    fe_fault(reason);
+  }
+  if (valid) engine_sample((uint64_t)bus, state.plain ? plain_i : bus_i, state.plain ? plain_q : bus_q, latch);
+
+  state.step_due = 1;
+  state.step_edge = edge;
+  state.step_i = sample_i;
+  state.step_q = sample_q;
+  state.step_closed = closed;
+  state.step_latch = latch;
+  state.step_bus = bus;
+
+  /* dm_time writes the front-end record only when RECORD is in force for the epoch sample on the bus */
+  state.step_record = (ifmm_status_word(0) >> IFM_STATUS_RECORD) & 1;
+}
+
+static void mitigation_step(void) {
+  long long latch_cycle = state.step_edge + LATCH_CYCLES;
+  uint64_t epoch_index;
+  int epoch_armed;
+
+  if (!state.step_due) return;
+  state.step_due = 0;
   time_next_epoch(&epoch_index, &epoch_armed);
-  ifmm_fe_window(closed, state.agc_window);
+  ifmm_fe_window(state.step_closed, state.agc_window);
   ifmm_fe_state(model_fe_gain(latch_cycle), agc_count_at(latch_cycle), model_fe_dc(0, latch_cycle),
                 model_fe_dc(1, latch_cycle));
   ifmm_epoch((long long)epoch_index, epoch_armed);
-  valid = ifmm_step((long long)state.samples, sample_i, sample_q, 0, latch);
+  (void)ifmm_step((long long)(state.samples - 1), state.step_i, state.step_q, 0, state.step_latch);
   state.exclude_next = state.plain ? 0 : ifmm_exclude();
-
-  if (valid != (bus >= 0) || (valid && ifmm_out_index() != bus)) {
-    snprintf(reason, sizeof(reason), "mitigation model gave valid %d index %lld with capture sample %lld", valid,
-             ifmm_out_index(), (long long)state.samples);
-    fe_fault(reason);
-  }
-  if (valid && state.plain && (ifmm_out_i() != plain_i || ifmm_out_q() != plain_q)) {
-    snprintf(reason, sizeof(reason), "mitigation model gave (%d, %d) for bus sample %lld, the plain delay (%d, %d)",
-             ifmm_out_i(), ifmm_out_q(), (long long)bus, plain_i, plain_q);
-    fe_fault(reason);
-  }
-  if (valid) engine_sample((uint64_t)bus, state.plain ? plain_i : ifmm_out_i(), state.plain ? plain_q : ifmm_out_q(), latch);
 
   while (ifmm_record_count() > 0) {
     uint64_t words[IFMM_RECORD_WORDS];
     int word;
     for (word = 0; word < IFMM_RECORD_WORDS; word++) words[word] = (uint64_t)ifmm_record_word(0, word);
-    time_front_end_record(ifmm_record_flags(0), words);
+    if (state.step_record) time_front_end_record(ifmm_record_flags(0), words, (uint64_t)state.step_bus);
     ifmm_record_pop();
   }
   while (ifmm_event_count() > 0) {
@@ -282,7 +317,9 @@ void model_fe_edge(long long edge, int value, int latch_now) {
   }
 
   if (state.aligned && k >= state.first_capture && (k - state.first_capture) % 8 == 0) {
-    int exclude = state.exclude_next;
+    int exclude;
+    mitigation_step();
+    exclude = state.exclude_next;
     int sample_i = component(&state.estimate[0], sign_extend4(value >> 4), exclude);
     int sample_q = component(&state.estimate[1], sign_extend4(value), exclude);
     int64_t absolute = edge;
@@ -301,7 +338,7 @@ void model_fe_edge(long long edge, int value, int latch_now) {
     state.dc_value[1][state.dc_changes] = (int)floor_shift(state.estimate[1] + DC_HALF, 24);
     state.dc_changes++;
 
-    mitigation_step(absolute, sample_i, sample_q, closed, latch_now);
+    mitigation_bus(absolute, sample_i, sample_q, closed, latch_now);
     state.samples++;
   }
 }

@@ -269,21 +269,17 @@ void time_next_epoch(uint64_t *index, int *armed) {
   *armed = model.running;
 }
 
-/* the front-end record of the epoch just latched, after its channel records: header flags and words 2 to 7 */
-void time_front_end_record(int flags, const uint64_t *words) {
+/* the front-end record of a latched epoch, after its channel records: header flags and words 2 to 7 */
+void time_front_end_record(int flags, const uint64_t *words, uint64_t epoch) {
   record_t record;
   int k;
-  if (!model.latching) {
-    time_fault("a front-end record came without a latched epoch");
-    return;
-  }
   memset(&record, 0, sizeof(record));
   record.ring = RING_MEAS;
   record.words = 8;
   record.word[0] = REC_FRONT_END | ((uint64_t)(flags & FE_FLAG_STATES) << FE_FLAG_SHIFT) |
                    ((uint64_t)((flags >> FE_SOURCE_FLAG) & 3) << FE_SOURCE_SHIFT);
-  if (model.latch_loose) record.loose_word0 = (uint64_t)1 << EPOCH_DROPPED_BIT;
-  record.word[1] = model.latch_index;
+  if (hold_covers(epoch)) record.loose_word0 = (uint64_t)1 << EPOCH_DROPPED_BIT;
+  record.word[1] = epoch;
   for (k = 2; k < 8; k++) record.word[k] = words[k];
   model_emit_meas_record(&record);
 }
