@@ -54,6 +54,7 @@ long long model_expected_word(int ring, int record, int word);
 int model_find_record(int ring, long long word0, long long word1);
 void model_mark_matched(int ring, int record);
 int model_unmatched(int ring);
+int model_expected_matched(int ring, int record);
 int model_latch_count(void);
 int model_unmatched_before(int ring, long long index);
 void model_fe_reset(void);

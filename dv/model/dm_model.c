@@ -181,6 +181,11 @@ int model_unmatched(int ring) {
   return count;
 }
 
+int model_expected_matched(int ring, int record) {
+  if (ring < 0 || ring >= MODEL_RINGS || record < 0 || record >= expected[ring].count) return 0;
+  return expected[ring].matched[record];
+}
+
 int model_latch_count(void) { return latch_count; }
 
 int model_word_ok(int ring, int record, int word, long long value) {

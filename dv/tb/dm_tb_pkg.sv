@@ -86,6 +86,7 @@ package dm_tb_pkg;
   import "DPI-C" function int model_find_record(input int ring, input longint word0, input longint word1);
   import "DPI-C" function void model_mark_matched(input int ring, input int record);
   import "DPI-C" function int model_unmatched(input int ring);
+  import "DPI-C" function int model_expected_matched(input int ring, input int record);
   import "DPI-C" function int model_unmatched_before(input int ring, input longint index);
   import "DPI-C" function void model_trk_config(input int channel, input int word, input int value);
   import "DPI-C" function void model_fe_release(input longint edge0);

@@ -487,7 +487,16 @@
 
   function automatic void expect_all_published(input int ring, input longint limit);
     int missing = model_unmatched_before(ring, limit);
-    if (missing != 0) fail($sformatf("%0d model records of ring %0d ending before %0d never published", missing, ring, limit));
+    int shown = 0;
+    if (missing == 0) return;
+    for (int k = 0; k < model_expected_count(ring) && shown < 4; k++) begin
+      if (model_expected_matched(ring, k) == 0 && model_expected_word(ring, k, 1) < limit) begin
+        $display("unpublished: ring %0d model record %0d header %h index %0d", ring, k, model_expected_word(ring, k, 0),
+                 model_expected_word(ring, k, 1));
+        shown++;
+      end
+    end
+    fail($sformatf("%0d model records of ring %0d ending before %0d never published", missing, ring, limit));
   endfunction
 
   task automatic tracking_bring_up();
