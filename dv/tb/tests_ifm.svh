@@ -402,10 +402,11 @@
   endtask
 
   // a 32-slot measurement ring at epochs with the front-end record: the channel records fill it and the front-end
-  // record is dropped, then only some slots are free, then all of them
+  // record is dropped, then only some slots are free, then a 64-slot ring takes them all
   task automatic test_ifm_top_ring_full();
     ifm_settings_t settings;
     longint epochs[3];
+    logic [31:0] status;
     int freed = urandom_range_int(1, 31);
     int records = EPOCH_RECORDS + 1;
 
@@ -439,8 +440,14 @@
     ring_expect(0, RING_DROPS, 32'(ring_drops_expected[0]), "RING_DROPS after the second epoch");
     if (front_end_at.exists(64'(epochs[1]))) fail("the front-end record of a full ring was written");
 
-    // every slot free: all records, the first with DROP, and the front-end record last
+    // every slot handed back and the ring grown to 64 slots: all records, the first with DROP, and the front-end
+    // record last
     ring_write(0, RING_CONS, 32'(EPOCH_RECORDS + freed));
+    ring_write(0, RING_CTRL, 32'd0);
+    do ring_read(0, RING_STATUS, status); while (status !== 32'h2);
+    ring_log2[0] = 6;
+    ring_write(0, RING_SIZE, 32'd6);
+    ring_write(0, RING_CTRL, 32'd1);
     ring_drop_flag[0] = 1;
     epoch_now(epochs[2]);
     wait_records_settled(EPOCH_RECORDS + freed, ring_drops_expected[0], records);
