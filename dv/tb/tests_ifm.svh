@@ -313,9 +313,10 @@
   endtask
 
   // the front-end record's fields against the model, tone and overload events with their limit of one of each
-  // kind per section and epoch, and IRQ_STATUS.IFM. A clear level above the detect level makes DETECT flap from
-  // sample to sample, so far more transitions are counted than events sent. Heavy pulses then overload the
-  // blanker, and SET = 0 ends the overload.
+  // kind per section and epoch, and IRQ_STATUS.IFM. The tone is found with the blanker off, since a strong tone
+  // makes samples hot. A clear level above the detect level makes DETECT flap from sample to sample, so far more
+  // transitions are counted than events sent. Heavy pulses then overload the blanker, and SET = 0 ends the
+  // overload.
   task automatic test_ifm_top_record();
     ifm_settings_t settings;
     longint epoch0;
@@ -330,8 +331,8 @@
     ring_setup(3, EVENT_RING, 6);
     reg_write(ADDR_IRQ_ENABLE, IRQ_IFM);
     ifm_active(1, 1, settings);
-    settings[0] = ifm_mode(IFM_BLANK_DIRECT, IFM_NOTCH_AUTO, IFM_GAIN_AUTO, 1, 1);
-    settings[1] = 32'hCA00_0000 | 32'd250;
+    settings[0] = ifm_mode(0, IFM_NOTCH_AUTO, IFM_GAIN_AUTO, 1, 1);
+    settings[1] = 32'hCA00_0000 | 32'd300;
     settings[3] = 32'h0002_1020;
     ifm_apply(settings);
     fe_tone_config(0, TONE_FREQUENCY, 15.0, 0.0, fe_sample_of(sample_now() + 2000));
@@ -355,6 +356,7 @@
     run_until(epoch0 + PERIOD_10MS + 2000);
 
     // pulses of 10 us at 40% overload the blanker for an epoch, and SET = 0 ends it
+    settings[0] = ifm_mode(IFM_BLANK_DIRECT, IFM_NOTCH_AUTO, IFM_GAIN_AUTO, 1, 1);
     settings[5] = notch_b(170, 85);
     ifm_apply(settings);
     fe_pulse_config(10.0, 0.4, 35.0, 0.0, fe_sample_of(sample_now()));
