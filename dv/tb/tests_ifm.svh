@@ -637,7 +637,6 @@
     ifm_expect_settings("after reset");
     ifm_expect_live("after reset", 1);
     expect_register(ADDR_IRQ_STATUS, 32'd0, IRQ_IFM, "IRQ_STATUS.IFM after reset");
-    foreach (ifm_unused[k]) model_read(ifm_unused[k], 32'hffff_ffff);
 
     // the block runs again from its reset state
     wait_aligned();
@@ -655,7 +654,10 @@
     if (ring_compared[0] != EPOCH_RECORDS + 1) fail($sformatf("%0d measurement records after reset", ring_compared[0]));
     front_end_verdict(1, EPOCH_RECORDS);
     expect_all_published(0, sample_now() - 2000);
-    foreach (ifm_unused[k]) model_write(ifm_unused[k], $urandom, 4'hf);
+    foreach (ifm_unused[k]) begin
+      model_read(ifm_unused[k], 32'hffff_ffff);
+      model_write(ifm_unused[k], $urandom, 4'hf);
+    end
     $display("test_ifm_top_reset: epoch %0d after reset, %0d event records", epoch, ring_compared[3]);
   endtask
 
