@@ -38,6 +38,9 @@ module axil_host #(
   bit log_enable = 1;
   int irq_edges;
   event irq_rise;
+  // a write whose address and data handshakes both fall on the coming rising edge
+  event write_handshake;
+  axil_access_t handshake_access;
   bit busy;
   bit write_open;
   bit read_open;
@@ -76,6 +79,7 @@ module axil_host #(
     bit address_done = 0;
     bit data_done = 0;
     bit response_done = 0;
+    bit handshake_told = 0;
     int waited = 0;
 
     acquire();
@@ -113,6 +117,11 @@ module axil_host #(
       if (wvalid && wready === 1'b1) begin
         data_done = 1;
         access.data_cycle = cycle + 1;
+      end
+      if (address_done && data_done && !handshake_told) begin
+        handshake_told = 1;
+        handshake_access = access;
+        ->write_handshake;
       end
       if (bready && bvalid === 1'b1) begin
         response_done = 1;
