@@ -30,6 +30,12 @@ int fe_data_symbol(int sat, long long epoch);
 int fe_satellites(void);
 double fe_amplitude(int sat);
 double fe_noise_sigma(void);
+/* interferers, added before the gain and the quantizer; fe_init clears them */
+void fe_tone_config(int tone, double freq_hz, double jn_db, double drift_hz_per_s, long long onset_sample);
+void fe_pulse_config(double width_us, double duty, double power_db, double jitter, long long onset_sample);
+int fe_tone_value(int tone, long long sample, double *value_i, double *value_q);
+int fe_pulse_active(long long sample);
+int fe_e1_parts(int sat, long long sample, long long *chip_count);
 
 int fe_check(long long seed);
 
@@ -48,6 +54,7 @@ long long model_expected_word(int ring, int record, int word);
 int model_find_record(int ring, long long word0, long long word1);
 void model_mark_matched(int ring, int record);
 int model_unmatched(int ring);
+int model_expected_matched(int ring, int record);
 int model_latch_count(void);
 int model_unmatched_before(int ring, long long index);
 void model_fe_reset(void);
@@ -55,11 +62,16 @@ void model_fe_release(long long edge0);
 void model_fe_edge(long long edge, int value, int latch_now);
 long long model_fe_index_at(long long cycle);
 long long model_fe_input_cycle(long long n);
+long long model_fe_capture_index_at(long long cycle);
+long long model_fe_bus_input_cycle(long long n);
 int model_fe_aligned(void);
 void model_fe_config(int dc_enable, int dc_freeze, int dc_shift, int agc_window, int agc_threshold, int agc_target,
                      int agc_hysteresis, int gain_min, int gain_max);
 int model_fe_gain(long long cycle);
 int model_fe_dc(int component, long long cycle);
+int model_fe_faults(void);
+void model_fe_plain_bus(int on);
+const char *model_fe_fault_reason(void);
 int model_check(long long seed);
 void model_regs_reset(int build_engines);
 int model_reg_count(void);

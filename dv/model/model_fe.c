@@ -1,14 +1,24 @@
 #include <stdint.h>
+#include <stdio.h>
 #include <string.h>
 
 #include "dm_dpi.h"
 #include "dm_model.h"
+#include "model_ifm.h"
 
 #define ALIGN_EDGES 2048
 #define DECISION_EDGE 2058
 #define DC_HALF (1 << 23)
 #define HISTORY 8
 #define GAIN_RESET 32
+#define DELAY_SAMPLES MODEL_IFM_LATENCY
+#define WINDOW_EVENT_CYCLES 2
+#define LATCH_CYCLES 2
+#define IFMM_PROBE_BUS_VALID 20
+#define IFMM_PROBE_BUS_I 21
+#define IFMM_PROBE_BUS_Q 22
+#define IFMM_PROBE_BUS_INDEX 23
+#define IFM_STATUS_RECORD 7
 
 typedef struct {
   int released;
@@ -37,9 +47,30 @@ typedef struct {
   int64_t dc_cycle[HISTORY];
   int dc_value[2][HISTORY];
   int dc_changes;
+  int64_t count_cycle[HISTORY];
+  int count_value[HISTORY];
+  int count_changes;
+  int exclude_next;
+  int step_due;
+  int64_t step_edge;
+  int step_i;
+  int step_q;
+  int step_closed;
+  int step_latch;
+  int step_record;
+  int64_t step_bus;
+  int plain;
+  int plain_i[DELAY_SAMPLES];
+  int plain_q[DELAY_SAMPLES];
+  int faults;
+  char fault_reason[256];
 } fe_model_t;
 
 static fe_model_t state;
+
+static void fe_fault(const char *reason) {
+  if (state.faults++ == 0) snprintf(state.fault_reason, sizeof(state.fault_reason), "%s", reason);
+}
 
 static int sign_extend4(int value) { return (value & 8) ? (value & 15) - 16 : (value & 15); }
 
@@ -58,6 +89,8 @@ void model_fe_reset(void) {
   state.gain_max = 63;
   state.gain_value[0] = GAIN_RESET;
   state.gain_changes = 1;
+  ifmm_reset();
+  ifmm_use_registers(1);
 }
 
 void model_fe_config(int dc_enable, int dc_freeze, int dc_shift, int agc_window, int agc_threshold, int agc_target,
@@ -113,19 +146,27 @@ int model_fe_dc(int component, long long cycle) {
 
 static int magnitude4(int x) { return x < 0 ? -x : x; }
 
-static void agc_sample(int64_t edge, int x_i, int x_q) {
+/* count of the last complete window in an absolute cycle */
+static int agc_count_at(long long cycle) {
+  return value_at(state.count_cycle, state.count_value, state.count_changes, cycle, 0);
+}
+
+/* one sample of the AGC, 1 when it closes a window; an excluded sample is not seen by the window at all */
+static int agc_sample(int64_t edge, int x_i, int x_q, int exclude) {
   int window = state.agc_window < 4 ? 4 : (state.agc_window > 20 ? 20 : state.agc_window);
   int large = (magnitude4(x_i) >= state.agc_threshold) + (magnitude4(x_q) >= state.agc_threshold);
   int gain = model_fe_gain(edge + 3);
   int step = 0;
   int total;
 
+  if (exclude) return 0;
   if (state.agc_samples < ((int64_t)1 << window) - 1) {
     state.agc_count += large;
     state.agc_samples++;
-    return;
+    return 0;
   }
   total = state.agc_count + large;
+  remember(state.count_cycle, state.count_value, &state.count_changes, edge + WINDOW_EVENT_CYCLES, total);
   state.agc_count = 0;
   state.agc_samples = 0;
   if (total < state.agc_target - state.agc_hysteresis) step = 1;
@@ -134,6 +175,7 @@ static void agc_sample(int64_t edge, int x_i, int x_q) {
   if (gain < state.gain_min) gain = state.gain_min;
   if (gain > state.gain_max) gain = state.gain_max;
   remember(state.gain_cycle, state.gain_value, &state.gain_changes, edge + 4, gain);
+  return 1;
 }
 
 /* edge 0 of the alignment: the first edge at which the core sees rst_n high */
@@ -142,14 +184,111 @@ void model_fe_release(long long edge0) {
   state.edge0 = edge0;
 }
 
-static int component(int64_t *estimate, int x) {
+/* an excluded sample leaves the estimate as it is */
+static int component(int64_t *estimate, int x, int exclude) {
   int k = state.dc_shift < 24 ? state.dc_shift : 24;
   int rounded = (int)floor_shift(*estimate + DC_HALF, 24);
   int y = state.dc_enable ? 2 * x - rounded : 2 * x;
-  if (state.dc_enable && !state.dc_freeze) *estimate += floor_shift(((int64_t)x << 25) - *estimate, k);
+  if (state.dc_enable && !state.dc_freeze && !exclude) *estimate += floor_shift(((int64_t)x << 25) - *estimate, k);
   if (!state.dc_enable) *estimate = 0;
   return y;
 }
+
+/*
+ * dm_ifm in the period of capture sample n. The bus shows sample n - L, which
+ * the unit's last step left in its bus register, so the epoch and latch of
+ * that bus sample are decided and the sample goes to the engines at the
+ * period's start. The unit's step for sample n models the whole period, its
+ * slot 7 apply check included, so it runs at the end of the period, after
+ * every register write of the period, and its exclusion is the one that
+ * dm_fe takes with sample n + 1.
+ */
+static void mitigation_bus(int64_t edge, int sample_i, int sample_q, int closed, int latch_now) {
+  int64_t bus = state.samples - DELAY_SAMPLES;
+  int line = (int)(state.samples % DELAY_SAMPLES);
+  int plain_i = state.plain_i[line];
+  int plain_q = state.plain_q[line];
+  int valid = (int)ifmm_probe(IFMM_PROBE_BUS_VALID);
+  int bus_i = (int)ifmm_probe(IFMM_PROBE_BUS_I);
+  int bus_q = (int)ifmm_probe(IFMM_PROBE_BUS_Q);
+  int latch = 0;
+  char reason[160];
+
+  state.plain_i[line] = sample_i;
+  state.plain_q[line] = sample_q;
+  if (bus >= 0) latch = time_sample((uint64_t)bus) || latch_now;
+
+  if (valid != (bus >= 0) || (valid && ifmm_probe(IFMM_PROBE_BUS_INDEX) != bus)) {
+    snprintf(reason, sizeof(reason), "mitigation model shows valid %d index %lld with capture sample %lld", valid,
+             ifmm_probe(IFMM_PROBE_BUS_INDEX), (long long)state.samples);
+    fe_fault(reason);
+  }
+  if (valid && state.plain && (bus_i != plain_i || bus_q != plain_q)) {
+    snprintf(reason, sizeof(reason), "mitigation model shows (%d, %d) for bus sample %lld, the plain delay (%d, %d)",
+             bus_i, bus_q, (long long)bus, plain_i, plain_q);
+    fe_fault(reason);
+  }
+  if (valid) engine_sample((uint64_t)bus, state.plain ? plain_i : bus_i, state.plain ? plain_q : bus_q, latch);
+
+  state.step_due = 1;
+  state.step_edge = edge;
+  state.step_i = sample_i;
+  state.step_q = sample_q;
+  state.step_closed = closed;
+  state.step_latch = latch;
+  state.step_bus = bus;
+
+  /* dm_time writes the front-end record only when RECORD is in force for the epoch sample on the bus */
+  state.step_record = (ifmm_status_word(0) >> IFM_STATUS_RECORD) & 1;
+}
+
+static void mitigation_step(void) {
+  long long latch_cycle = state.step_edge + LATCH_CYCLES;
+  uint64_t epoch_index;
+  int epoch_armed;
+
+  if (!state.step_due) return;
+  state.step_due = 0;
+  time_next_epoch(&epoch_index, &epoch_armed);
+  ifmm_fe_window(state.step_closed, state.agc_window);
+  ifmm_fe_state(model_fe_gain(latch_cycle), agc_count_at(latch_cycle), model_fe_dc(0, latch_cycle),
+                model_fe_dc(1, latch_cycle));
+  ifmm_epoch((long long)epoch_index, epoch_armed);
+  (void)ifmm_step((long long)(state.samples - 1), state.step_i, state.step_q, 0, state.step_latch);
+  state.exclude_next = state.plain ? 0 : ifmm_exclude();
+
+  while (ifmm_record_count() > 0) {
+    uint64_t words[IFMM_RECORD_WORDS];
+    int word;
+    for (word = 0; word < IFMM_RECORD_WORDS; word++) words[word] = (uint64_t)ifmm_record_word(0, word);
+    if (state.step_record) time_front_end_record(ifmm_record_flags(0), words, (uint64_t)state.step_bus);
+    ifmm_record_pop();
+  }
+  while (ifmm_event_count() > 0) {
+    record_t record;
+    int word;
+    memset(&record, 0, sizeof(record));
+    record.ring = RING_EVENT;
+    record.words = IFMM_EVENT_WORDS;
+    for (word = 0; word < IFMM_EVENT_WORDS; word++) record.word[word] = (uint64_t)ifmm_event_word(0, word);
+    model_emit_event_record(&record);
+    ifmm_event_pop();
+
+    /* the channel-event mux takes a record within a few cycles, far inside a sample, so it leaves at once */
+    ifmm_event_leave();
+  }
+  if (ifmm_irq_pulses() > 0) regs_ifm_irq();
+}
+
+/*
+ * The plain bus: the DC-removed samples delayed by L with no exclusion,
+ * written here without the mitigation model, for the bypass test. The
+ * mitigation model still runs beside it and must give the same bus.
+ */
+void model_fe_plain_bus(int on) { state.plain = on; }
+
+int model_fe_faults(void) { return state.faults; }
+const char *model_fe_fault_reason(void) { return state.fault_reason; }
 
 /* value is {fe_i, fe_q} as the input register takes it at this edge */
 void model_fe_edge(long long edge, int value, int latch_now) {
@@ -178,11 +317,14 @@ void model_fe_edge(long long edge, int value, int latch_now) {
   }
 
   if (state.aligned && k >= state.first_capture && (k - state.first_capture) % 8 == 0) {
-    int sample_i = component(&state.estimate[0], sign_extend4(value >> 4));
-    int sample_q = component(&state.estimate[1], sign_extend4(value));
+    int exclude;
+    mitigation_step();
+    exclude = state.exclude_next;
+    int sample_i = component(&state.estimate[0], sign_extend4(value >> 4), exclude);
+    int sample_q = component(&state.estimate[1], sign_extend4(value), exclude);
     int64_t absolute = edge;
     int slot;
-    agc_sample(absolute, sign_extend4(value >> 4), sign_extend4(value));
+    int closed = agc_sample(absolute, sign_extend4(value >> 4), sign_extend4(value), exclude);
     if (state.dc_changes == HISTORY) {
       for (slot = 1; slot < HISTORY; slot++) {
         state.dc_cycle[slot - 1] = state.dc_cycle[slot];
@@ -195,14 +337,14 @@ void model_fe_edge(long long edge, int value, int latch_now) {
     state.dc_value[0][state.dc_changes] = (int)floor_shift(state.estimate[0] + DC_HALF, 24);
     state.dc_value[1][state.dc_changes] = (int)floor_shift(state.estimate[1] + DC_HALF, 24);
     state.dc_changes++;
-    int latch = time_sample((uint64_t)state.samples) || latch_now;
-    engine_sample((uint64_t)state.samples, sample_i, sample_q, latch);
+
+    mitigation_bus(absolute, sample_i, sample_q, closed, latch_now);
     state.samples++;
   }
 }
 
-/* sample_index on the bus in a cycle, from edge m(n) + 2 to m(n) + 9 */
-long long model_fe_index_at(long long cycle) {
+/* dm_fe's sample_index in a cycle, from edge m(n) + 2 to m(n) + 9 */
+long long model_fe_capture_index_at(long long cycle) {
   int64_t k;
   if (!state.released || !state.aligned) return 0;
   k = cycle - state.edge0 - 2;
@@ -210,7 +352,16 @@ long long model_fe_index_at(long long cycle) {
   return (k - state.first_capture) / 8;
 }
 
+/* sample_index on the bus in a cycle, from edge m(n + L) + 2 to m(n + L) + 9, and 0 before bus sample 0 */
+long long model_fe_index_at(long long cycle) {
+  long long capture = model_fe_capture_index_at(cycle);
+  return capture < DELAY_SAMPLES ? 0 : capture - DELAY_SAMPLES;
+}
+
 /* the cycle whose input value sample n takes: the one before its capture edge */
 long long model_fe_input_cycle(long long n) { return state.edge0 + state.first_capture + 8 * n - 1; }
+
+/* the same cycle for the bus timeline, which shows sample n where the capture timeline shows n + L */
+long long model_fe_bus_input_cycle(long long n) { return model_fe_input_cycle(n + DELAY_SAMPLES); }
 
 int model_fe_aligned(void) { return state.aligned; }

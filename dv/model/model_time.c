@@ -13,6 +13,10 @@
 #define HISTORY 4
 #define BANKS 2
 #define EPOCH_DROPPED_BIT 9
+#define FE_FLAG_STATES 0x1f
+#define FE_FLAG_SHIFT 10
+#define FE_SOURCE_FLAG 5
+#define FE_SOURCE_SHIFT 16
 
 /*
  * The loop processor publishes a status word some cycles after the dump that
@@ -102,7 +106,7 @@ static void writer_offer(int source, long long cycle, int code, uint64_t index, 
 #define SOURCES 3
 
 /* the cycle in which the bus shows slot 0 of sample n */
-static long long sample_cycle(uint64_t n) { return model_fe_input_cycle((long long)n) + 3; }
+static long long sample_cycle(uint64_t n) { return model_fe_bus_input_cycle((long long)n) + 3; }
 
 void time_reset(int channels) {
   pps_reset();
@@ -193,7 +197,7 @@ static void drop_epoch(uint64_t index) {
 int time_sample(uint64_t index) {
   int channel;
   int bank;
-  long long now = model_fe_input_cycle((long long)index) + 1;
+  long long now = model_fe_bus_input_cycle((long long)index) + 1;
 
   pps_advance(now);
   writer_run(now + 1);
@@ -256,6 +260,27 @@ void time_latch(const latch_t *latch) {
   record.alternate_word = 5;
   record.alternates = model.latch_alternates[channel];
   for (k = 0; k < record.alternates; k++) record.alternate[k] = word5 | ((uint64_t)model.latch_alternate[channel][k] << 48);
+  model_emit_meas_record(&record);
+}
+
+/* the next epoch's index and whether epochs run, as dm_time gives them to dm_ifm */
+void time_next_epoch(uint64_t *index, int *armed) {
+  *index = model.running ? model.next_epoch : 0;
+  *armed = model.running;
+}
+
+/* the front-end record of a latched epoch, after its channel records: header flags and words 2 to 7 */
+void time_front_end_record(int flags, const uint64_t *words, uint64_t epoch) {
+  record_t record;
+  int k;
+  memset(&record, 0, sizeof(record));
+  record.ring = RING_MEAS;
+  record.words = 8;
+  record.word[0] = REC_FRONT_END | ((uint64_t)(flags & FE_FLAG_STATES) << FE_FLAG_SHIFT) |
+                   ((uint64_t)((flags >> FE_SOURCE_FLAG) & 3) << FE_SOURCE_SHIFT);
+  if (hold_covers(epoch)) record.loose_word0 = (uint64_t)1 << EPOCH_DROPPED_BIT;
+  record.word[1] = epoch;
+  for (k = 2; k < 8; k++) record.word[k] = words[k];
   model_emit_meas_record(&record);
 }
 
@@ -619,7 +644,7 @@ static void pps_reset(void) {
   pps.last_arm = -1;
 }
 
-/* the capture edge of sample 0, where sample time 0 lies */
+/* the capture edge of sample 0 on the capture timeline, where sample time 0 lies */
 static long long pps_origin(void) { return model_fe_input_cycle(0) + 1; }
 
 /* the cycle that begins at the edge nearest T, ties up, and the error T - edge in 2^-32 sample */
@@ -899,9 +924,9 @@ static void pps_global_taken(uint64_t epoch, int at_once) {
   pps.pending = 0;
   if (at_once) {
     cycle = pps.write_cycle >= 0 ? pps.write_cycle + GLOBAL_AT_ONCE_CYCLES
-                                 : model_fe_input_cycle((long long)epoch + 1) + 1;
+                                 : model_fe_bus_input_cycle((long long)epoch + 1) + 1;
   } else {
-    cycle = model_fe_input_cycle((long long)epoch) + 1 + GLOBAL_AT_EPOCH_CYCLES;
+    cycle = model_fe_bus_input_cycle((long long)epoch) + 1 + GLOBAL_AT_EPOCH_CYCLES;
   }
   pps_mode_change(cycle, pps.pending_mode);
 }

@@ -42,6 +42,27 @@ package dm_tb_pkg;
   import "DPI-C" function real fe_doppler(input int sat, input longint sample);
   import "DPI-C" function int fe_data_symbol(input int sat, input longint epoch);
   import "DPI-C" function int fe_satellites();
+  import "DPI-C" function void fe_tone_config(
+    input int tone,
+    input real freq_hz,
+    input real jn_db,
+    input real drift_hz_per_s,
+    input longint onset_sample
+  );
+  import "DPI-C" function void fe_pulse_config(
+    input real width_us,
+    input real duty,
+    input real power_db,
+    input real jitter,
+    input longint onset_sample
+  );
+  import "DPI-C" function int fe_tone_value(
+    input int tone,
+    input longint sample,
+    output real value_i,
+    output real value_q
+  );
+  import "DPI-C" function int fe_pulse_active(input longint sample);
 
   // reference model
   import "DPI-C" function void model_reset();
@@ -65,12 +86,18 @@ package dm_tb_pkg;
   import "DPI-C" function int model_find_record(input int ring, input longint word0, input longint word1);
   import "DPI-C" function void model_mark_matched(input int ring, input int record);
   import "DPI-C" function int model_unmatched(input int ring);
+  import "DPI-C" function int model_expected_matched(input int ring, input int record);
   import "DPI-C" function int model_unmatched_before(input int ring, input longint index);
   import "DPI-C" function void model_trk_config(input int channel, input int word, input int value);
   import "DPI-C" function void model_fe_release(input longint edge0);
   import "DPI-C" function void model_fe_edge(input longint edge_number, input int value, input int latch_now);
   import "DPI-C" function longint model_fe_index_at(input longint cycle);
   import "DPI-C" function longint model_fe_input_cycle(input longint n);
+  import "DPI-C" function longint model_fe_capture_index_at(input longint cycle);
+  import "DPI-C" function longint model_fe_bus_input_cycle(input longint n);
+  import "DPI-C" function int model_fe_faults();
+  import "DPI-C" function void model_fe_plain_bus(input int on);
+  import "DPI-C" function string model_fe_fault_reason();
   import "DPI-C" function int model_fe_aligned();
   import "DPI-C" function int model_word_ok(input int ring, input int record, input int word, input longint value);
   import "DPI-C" function longint model_next_boundary(input int channel);

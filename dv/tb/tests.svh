@@ -351,14 +351,39 @@
     while (model_fe_aligned() == 0 || sample_now() < 4) @(posedge clk);
   endtask
 
+  // The mitigation unit takes a new set at the end of the sample period of the APPLY, which can end before the
+  // write's response, so the model takes a write of that block before the rising edge of its handshake.
+  localparam int IFM_BLOCK_FIRST = 'h10100;
+  localparam int IFM_BLOCK_LAST = 'h1017C;
+  bit ifm_deliver_at_handshake;
+  bit ifm_delivered;
+
+  always @(host.write_handshake) begin
+    if (ifm_deliver_at_handshake) begin
+      automatic longint handshake = longint'(host.handshake_access.address_cycle > host.handshake_access.data_cycle ?
+                                   host.handshake_access.address_cycle : host.handshake_access.data_cycle) - 1;
+      void'(model_reg_write_at(int'(host.handshake_access.addr), int'(host.handshake_access.data),
+                               int'(host.handshake_access.strb), model_fe_index_at(handshake)));
+      ifm_deliver_at_handshake = 0;
+      ifm_delivered = 1;
+    end
+  end
+
+  function automatic bit in_ifm_block(input int address);
+    return address >= IFM_BLOCK_FIRST && address <= IFM_BLOCK_LAST;
+  endfunction
+
   // a register write whose side effects the model takes at the write's sample index
   task automatic command_write(input int address, input logic [31:0] data, output longint index);
     axil_access_t access;
+    ifm_deliver_at_handshake = in_ifm_block(address);
+    ifm_delivered = 0;
     host.write(17'(address), data, 4'hf, access);
     if (access.aborted || access.resp != 2'b00) fail($sformatf("write of %h to %h failed", data, address));
     index = model_fe_index_at(longint'(access.address_cycle > access.data_cycle ? access.address_cycle :
                                                                                     access.data_cycle) - 1);
-    void'(model_reg_write_at(address, int'(data), 'hf, index));
+    if (!in_ifm_block(address)) void'(model_reg_write_at(address, int'(data), 'hf, index));
+    else if (!ifm_delivered) fail($sformatf("testbench: the write of %h to %h reached no model", data, address));
   endtask
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -487,7 +512,16 @@
 
   function automatic void expect_all_published(input int ring, input longint limit);
     int missing = model_unmatched_before(ring, limit);
-    if (missing != 0) fail($sformatf("%0d model records of ring %0d ending before %0d never published", missing, ring, limit));
+    int shown = 0;
+    if (missing == 0) return;
+    for (int k = 0; k < model_expected_count(ring) && shown < 4; k++) begin
+      if (model_expected_matched(ring, k) == 0 && model_expected_word(ring, k, 1) < limit) begin
+        $display("unpublished: ring %0d model record %0d header %h index %0d", ring, k, model_expected_word(ring, k, 0),
+                 model_expected_word(ring, k, 1));
+        shown++;
+      end
+    end
+    fail($sformatf("%0d model records of ring %0d ending before %0d never published", missing, ring, limit));
   endfunction
 
   task automatic tracking_bring_up();
@@ -1626,6 +1660,7 @@
   `include "tests_pps.svh"
   `include "tests_chan.svh"
   `include "tests_model.svh"
+  `include "tests_ifm.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -1649,6 +1684,8 @@
       "model_status", "model_twelve", "model_sync_stall": run_model_test(name);
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past", "pps_skip_behind", "pps_skip_rearm", "pps_skip_mode": run_pps_ring_test(name);
+      "ifm_top_bypass", "ifm_top_active", "ifm_top_record", "ifm_top_ring_full", "ifm_top_pps_leads", "ifm_top_apply",
+          "ifm_top_reset", "ifm_lock_tone": run_ifm_test(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
     scoreboard_verdict();
