@@ -600,14 +600,15 @@ def main():
     check.add_argument('--codes', type=int, default=1024)
     check.add_argument('--seed', type=int, default=1)
     check.add_argument('--model', action='store_true', help='also check the floating-point model on a tone')
-    check.set_defaults(run=selftest)
+    check.set_defaults(handler=selftest)
     figure = commands.add_parser('measure', help='a figure from the files of a bench run')
     figure.add_argument('--figure', choices=sorted(FIGURES), required=True)
     figure.add_argument('--runs', required=True, help='comma-separated run prefixes')
     figure.add_argument('--folder', default='.')
     figure.add_argument('--clean', action='store_true', help='remove the sample files after a pass')
+    figure.set_defaults(handler=measure)
     args = parser.parse_args()
-    return args.run(args)
+    return args.handler(args)
 
 
 if __name__ == '__main__':
