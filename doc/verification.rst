@@ -50,10 +50,120 @@ Testbenches
    * - ``tb_ram_tiles``
      - ``dm_ram_tiles``
      - a behavioral RAM
+   * - ``tb_ifm_fig`` (``dv/unit/ifm_fig``)
+     - ``dm_fe`` followed by ``dm_ifm``
+     - the top-level front-end generator with tones and pulses; the figures
+       of ``dv/scripts/ifm_float.py`` (Mitigation figures, below)
 
 ``make test`` runs every line of ``dv/tests.list`` in the simulator, and
 ``make stats`` the long statistical runs of ``dv/stats.list``. A test passes
 only if it prints ``TEST PASSED`` and no error.
+
+Mitigation figures
+------------------
+
+The figures of interference mitigation are measured on the RTL in
+``tb_ifm_fig``. It joins ``dm_fe`` and ``dm_ifm`` as ``dm_top`` does, with
+``fe_exclude`` fed back into ``dm_fe``, and drives them from the front-end
+generator of the top-level testbench, so the AGC loop is closed through
+``dm_fe``'s gain word. The front end keeps its reset settings. Each test
+runs one or more scenes from reset with the same seed, so the noise and the
+E1 signal are the same in every scene. Each scene writes the 4-bit input,
+the DC-removed samples, the bus samples with their status flags and the
+generator's truth (pulse samples, tone phasors, replica parts and carrier)
+into the run folder. The test then calls ``dv/scripts/ifm_float.py
+measure``, which prints every figure with its target and passes only when
+all of them are met. A missing file, a short run or a crash of the script
+fails the test.
+
+Interferers
+~~~~~~~~~~~
+
+``fe_tone_config`` adds a CW tone whose frequency is the given one at its
+onset sample and changes by the given drift. ``fe_pulse_config`` adds
+rectangular pulses of the given width, with a period of width over duty.
+Pulse *k* starts a fraction jitter x *u(k)* of a period after its nominal
+start, with *u(k)* uniform in [0, 1), and is a carrier burst with its own
+frequency within +/-10 MHz and its own phase. Both are added before the AGC
+gain and the quantizer. Their power is given over the total noise power of
+both components, and the AGC gain scales both alike, so J/N is the ratio at
+the 4-bit input before quantization. The quantization error lowers the
+ratio seen in the 4-bit samples, by about 0.4 dB at +10 dB and 1.9 dB at
++20 dB, and every tone test prints that measured ratio. Interferers take
+their phases from hashes of the seed and draw nothing from the noise
+generator, so a scene without them gives exactly the samples of release 1.0
+(``fe_check`` compares a recorded hash).
+
+Settings
+~~~~~~~~
+
+Every figure uses one set of settings. The sections take the recommended
+settings of ``ifm_notch.rst`` (the reset values), NOTCH_MODE is automatic
+and GAIN_MODE automatic with the reset gain settings. The specification
+recommends no blanker settings, and its reset threshold (512, or ten times
+the mean) lies above nearly every DC-removed 4-bit sample (at most 512), so
+no pulse would be blanked. The blanker therefore runs in relative mode at
+four times the running mean (MULT 64) with a floor of 128 (THRESHOLD), below
+the power of 196 of a clipped pulse on an axis, with PRE 0 and POST 1, so
+that every pulse sample after the first is left out of the AGC. The
+overload settings are the reset values.
+
+Figures
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measurement
+   * - detection
+     - samples from the tone's onset to the first bus sample whose DETECT1
+       (DETECT2 for a second tone) is set
+   * - suppression
+     - the tone-to-noise ratio of the DC-removed input over that of the bus,
+       from 4 ms after the onset to the end of the run; the tone power is the
+       power of the component that follows the tone's phasor in blocks of
+       16,384 samples, with the noise's share removed, and the noise is the
+       rest; a window in which more than half the bus samples are 0 fails
+   * - post-correlation SNR
+     - one coherent correlation of the window with the true replica (E1-B
+       and E1-C with their symbols, true code phase and carrier); the noise
+       variance is the exact mean of the correlation power over random data
+       and pilot chips on the same chip boundaries, subcarriers and
+       carrier, taken from the chip sums of the residual left after the
+       signal is removed
+   * - forced section
+     - SNR of the bus with NOTCH_MODE 1 against the SNR of the DC-removed
+       input of the same run, which is the bus of the bypass
+   * - pulses
+     - SNR of the bus against the same run's DC-removed samples with exactly
+       the pulse samples set to 0; and the mean AGC gain word from 2 ms on
+       against that of a scene without pulses
+   * - tone and pulses
+     - the loss of the scene with both against the clean scene, compared
+       with the sum of the losses of the tone and the pulses alone
+
+The SNR estimator was run on 24 synthetic, unquantized 100 ms records at 45
+dB-Hz (``ifm_float.py selftest --trials 24 --codes 4096``). Their mean was
+0.04 dB below the true 35.0 dB and their standard deviation 0.12 dB. The
+spread comes from the noise in the signal's own correlation. The noise
+estimate has the 102,300 chips of the window as degrees of freedom (about
+0.014 dB), and it agreed with 4,096 random codes within 1.1%. Two scenes
+on the same noise share most of the signal term, so their difference
+resolves better than 0.12 dB.
+
+Floating-point model
+~~~~~~~~~~~~~~~~~~~~
+
+``ifm_float.py`` models the same method in floating point on the
+DC-removed samples of a run: the same hot rule, running mean, windows,
+exclusion and overload; both sections with a zero of exactly unit magnitude
+at the adapted angle, the pole on the same angle, the same three-sample
+delay of the update, the leading-one power of two of the input power in the
+step and the exact power ratio in dB; the same source selection; and a
+gain that steps by 1/16 with the same window rule. Its output is not rounded
+or saturated. ``ifm_float.py selftest --model`` checks that it removes a
++10 dB tone by more than 30 dB.
 
 Coverage
 --------

@@ -14,7 +14,7 @@ BETA = math.sqrt(1.0 / 11.0)
 
 INPUT_TYPE = np.dtype([
     ('raw_i', 'i1'), ('raw_q', 'i1'), ('fe_i', 'i1'), ('fe_q', 'i1'),
-    ('gain', 'u1'), ('flags', 'u1'), ('parts', 'u1'), ('pad', 'u1'),
+    ('gain', 'u1'), ('flags', 'u1'), ('parts', 'u1'), ('window', 'u1'),
 ])
 BUS_TYPE = np.dtype([('i', 'i1'), ('q', 'i1'), ('flags', 'u1'), ('pad', 'u1'), ('gain', '<u2'), ('freq', '<i2')])
 
@@ -411,6 +411,12 @@ def figure_tone(figures, runs):
     if run['count'] - first < 16384:
         raise ValueError('the run is too short for the suppression window')
     window = slice(first, run['count'])
+    zeros = float(np.mean(run['bus'][window] == 0))
+    print(f'bus samples that are 0 in the suppression window: {100.0 * zeros:.2f}%')
+    if zeros > 0.5:
+        figures.report('bus samples that are not 0 in the suppression window', f'{100.0 * (1.0 - zeros):.2f}',
+                       '>= 50', False, '%')
+        return
     before_ratio = tone_to_noise(run['fe'][window], [phasor[window] for phasor in phasors])
     after_ratio = tone_to_noise(run['bus'][window], [phasor[window] for phasor in phasors])
     for tone, (ratio_in, ratio_out) in enumerate(zip(before_ratio, after_ratio)):

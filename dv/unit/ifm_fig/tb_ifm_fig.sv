@@ -147,13 +147,19 @@ module tb_ifm_fig;
               int'(status[`DM_IFM_STATUS_GAIN]), int'($signed(status[`DM_IFM_STATUS_FREQ1])));
   end
 
-  // the settings of every figure: the specification's recommended defaults
+  // The specification recommends no blanker settings, and its reset threshold
+  // lies above nearly every 4-bit sample. Four times the mean stays below the
+  // 196 of a clipped pulse on an axis, and POST 1 keeps every pulse sample
+  // after the first out of the AGC.
   function automatic logic [`DM_IFM_CFG_W-1:0] recommended();
     logic [`DM_IFM_CFG_W-1:0] cfg = `DM_IFM_CFG_RESET;
     cfg[`DM_IFM_CFG_BLANK_MODE] = `DM_IFM_BLANK_RELATIVE;
+    cfg[`DM_IFM_CFG_THRESHOLD] = 12'd128;
+    cfg[`DM_IFM_CFG_MULT] = 8'd64;
+    cfg[`DM_IFM_CFG_PRE] = 10'd0;
+    cfg[`DM_IFM_CFG_POST] = 10'd1;
     cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_AUTO;
     cfg[`DM_IFM_CFG_GAIN_MODE] = `DM_IFM_GAIN_AUTO_MODE;
-    cfg[`DM_IFM_CFG_NOTCH] = {32'h0055_00AA, 32'h370F_0BA8};
     return cfg;
   endfunction
 
@@ -248,29 +254,29 @@ module tb_ifm_fig;
     case (test)
       "tone": begin
         run("tone", cfg, 0, 1, 0);
-        measure("--figure tone --runs tone");
+        measure("--figure tone --runs tone --clean");
       end
       "snr": begin
         run("clean", cfg, 1, 0, 0);
         run("tone", cfg, 1, 1, 0);
-        measure("--figure snr --runs clean,tone");
+        measure("--figure snr --runs clean,tone --clean");
       end
       "forced": begin
         cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_SECTION1;
         run("forced", cfg, 1, 0, 0);
-        measure("--figure forced --runs forced");
+        measure("--figure forced --runs forced --clean");
       end
       "pulse": begin
         run("clean", cfg, 1, 0, 0);
         run("pulse", cfg, 1, 0, 1);
-        measure("--figure pulse --runs clean,pulse");
+        measure("--figure pulse --runs clean,pulse --clean");
       end
       "combined": begin
         run("clean", cfg, 1, 0, 0);
         run("tone", cfg, 1, 1, 0);
         run("pulse", cfg, 1, 0, 1);
         run("both", cfg, 1, 1, 1);
-        measure("--figure combined --runs clean,tone,pulse,both");
+        measure("--figure combined --runs clean,tone,pulse,both --clean");
       end
       default: fail($sformatf("unknown test '%s'", test));
     endcase
