@@ -133,8 +133,8 @@ Figures
        carrier, taken from the chip sums of the residual left after the
        signal is removed
    * - forced section
-     - SNR of the bus with NOTCH_MODE 1 against the SNR of the DC-removed
-       input of the same run, which is the bus of the bypass
+     - SNR of the bus with NOTCH_MODE 1 against that of a scene with
+       NOTCH_MODE 0 and otherwise the same settings and samples
    * - pulses
      - SNR of the bus against the same run's DC-removed samples with exactly
        the pulse samples set to 0; and the mean AGC gain word from 2 ms on

@@ -447,13 +447,16 @@ def figure_snr(figures, runs):
 
 
 def figure_forced(figures, runs):
-    run = runs[0]
+    bypass, forced = runs
     first = SNR_SETTLE
-    reference = snr_of(run, run['fe'], first)
-    forced = snr_of(run, run['bus'], first)
-    print(f'SNR of the bypassed input {reference:.2f} dB, with section 1 forced on {forced:.2f} dB')
-    figures.report('SNR loss of a forced section', f'{reference - forced:.3f}', '<= 0.300',
-                   reference - forced <= 0.3, 'dB')
+    same = float(np.mean(bypass['input'][['raw_i', 'raw_q']] == forced['input'][['raw_i', 'raw_q']]))
+    print(f'4-bit samples equal in the two scenes: {100.0 * same:.3f}% (generator offsets '
+          f'{bypass["info"]["offset"]} and {forced["info"]["offset"]})')
+    reference = snr_of(bypass, bypass['bus'], first)
+    measured = snr_of(forced, forced['bus'], first)
+    print(f'SNR of the bus with the blanker output {reference:.2f} dB, with section 1 forced on {measured:.2f} dB')
+    figures.report('SNR loss of a forced section', f'{reference - measured:.3f}', '<= 0.300',
+                   reference - measured <= 0.3, 'dB')
 
 
 def ideal_zeroing(run):
@@ -493,7 +496,7 @@ def figure_combined(figures, runs):
 FIGURES = {
     'tone': (figure_tone, 1),
     'snr': (figure_snr, 2),
-    'forced': (figure_forced, 1),
+    'forced': (figure_forced, 2),
     'pulse': (figure_pulse, 2),
     'combined': (figure_combined, 4),
 }

@@ -194,7 +194,9 @@ module tb_ifm_fig;
     fig_note("seconds", run_ms * 1e-3);
     fig_note("drift", with_tones ? tone_drift : 0.0);
 
+    // the same drive phase from reset in every scene keeps the capture offset
     cfg_pending = cfg;
+    while ((cycle % SAMPLE_CYCLES) != 0) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
     cfg_pending_valid = 1'b1;
@@ -262,9 +264,11 @@ module tb_ifm_fig;
         measure("--figure snr --runs clean,tone --clean");
       end
       "forced": begin
+        cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_BLANKER;
+        run("bypass", cfg, 1, 0, 0);
         cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_SECTION1;
         run("forced", cfg, 1, 0, 0);
-        measure("--figure forced --runs forced --clean");
+        measure("--figure forced --runs bypass,forced --clean");
       end
       "pulse": begin
         run("clean", cfg, 1, 0, 0);
