@@ -163,7 +163,8 @@ delay of the update, the leading-one power of two of the input power in the
 step and the exact power ratio in dB; the same source selection; and a
 gain that steps by 1/16 with the same window rule. Its output is not rounded
 or saturated. ``ifm_float.py selftest --model`` checks that it removes a
-+10 dB tone by more than 30 dB.
++10 dB tone by more than 30 dB, and ``ifm_fig_selftest`` runs that check
+with four SNR trials in ``make test``.
 
 Coverage
 --------

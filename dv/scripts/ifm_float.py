@@ -595,7 +595,7 @@ def selftest(args):
         failed = True
     if args.model:
         failed = model_selftest() or failed
-    print('SELFTEST FAILED' if failed else 'SELFTEST PASSED')
+    print('RESULT FAIL' if failed else 'RESULT PASS')
     return 1 if failed else 0
 
 

@@ -270,8 +270,8 @@ int fig_close(void) {
 }
 
 /*
- * Runs the figure script on the files of this run folder and echoes its
- * lines. 0 when it ends with RESULT PASS, 1 with RESULT FAIL, 2 when it
+ * Runs the figure script with the given command and arguments, in this run
+ * folder, and echoes its lines. 0 when it ends with RESULT PASS, 1 with RESULT FAIL, 2 when it
  * gives neither (a crash or a missing file).
  */
 int fig_measure(const char *arguments) {
@@ -281,7 +281,7 @@ int fig_measure(const char *arguments) {
   int verdict = 2;
   int status;
   snprintf(command, sizeof(command),
-           "OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1 python3 dv/scripts/ifm_float.py measure %s 2>&1",
+           "OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1 python3 dv/scripts/ifm_float.py %s 2>&1",
            arguments);
   pipe = popen(command, "r");
   if (!pipe) {

@@ -219,7 +219,7 @@ module tb_ifm_fig;
   endtask
 
   task automatic measure(input string arguments);
-    int verdict = fig_measure(arguments);
+    int verdict = fig_measure({"measure ", arguments});
     if (verdict == 0) $display("TEST PASSED");
     else if (verdict == 1) $error("TEST FAILED: the figure misses its target");
     else $error("TEST FAILED: the figure could not be measured");
@@ -281,6 +281,10 @@ module tb_ifm_fig;
         run("pulse", cfg, 1, 0, 1);
         run("both", cfg, 1, 1, 1);
         measure("--figure combined --runs clean,tone,pulse,both --clean");
+      end
+      "selftest": begin
+        if (fig_measure("selftest --trials 4 --codes 1024 --model") == 0) $display("TEST PASSED");
+        else $error("TEST FAILED: the SNR estimator or the floating-point model failed its check");
       end
       default: fail($sformatf("unknown test '%s'", test));
     endcase
