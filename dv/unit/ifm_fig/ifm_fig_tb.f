@@ -10,5 +10,7 @@ rtl/dm_ifm_notch.v
 rtl/dm_ifm.v
 dv/checkers/dm_fe_checker.sv
 dv/checkers/dm_fe_bind.sv
+dv/checkers/dm_ifm_checker.sv
+dv/checkers/dm_ifm_bind.sv
 dv/unit/ifm_fig/ifm_fig_dut.sv
 dv/unit/ifm_fig/tb_ifm_fig.sv
