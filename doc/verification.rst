@@ -244,10 +244,11 @@ Floating-point model
 
 ``ifm_float.py`` models the same method in floating point on the
 DC-removed samples of a run: the same hot rule, running mean, windows,
-exclusion and overload; both sections with a zero of exactly unit magnitude
-at the adapted angle, the pole on the same angle, the same three-sample
-delay of the update, the leading-one power of two of the input power in the
-step and the exact power ratio in dB; the same source selection; and a
+exclusion and overload; both sections with their output and acquisition
+filters sharing a zero of exactly unit magnitude at the adapted angle, the
+same choice of filter for the gradient, the same three-sample delay of the
+update, the leading-one power of two of the input power in the step and the
+exact power ratio in dB; the same source selection; and a
 gain that steps by 1/16 with the same window rule. Its output is not rounded
 or saturated. ``ifm_float.py selftest --model`` checks that it removes a
 +10 dB tone by more than 30 dB, and ``ifm_fig_selftest`` runs that check

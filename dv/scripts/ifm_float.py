@@ -99,7 +99,11 @@ def random_code_noise(samples, parts, chips, carrier, codes, seed):
 # tone measurements
 
 def tone_power(samples, phasor, block=16384):
-    """Power of the component that follows the tone's phasor, bias removed."""
+    """Power of the component that follows the tone's phasor, bias removed.
+
+    Also gives the floor below which that power cannot be told from 0: three
+    standard deviations of the noise's share of the estimate.
+    """
     blocks = samples.size // block
     if blocks == 0:
         raise ValueError('window shorter than one block')
@@ -109,15 +113,16 @@ def tone_power(samples, phasor, block=16384):
     total = np.mean(np.abs(samples[:used]) ** 2)
     coherent = np.mean(np.abs(amplitudes) ** 2)
     spread = max(total - coherent, 0.0)
-    return max(coherent - spread / block, 0.0), total
+    floor = 3.0 * spread / block / math.sqrt(blocks)
+    return max(coherent - spread / block, 0.0), floor
 
 
 def tone_to_noise(samples, phasors):
-    """Tone-to-noise ratio of each phasor, the noise being what no tone explains."""
-    powers = [tone_power(samples, phasor)[0] for phasor in phasors]
+    """Tone-to-noise ratio of each phasor and its floor, the noise being what no tone explains."""
+    estimates = [tone_power(samples, phasor) for phasor in phasors]
     total = np.mean(np.abs(samples) ** 2)
-    noise = total - sum(powers)
-    return [power / noise for power in powers]
+    noise = total - sum(power for power, _ in estimates)
+    return [(power / noise, floor / noise) for power, floor in estimates]
 
 
 # floating-point model of the method
@@ -146,6 +151,7 @@ def decode_settings(text, defs_path):
     settings['POLE'] = notch_a & 0xf
     settings['AVG'] = (notch_a >> 4) & 0xf
     settings['STEP_ACQ'] = (notch_a >> 8) & 0x1f
+    settings['POLE_ACQ'] = (notch_a >> 13) & 0x7
     settings['STEP_TRK'] = (notch_a >> 16) & 0x1f
     settings['NOTCH_HOLD'] = (notch_a >> 24) & 0xff
     settings['NOTCH_SET'] = signed(notch_b & 0xffff, 16)
@@ -163,14 +169,16 @@ RATIO_DB = 10.0 * math.log10(2.0) / 256.0
 class FloatNotch:
     """One notch section in floating point, in the section's sample units.
 
-    The zero is exactly e^(j 2 pi theta), the ratio is the exact one in dB
-    and the step uses the leading-one power of two of the input power, as
-    the section does. The update reaches the filter three samples later, as
-    in the section.
+    Both filters share a zero of exactly e^(j 2 pi theta). The ratio is the
+    exact one in dB, the step uses the leading-one power of two of the input
+    power, and the update reaches the filters three samples later, as in the
+    section.
     """
 
     def __init__(self, settings):
-        self.r = 1.0 - 2.0 ** -settings['POLE'] if settings['POLE'] else 0.0
+        pole = min(settings['POLE'], 14)
+        self.ra = 1.0 - 2.0 ** -pole if pole else 0.0
+        self.rb = 1.0 - 2.0 ** -settings['POLE_ACQ'] if settings['POLE_ACQ'] else 0.0
         self.avg = 2.0 ** -settings['AVG']
         self.step_acq = settings['STEP_ACQ']
         self.step_trk = settings['STEP_TRK']
@@ -178,8 +186,8 @@ class FloatNotch:
         self.set_db = settings['NOTCH_SET'] * RATIO_DB
         self.clear_db = settings['NOTCH_CLEAR'] * RATIO_DB
         self.theta = [0.0, 0.0, 0.0]
-        self.w = 0j
-        self.u = 0j
+        self.wa = 0j
+        self.wb = 0j
         self.pin = 0.0
         self.pout = 0.0
         self.detect = 0
@@ -188,20 +196,22 @@ class FloatNotch:
     def step(self, x, blanked):
         theta = self.theta[0]
         q = complex(math.cos(2.0 * math.pi * theta), math.sin(2.0 * math.pi * theta))
-        p = q * self.w
-        v = q * self.u
+        pa = q * self.wa
+        pb = q * self.wb
         if blanked:
-            y = 0j
-            e = p
+            ya = yb = 0j
+            ea, eb = pa, pb
         else:
-            y = x - p
-            e = x
-        self.w = e - self.r * y
-        self.u = e
+            ya = x - pa
+            yb = x - pb
+            ea = eb = x
+        self.wa = ea - self.ra * ya
+        self.wb = eb - self.rb * yb
         delta = 0.0
         if not blanked:
+            tracking = self.detect
             self.pin += (x.real * x.real + x.imag * x.imag - self.pin) * self.avg
-            self.pout += (y.real * y.real + y.imag * y.imag - self.pout) * self.avg
+            self.pout += (yb.real * yb.real + yb.imag * yb.imag - self.pout) * self.avg
             ratio = 10.0 * math.log10(self.pin / self.pout) if self.pin > 0.0 and self.pout > 0.0 else 0.0
             if not self.detect:
                 if ratio >= self.set_db:
@@ -215,12 +225,13 @@ class FloatNotch:
                     self.count += 1
             else:
                 self.count = 0
-            g = y.imag * v.real - y.real * v.imag
+            y, p = (ya, pa) if tracking else (yb, pb)
+            g = y.imag * p.real - y.real * p.imag
             exponent = math.frexp(self.pin)[1] - 1 if self.pin >= 1.0 else 0
-            shift = exponent + (self.step_trk if self.detect else self.step_acq)
+            shift = exponent + (self.step_trk if tracking else self.step_acq)
             delta = min(max(g * 2.0 ** (-2 - shift), -2.0 ** -8), 2.0 ** -8)
         self.theta = self.theta[1:] + [(self.theta[-1] + delta) % 1.0]
-        return y, self.detect
+        return ya, self.detect
 
 
 def float_model(fe, window, settings):
@@ -417,14 +428,16 @@ def figure_tone(figures, runs):
         figures.report('bus samples that are not 0 in the suppression window', f'{100.0 * (1.0 - zeros):.2f}',
                        '>= 50', False, '%')
         return
-    before_ratio = tone_to_noise(run['fe'][window], [phasor[window] for phasor in phasors])
-    after_ratio = tone_to_noise(run['bus'][window], [phasor[window] for phasor in phasors])
-    for tone, (ratio_in, ratio_out) in enumerate(zip(before_ratio, after_ratio)):
-        suppression = 10.0 * math.log10(ratio_in / ratio_out) if ratio_out > 0.0 else math.inf
+    before = tone_to_noise(run['fe'][window], [phasor[window] for phasor in phasors])
+    after = tone_to_noise(run['bus'][window], [phasor[window] for phasor in phasors])
+    for tone, ((ratio_in, _), (ratio_out, floor_out)) in enumerate(zip(before, after)):
+        bounded = ratio_out < floor_out
+        suppression = 10.0 * math.log10(ratio_in / max(ratio_out, floor_out))
         print(f'tone {tone}: tone-to-noise {10 * math.log10(ratio_in):.2f} dB at the input, '
-              f'{10 * math.log10(ratio_out) if ratio_out > 0 else -math.inf:.2f} dB at the bus')
-        figures.report(f'tone {tone} suppression', f'{suppression:.2f}', f'>= {target_db:.1f}',
-                       suppression >= target_db, 'dB')
+              + (f'below {10 * math.log10(floor_out):.2f} dB (the floor)' if bounded
+                 else f'{10 * math.log10(ratio_out):.2f} dB') + ' at the bus')
+        figures.report(f'tone {tone} suppression', ('at least ' if bounded else '') + f'{suppression:.2f}',
+                       f'>= {target_db:.1f}', suppression >= target_db, 'dB')
 
 
 def figure_snr(figures, runs):
@@ -547,7 +560,7 @@ RECOMMENDED = {
     'BLANK_MODE': 2, 'THRESHOLD': 512, 'MULT': 160, 'MEAN_SHIFT': 12, 'PRE': 0, 'POST': 0,
     'OVL_SET': 64, 'OVL_CLEAR': 32, 'OVL_HOLD': 4, 'NOTCH_MODE': 3, 'GAIN_MODE': 2, 'GAIN_MANUAL': 256,
     'GAIN_THRESHOLD': 12, 'GAIN_WINDOW': 12, 'GAIN_TARGET': 256, 'GAIN_HYST': 32,
-    'POLE': 8, 'AVG': 10, 'STEP_ACQ': 11, 'STEP_TRK': 15, 'NOTCH_HOLD': 55, 'NOTCH_SET': 170, 'NOTCH_CLEAR': 85,
+    'POLE': 8, 'AVG': 10, 'STEP_ACQ': 7, 'POLE_ACQ': 3, 'STEP_TRK': 15, 'NOTCH_HOLD': 55, 'NOTCH_SET': 170, 'NOTCH_CLEAR': 85,
 }
 
 
@@ -562,10 +575,11 @@ def model_selftest():
     quantized = np.clip(np.floor(analog.real + 0.5), -8, 7) + 1j * np.clip(np.floor(analog.imag + 0.5), -8, 7)
     modelled, _ = float_model(2.0 * quantized, np.zeros(count, dtype=np.uint8), RECOMMENDED)
     window = slice(onset + 60000, count)
-    before = tone_to_noise(2.0 * quantized[window], [tone[window]])[0]
-    after = tone_to_noise(modelled[window], [tone[window]])[0]
-    suppression = 10.0 * math.log10(before / after) if after > 0.0 else math.inf
-    print(f'floating-point model: {suppression:.1f} dB suppression of a +10 dB tone at -9.1 MHz (at least 30)')
+    before = tone_to_noise(2.0 * quantized[window], [tone[window]])[0][0]
+    after, floor = tone_to_noise(modelled[window], [tone[window]])[0]
+    suppression = 10.0 * math.log10(before / max(after, floor))
+    print(f'floating-point model: at least {suppression:.1f} dB suppression of a +10 dB tone at -9.1 MHz '
+          '(30 needed)')
     return suppression < 30.0
 
 

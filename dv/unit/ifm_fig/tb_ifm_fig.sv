@@ -176,7 +176,7 @@ module tb_ifm_fig;
     @(posedge clk);
     driving = 0;
     recording = 0;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     repeat (16) @(posedge clk);
 
     void'(fe_init(seed));
@@ -195,14 +195,14 @@ module tb_ifm_fig;
     fig_note("drift", with_tones ? tone_drift : 0.0);
 
     // the same drive phase from reset in every scene keeps the capture offset
-    cfg_pending = cfg;
+    cfg_pending <= cfg;
     while ((cycle % SAMPLE_CYCLES) != 0) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     @(posedge clk);
-    cfg_pending_valid = 1'b1;
+    cfg_pending_valid <= 1'b1;
+    @(posedge clk);
     while (!cfg_taken) @(posedge clk);
-    @(posedge clk);
-    cfg_pending_valid = 1'b0;
+    cfg_pending_valid <= 1'b0;
 
     driving = 1;
     recording = 1;
