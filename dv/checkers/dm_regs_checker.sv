@@ -1,62 +1,69 @@
+`include "dm_ifm_defs.vh"
+
 module dm_regs_checker #(
     parameter int ENGINES = 4
 ) (
-    input                  clk,
-    input                  rst_n,
-    input                  s_axil_awvalid,
-    input                  s_axil_awready,
-    input [          16:0] s_axil_awaddr,
-    input                  s_axil_wvalid,
-    input                  s_axil_wready,
-    input                  s_axil_bvalid,
-    input                  s_axil_bready,
-    input [           1:0] s_axil_bresp,
-    input                  s_axil_arvalid,
-    input                  s_axil_arready,
-    input [          16:0] s_axil_araddr,
-    input                  s_axil_rvalid,
-    input                  s_axil_rready,
-    input [          31:0] s_axil_rdata,
-    input [           1:0] s_axil_rresp,
-    input                  cm_valid,
-    input                  cm_ready,
-    input                  cm_write,
-    input [          13:0] cm_addr,
-    input [          31:0] cm_wdata,
-    input                  cm_rvalid,
-    input                  irq,
-    input                  sample_valid,
-    input [          63:0] sample_index,
-    input                  cmd_valid,
-    input [           4:0] cmd_channel,
-    input [           2:0] cmd_op,
-    input [          63:0] cmd_index,
-    input [          63:0] cmd_slew,
-    input                  capture_start,
-    input                  search_start,
-    input                  acq_cmd_hold,
-    input                  sync_slew_valid,
-    input                  sync_slew_ready,
-    input [           4:0] sync_slew_channel,
-    input [          31:0] sync_slew_chips,
-    input [          31:0] trk_stale,
-    input [32*ENGINES-1:0] ch_state,
-    input                  reg_wr_valid,
-    input [   ENGINES-1:0] run_valid,
-    input [ 5*ENGINES-1:0] run_channel,
-    input [   ENGINES-1:0] start_late_valid,
-    input [ 5*ENGINES-1:0] start_late_channel,
-    input [   ENGINES-1:0] mode_applied_valid,
-    input [ 5*ENGINES-1:0] mode_applied_channel,
-    input [       10239:0] ch_loop_cfg,
-    input [         511:0] ch_bj_cfg,
-    input [          31:0] ch_bj_enable,
-    input [          63:0] ch_pilot_replica,
-    input [          63:0] ch_sec_sel,
-    input                  global_apply,
-    input                  global_pending,
-    input                  global_applied,
-    input [           1:0] pps_mode
+    input                     clk,
+    input                     rst_n,
+    input                     s_axil_awvalid,
+    input                     s_axil_awready,
+    input [             16:0] s_axil_awaddr,
+    input                     s_axil_wvalid,
+    input                     s_axil_wready,
+    input                     s_axil_bvalid,
+    input                     s_axil_bready,
+    input [              1:0] s_axil_bresp,
+    input                     s_axil_arvalid,
+    input                     s_axil_arready,
+    input [             16:0] s_axil_araddr,
+    input                     s_axil_rvalid,
+    input                     s_axil_rready,
+    input [             31:0] s_axil_rdata,
+    input [              1:0] s_axil_rresp,
+    input                     cm_valid,
+    input                     cm_ready,
+    input                     cm_write,
+    input [             13:0] cm_addr,
+    input [             31:0] cm_wdata,
+    input                     cm_rvalid,
+    input                     irq,
+    input                     sample_valid,
+    input [             63:0] sample_index,
+    input                     cmd_valid,
+    input [              4:0] cmd_channel,
+    input [              2:0] cmd_op,
+    input [             63:0] cmd_index,
+    input [             63:0] cmd_slew,
+    input                     capture_start,
+    input                     search_start,
+    input                     acq_cmd_hold,
+    input                     sync_slew_valid,
+    input                     sync_slew_ready,
+    input [              4:0] sync_slew_channel,
+    input [             31:0] sync_slew_chips,
+    input [             31:0] trk_stale,
+    input [   32*ENGINES-1:0] ch_state,
+    input                     reg_wr_valid,
+    input [      ENGINES-1:0] run_valid,
+    input [    5*ENGINES-1:0] run_channel,
+    input [      ENGINES-1:0] start_late_valid,
+    input [    5*ENGINES-1:0] start_late_channel,
+    input [      ENGINES-1:0] mode_applied_valid,
+    input [    5*ENGINES-1:0] mode_applied_channel,
+    input [          10239:0] ch_loop_cfg,
+    input [            511:0] ch_bj_cfg,
+    input [             31:0] ch_bj_enable,
+    input [             63:0] ch_pilot_replica,
+    input [             63:0] ch_sec_sel,
+    input                     global_apply,
+    input                     global_pending,
+    input                     global_applied,
+    input [              1:0] pps_mode,
+    input                     ifm_apply,
+    input                     cfg_pending_valid,
+    input [`DM_IFM_CFG_W-1:0] cfg_pending,
+    input                     cfg_taken,
+    input [              1:0] notch_restart
 );
 
   localparam int CODE_WORDS = 13824;
@@ -402,5 +409,35 @@ module dm_regs_checker #(
 
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
+  // mitigation settings: the pending set changes only with an APPLY, is taken
+  // only while valid, and leaves only by a take
+  a_ifm_pending_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(cfg_pending) |-> $past(ifm_apply));
+
+  a_ifm_taken_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_taken |-> $past(cfg_pending_valid));
+
+  a_ifm_pending_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      cfg_pending_valid
+  ) |-> $past(
+      cfg_taken
+  ));
+
+  a_ifm_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) notch_restart != 2'd0 |=> notch_restart == 2'd0);
+
+  c_ifm_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_taken);
+
+  c_ifm_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) ifm_apply && cfg_pending_valid);
+
+  c_ifm_apply_at_take :
+  cover property (@(posedge clk) disable iff (!rst_n) ifm_apply && cfg_taken);
+
+  c_ifm_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) notch_restart != 2'd0);
 
 endmodule
