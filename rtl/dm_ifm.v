@@ -64,6 +64,7 @@ module dm_ifm #(
   wire [9:0] blank_pre;
   wire [9:0] blank_post;
   wire [NOTCH_CFG_W-1:0] notch_cfg;
+  wire [NOTCH_CFG_W-1:0] notch_cfg2;
   wire [1:0] notch_mode;
   wire [1:0] gain_mode;
   wire [11:0] gain_manual;
@@ -216,6 +217,7 @@ module dm_ifm #(
       .blank_pre        (blank_pre),
       .blank_post       (blank_post),
       .notch_cfg        (notch_cfg),
+      .notch_cfg2       (notch_cfg2),
       .notch_mode       (notch_mode),
       .gain_mode        (gain_mode),
       .gain_manual      (gain_manual),
@@ -342,7 +344,7 @@ module dm_ifm #(
       .in_i     (section1_i),
       .in_q     (section1_q),
       .in_blank (section1_blank),
-      .cfg      (notch_cfg),
+      .cfg      (notch_cfg2),
       .restart  (restart_now[1]),
       .out_valid(section2_valid),
       .out_i    (section2_i),

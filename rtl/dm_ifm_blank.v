@@ -220,15 +220,13 @@ module dm_ifm_blank (
       blank_count_reg <= {WINDOW_W{1'b0}};
       blanked <= 1'b0;
     end else if (run && slot == 3'd2) begin
-      if (stage_valid) begin
-        blanked <= tap || (blank_count_reg != {WINDOW_W{1'b0}});
-        if (tap) begin
-          blank_count_reg <= stage_windows;
-        end else if (blank_count_reg != {WINDOW_W{1'b0}}) begin
-          blank_count_reg <= blank_count_reg - 1'b1;
-        end
-      end else begin
-        blanked <= 1'b0;
+      // the window also runs while the stage is still empty after an
+      // alignment, so a hot sample within PRE of the first one blanks from it
+      blanked <= stage_valid && (tap || (blank_count_reg != {WINDOW_W{1'b0}}));
+      if (tap) begin
+        blank_count_reg <= stage_windows;
+      end else if (blank_count_reg != {WINDOW_W{1'b0}}) begin
+        blank_count_reg <= blank_count_reg - 1'b1;
       end
     end
   end

@@ -21,6 +21,7 @@ module dm_ifm_cfg #(
     output reg [                    9:0] blank_pre,
     output reg [                    9:0] blank_post,
     output reg [`DM_IFM_NOTCH_CFG_W-1:0] notch_cfg,
+    output reg [`DM_IFM_NOTCH_CFG_W-1:0] notch_cfg2,
     output reg [                    1:0] notch_mode,
     output reg [                    1:0] gain_mode,
     output reg [                   11:0] gain_manual,
@@ -36,6 +37,7 @@ module dm_ifm_cfg #(
   localparam POS_W = 11;
   localparam [POS_W-1:0] POS_BLANK = LINE_STAGES;
   localparam [POS_W-1:0] POS_SECTIONS = LINE_STAGES + 1;
+  localparam [POS_W-1:0] POS_SECTION2 = LINE_STAGES + 3;
   localparam [POS_W-1:0] POS_SELECT = LINE_STAGES + 5;
   localparam [POS_W-1:0] POS_GAIN = LINE_STAGES + 6;
   localparam [POS_W-1:0] POS_BUS = LINE_STAGES + 7;
@@ -99,6 +101,7 @@ module dm_ifm_cfg #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire load_blank = load_all || (step && in_flight && flight_pos_reg == POS_BLANK);
   wire load_sections = load_all || (step && in_flight && flight_pos_reg == POS_SECTIONS);
+  wire load_section2 = load_all || (step && in_flight && flight_pos_reg == POS_SECTION2);
   wire load_select = load_all || (step && in_flight && flight_pos_reg == POS_SELECT);
   wire load_gain = load_all || (step && in_flight && flight_pos_reg == POS_GAIN);
   wire load_bus = load_all || (step && in_flight && flight_pos_reg == POS_BUS);
@@ -108,6 +111,7 @@ module dm_ifm_cfg #(
       blank_pre <= CFG_RESET[`DM_IFM_CFG_PRE];
       blank_post <= CFG_RESET[`DM_IFM_CFG_POST];
       notch_cfg <= CFG_RESET[`DM_IFM_CFG_NOTCH];
+      notch_cfg2 <= CFG_RESET[`DM_IFM_CFG_NOTCH];
       notch_mode <= CFG_RESET[`DM_IFM_CFG_NOTCH_MODE];
       gain_mode <= CFG_RESET[`DM_IFM_CFG_GAIN_MODE];
       gain_manual <= CFG_RESET[`DM_IFM_CFG_GAIN_MANUAL];
@@ -124,6 +128,9 @@ module dm_ifm_cfg #(
       end
       if (load_sections) begin
         notch_cfg <= cfg_source[`DM_IFM_CFG_NOTCH];
+      end
+      if (load_section2) begin
+        notch_cfg2 <= cfg_source[`DM_IFM_CFG_NOTCH];
       end
       if (load_select) begin
         notch_mode <= cfg_source[`DM_IFM_CFG_NOTCH_MODE];
