@@ -208,9 +208,9 @@ module dm_fe (
   assign fe_aligned = (state_reg == STATE_RUN);
 
   // a sample in an open blanking window still leaves with the estimate
-  // removed, but it neither moves the estimate nor counts in the AGC window
+  // removed and fills its AGC window, but it neither moves the estimate nor
+  // adds to the window's count
   wire dc_hold = dc_freeze_reg || fe_exclude;
-  wire agc_take = start_reg && !fe_exclude;
 
   // dc removal
   dm_fe_dc u_dc_i (
@@ -241,7 +241,8 @@ module dm_fe (
   dm_fe_agc u_agc (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (agc_take),
+      .start      (start_reg),
+      .exclude    (fe_exclude),
       .restart    (fe_realign),
       .x_i        (raw_i_reg),
       .x_q        (raw_q_reg),

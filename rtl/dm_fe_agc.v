@@ -3,6 +3,7 @@ module dm_fe_agc (
     input             rst_n,
     input             start,
     input             restart,
+    input             exclude,
     input      [ 3:0] x_i,
     input      [ 3:0] x_q,
     input      [ 4:0] window,
@@ -46,8 +47,8 @@ module dm_fe_agc (
                                             (window > WINDOW_MAX) ? WINDOW_MAX : window;
   wire [3:0] magnitude_i = x_i[3] ? -x_i : x_i;
   wire [3:0] magnitude_q = x_q[3] ? -x_q : x_q;
-  wire big_i = (magnitude_i >= threshold);
-  wire big_q = (magnitude_q >= threshold);
+  wire big_i = !exclude && (magnitude_i >= threshold);
+  wire big_q = !exclude && (magnitude_q >= threshold);
   wire        [  COUNT_W-1:0] summed = acc_reg + {{(COUNT_W - 1) {1'b0}}, big_i} +
                                        {{(COUNT_W - 1) {1'b0}}, big_q};
   wire window_end = (samples_reg >= limit);

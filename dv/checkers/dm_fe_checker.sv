@@ -73,16 +73,15 @@ module dm_fe_checker (
   a_no_strobe_in_reset :
   assert property (!rst_n |=> !sample_valid);
 
-  // an excluded sample never closes an AGC window
-  a_excluded_no_window :
-  assert property (disable iff (!rst_n) fe_agc_window_event |-> !$past(fe_exclude));
-
   // cover points
   c_realign :
   cover property (@(posedge clk) disable iff (!rst_n) fe_realign);
 
   c_excluded :
   cover property (@(posedge clk) disable iff (!rst_n) sample_valid && $past(fe_exclude));
+
+  c_excluded_window :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_agc_window_event && $past(fe_exclude));
 
   c_gain_step :
   cover property (@(posedge clk) disable iff (!rst_n) !fe_agc_manual && fe_agc_gain != $past(fe_agc_gain));
