@@ -395,7 +395,7 @@ module dm_ifm #(
       `DM_IFM_NOTCH_BLANKER: source = 2'd0;
       `DM_IFM_NOTCH_SECTION1: source = 2'd1;
       `DM_IFM_NOTCH_SECTION2: source = 2'd2;
-      default: source = {1'b0, early_detect_reg[1]} + {1'b0, section2_detect};
+      default: source = {section2_detect, early_detect_reg[1] && !section2_detect};
     endcase
     case (source)
       2'd0: begin
