@@ -629,7 +629,14 @@ sample in the same cycle with the input's index less *L*, that no bus sample
 comes otherwise, that a blanked bus sample is 0, that ``fe_exclude`` changes
 only in slot 5, that ``cfg_taken`` follows a pending set and lasts one cycle,
 and that the event port holds each beat until it is taken, ends each record
-on beat 7 and never queues more than four records. Its cover points reach
+on beat 7 and never queues more than four records. For each notch section it
+asserts that a start is followed by seven cycles without one and finds the
+CORDIC's pair count at 0, that a restart comes only with a step, that the
+outputs change only in the cycle after a step, a ``clear`` or a reset, that a
+blanked output is 0, that both coefficient components lie within +/-32,767,
+that neither power average exceeds 2^31, and that the clear count is 0 while
+DETECT is low. These section rules are checked in simulation only. Its cover
+points reach
 every blanker, notch and gain mode, every bus source, detection and clear of
 each section, overload start and end, a settings apply and one that waits
 for a set in flight, both restarts, a realign, a latch and a lost event.
