@@ -92,7 +92,6 @@ module dm_ifm_notch (
   reg signed  [              SAMPLE_W-1:0] coef_i_reg;
   reg signed  [              SAMPLE_W-1:0] coef_q_reg;
   reg signed  [              SAMPLE_W-1:0] pred_a_i_reg;
-  reg signed  [              SAMPLE_W-1:0] pred_a_q_reg;
   reg signed  [              SAMPLE_W-1:0] pred_b_i_reg;
   reg signed  [              SAMPLE_W-1:0] pred_b_q_reg;
   reg signed  [              SAMPLE_W-1:0] y_a_i_reg;
@@ -155,7 +154,6 @@ module dm_ifm_notch (
   wire        [                       3:0] pole;
   wire        [                       2:0] pole_acq;
   wire        [            LATE_CFG_W-1:0] cfg_late;
-  wire        [                       3:0] avg;
   wire        [                       3:0] avg_late;
   wire        [                       4:0] step_acq;
   wire        [                       4:0] step_trk;
@@ -164,7 +162,6 @@ module dm_ifm_notch (
   wire signed [                 RHO_W+1:0] clear_level;
 
   assign {pole, pole_acq, cfg_late} = cfg_reg;
-  assign avg = cfg_late[LATE_CFG_W-1-:4];
   assign {avg_late, step_acq, step_trk, hold, set_level, clear_level} = cfg_late_reg;
 
   function signed [SAMPLE_W-1:0] saturate;
@@ -186,6 +183,10 @@ module dm_ifm_notch (
     input [POWER_W-1:0] power;
     reg [4:0] lead;
     reg [7:0] mantissa;
+    // only the eight bits below the leading one are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [POWER_W+7:0] padded;
+    /* verilator lint_on UNUSEDSIGNAL */
     integer bit_index;
     begin
       lead = 5'd0;
@@ -194,12 +195,8 @@ module dm_ifm_notch (
           lead = bit_index[4:0];
         end
       end
-      mantissa = 8'd0;
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        if ({27'd0, lead} + bit_index >= 8) begin
-          mantissa[bit_index] = power[{27'd0, lead}+bit_index-8];
-        end
-      end
+      padded = {power, 8'd0} >> lead;
+      mantissa = padded[7:0];
       log2_power = {lead, mantissa};
     end
   endfunction
@@ -316,11 +313,12 @@ module dm_ifm_notch (
     input signed [SUM_W:0] second;
     input signed [SUM_W:0] constant;
     reg [SUM_W:0] partial;
-    reg [SUM_W:0] carry;
+    reg [SUM_W-1:0] carry;
     begin
       partial = first ^ second ^ constant;
-      carry = (first & second) | (first & constant) | (second & constant);
-      add_biased = partial + {carry[SUM_W-1:0], 1'b0};
+      carry = (first[SUM_W-1:0] & second[SUM_W-1:0]) | (first[SUM_W-1:0] & constant[SUM_W-1:0])
+          | (second[SUM_W-1:0] & constant[SUM_W-1:0]);
+      add_biased = partial + {carry, 1'b0};
     end
   endfunction
 
@@ -364,7 +362,6 @@ module dm_ifm_notch (
       eff_a_i_reg <= blank_reg ? pred : x_i_reg;
     end
     if (stage_reg[7]) begin
-      pred_a_q_reg <= pred;
       y_a_q_reg <= y_q_next;
       eff_a_q_reg <= blank_reg ? pred : x_q_reg;
     end
