@@ -465,19 +465,19 @@ every stage off.
    * - 0x10104
      - IFM_BLANK
      - RW
-     - 0xCA000200
+     - 0xC7800180
      - [11:0] THRESHOLD, power threshold or floor, [27:20] MULT, multiple of
        the running mean with four fractional bits, [31:28] MEAN_SHIFT
    * - 0x10108
      - IFM_BLANK_WINDOW
      - RW
-     - 0
+     - 0x00100008
      - [9:0] PRE, samples blanked before a hot sample, [25:16] POST, samples
        blanked after it
    * - 0x1010C
      - IFM_OVERLOAD
      - RW
-     - 0x00042040
+     - 0x00045060
      - [7:0] SET and [15:8] CLEAR, blanked fraction of an AGC window in
        1/256 (SET 0 disables overload), [23:16] HOLD, windows below CLEAR
        before blanking resumes
@@ -490,7 +490,7 @@ every stage off.
    * - 0x10114
      - IFM_NOTCH_B
      - RW
-     - 0x005500AA
+     - 0x00280050
      - [15:0] SET and [31:16] CLEAR, detection thresholds, signed, in the
        format of the power ratio
    * - 0x10120

@@ -35,7 +35,7 @@
 `define DM_IFM_NOTCH_CFG_W 64
 
 // register reset values of the settings
-`define DM_IFM_CFG_RESET {32'h005500AA, 32'h370F67A8, 22'd32, 22'd256, 5'd12, 6'd12, 12'd256, 8'd4, 8'd32, 8'd64, 10'd0, 10'd0, 4'd12, 8'd160, 12'd512, 8'd0}
+`define DM_IFM_CFG_RESET {32'h00280050, 32'h370F67A8, 22'd32, 22'd256, 5'd12, 6'd12, 12'd256, 8'd4, 8'd80, 8'd96, 10'd16, 10'd8, 4'd12, 8'd120, 12'd384, 8'd0}
 
 // modes
 `define DM_IFM_BLANK_OFF 2'd0
