@@ -270,7 +270,7 @@ carrier table of amplitude 31, so each component is at most
 32 x 31 x 2 = 1,984 in magnitude. With replica levels up to 4, one product is
 at most 7,936. An integration never exceeds 262,143 samples, because the
 engine dumps any integration that reaches that length and flags it partial.
-The largest sum is therefore 2,080,367,424, below 2^31, and the 32-bit signed
+The largest sum is therefore 2,080,366,848, below 2^31, and the 32-bit signed
 accumulators cannot overflow. The digital gain of ``dm_ifm`` rounds and
 saturates every bus value to -32 to 31 (``ifm.rst``), so the bound holds in
 every mitigation mode.

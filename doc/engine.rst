@@ -485,7 +485,7 @@ and Q of each. The first sample of an integration loads its product, and the
 following samples add theirs. A sample value is at most 32 in magnitude, so
 \|yi\| and \|yq\| are at most 32 x 31 x 2 = 1,984 and a product at most
 7,936. An integration never exceeds 262,143 samples, so a sum never exceeds
-2,080,367,424 < 2^31 in magnitude and no sum overflows.
+2,080,366,848 < 2^31 in magnitude and no sum overflows.
 
 Measurement latch
 -----------------

@@ -168,9 +168,11 @@ word by at most one. All fields below except ``fe_agc_manual`` and
   ignored. Windows are still counted and reported. When manual mode ends,
   the AGC steps from the manual value.
 
-An excluded sample is not seen by the window at all: it adds nothing to the
-count, is not one of the samples *s*, and does not close a window, so a window
-always counts 2^*W* samples that were not excluded.
+An excluded sample is one of the samples *s* like any other and can close
+the window, but it contributes *b(n)* = 0. Every window therefore spans
+exactly 2^*W* samples (unless *W* changes while it is open), so a pulse
+train or a tone that keeps samples excluded still closes windows, and
+``dm_ifm`` decides overload on a fixed number of samples.
 
 A larger gain word means more gain, so too many large components step the
 word down. ``fe_agc_gain`` is 32 after reset. A realign restarts the window
@@ -188,7 +190,8 @@ capture bus. When it is 1, sample *n* is excluded:
 
 * the DC estimators hold *A(n+1)* = *A(n)*, while *y(n)* is still formed
   with *R(n)* and shown as usual,
-* the AGC leaves the sample out of its window as stated above.
+* the sample fills its AGC window and can close it, but adds nothing to the
+  count, as stated above.
 
 Everything else about the sample is unchanged. With ``fe_exclude`` held at 0
 the unit behaves exactly as without the input. A hot sample itself and the
@@ -351,7 +354,7 @@ Ports
    * - ``fe_exclude``
      - in
      - 1
-     - leave the sample out of the DC update and the AGC window, from
+     - leave the sample out of the DC update and the AGC count, from
        ``dm_ifm``
    * - configuration and status
      - in, out
@@ -369,10 +372,10 @@ between two positions, gain steps against the lower limit, and an upward
 step from word 63 clamped to a lower maximum. In two of the three random
 runs ``fe_exclude`` is high in a quarter of the cycles, drawn at random, and
 the model leaves the excluded samples out of the DC update and the AGC
-window. The run fails if fewer than 300 samples were excluded. A run with
-``+carry`` presets
+count while they still fill the window. The run fails if fewer than 300
+samples were excluded. A run with ``+carry`` presets
 the time base near 2^32 to check the carry into its upper half and leaves out
 the bound checker, whose index assertion the preset breaks.
 ``dv/checkers/dm_fe_checker.sv`` asserts the strobe spacing, the slot
-sequence, the held sample and index, the output range, the timing of gain
-steps, and that an excluded sample never closes an AGC window.
+sequence, the held sample and index, the output range and the timing of gain
+steps, and it covers an AGC window closed by an excluded sample.

@@ -127,10 +127,11 @@ with *e* = 0 before the first sample after a reset or a realign. So *X(n)* is
 window that was already open when *n* was taken. ``fe_exclude`` shows *X(n)*
 in cycles *t_c(n)* - 3 to *t_c(n)* + 4 and is 0 after a reset or a realign
 until the first sample's value. ``dm_fe`` samples it in cycle *t_c(n)* - 1,
-the cycle in which it takes sample *n* into its AGC count, and leaves the
-sample out of the AGC count and the DC estimate update when it is 1. A hot
-sample itself and its pre-window are taken by ``dm_fe`` before the decision
-and stay counted.
+the cycle in which it takes sample *n* into its AGC window. When it is 1,
+the sample adds nothing to the AGC count and leaves the DC estimate as it
+is, but it still fills its AGC window and can close it, so every window
+spans exactly 2^*W* samples (``fe.rst``, AGC). A hot sample itself and its
+pre-window are taken by ``dm_fe`` before the decision and stay counted.
 
 Running mean. *M* is a 28-bit unsigned power with 16 fractional bits, 0 after
 reset, kept across a realign. With *s* = MEAN_SHIFT(n) (0 to 15),
@@ -156,11 +157,22 @@ sample. With the window counter *w*,
 
    *w(n)* = *P* + *H* when *a(n)* = 1, max(*w(n-1)* - 1, 0) otherwise,
 
-and *w* = 0 after a reset or a realign. With fixed settings, a sample *j*
-with *h(j)* = 1 blanks samples *j* - *P* to *j* + *H*, and overlapping
-windows merge. A blanked sample leaves the stage as zero: *b(n)* = 0 when
-*blanked(n)*, and *y(n)* otherwise. The flag travels with the sample to the
-bus.
+and *w* = 0 after a reset or a realign. The recursion also runs in the
+periods after an alignment in which stage 1,025 is still empty, with the
+settings copy of the blank stage, so a hot sample *j* < *P* loads *w* and
+blanks from the first valid sample on. With fixed settings, a sample *j*
+with *h(j)* = 1 blanks samples max(*j* - *P*, 0) to *j* + *H*, and
+overlapping windows merge. A blanked sample leaves the stage as zero: *b(n)*
+= 0 when *blanked(n)*, and *y(n)* otherwise. The flag travels with the sample
+to the bus.
+
+A change of PRE moves the tap. When an apply raises PRE from *P0* to *P1*,
+the first sample *E* of the new set reads *h(E* + *P1)* while sample *E* - 1
+read *h(E* - 1 + *P0)*, so the hot flags of samples *E* + *P0* to *E* +
+*P1* - 1 are never read and open no window at the blank stage, although
+``dm_fe`` may already have excluded the samples after them. Lowering PRE
+reads some hot flags twice, which only merges windows. To blank every
+pulse across such a change, firmware raises PRE while the blanker is off.
 
 Overload
 --------
@@ -179,7 +191,9 @@ blanking is stopped.
 *B* counts *u(k)* over the samples from the one after the sample that closed
 the previous AGC window (or the first sample after a reset or a realign) to
 the sample *n* that closes this one, and ``fe_agc_window_event`` in cycle
-*t_c(n)* marks it. In cycle *t_c(n)* + 4, with *W* = min(max(
+*t_c(n)* marks it. Because excluded samples fill AGC windows, *B* is the
+would-be-blanked count of exactly 2^*W* samples in both states (unless *W*
+changed while the window was open). In cycle *t_c(n)* + 4, with *W* = min(max(
 ``fe_agc_window`` of cycle *t_c(n)*, 4), 20) and the input settings of sample
 *n*:
 
@@ -192,8 +206,59 @@ The new state holds from sample *n* + 1, so *ovl(n+1)* is the state after the
 window that *n* closed. *B* restarts at 0 with sample *n* + 1. The overload
 state, *r* and *B* are 0 after a reset and a realign.
 
-Notch sections
---------------
+Recommended blanker settings
+----------------------------
+
+One set of values serves the whole operating range. They are the reset
+values of the registers, except BLANK_MODE, which is 0 after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Effect
+   * - BLANK_MODE
+     - 2
+     - threshold relative to the running mean
+   * - THRESHOLD
+     - 384
+     - floor of the threshold, 7.6 times the noise mean at the AGC target
+   * - MULT
+     - 120
+     - 7.5 times the running mean
+   * - MEAN_SHIFT
+     - 12
+     - mean over about 4,096 samples
+   * - PRE, POST
+     - 8, 16
+     - 25 samples blanked around an isolated hot sample
+   * - SET
+     - 96
+     - overload above 37.5 % of a window
+   * - CLEAR
+     - 80
+     - below 31.25 % of a window counts toward the end of overload
+   * - HOLD
+     - 4
+     - four windows below CLEAR end the overload
+
+With the AGC at its target the noise spans about 2.5 input steps rms, so the
+mean of *p* is about 50 and a clipped sample reaches at most 450. Both
+limits then give the same hot set, *p* >= 394, which needs one component at
+the clip level and the other within one step of it. Noise reaches that in
+about 1.4 x 10^-4 of the samples, so about 0.35 % of noise samples are
+blanked. A sample of a pulse 20 dB over the noise is hot unless its phase is
+within about 10 degrees of an axis, and PRE and POST bridge the samples of a
+pulse that miss. The relative limit takes over when the mean rises above the
+floor, as with a tone that the AGC holds at the target, so a tone is not
+blanked once the mean has followed it. A tone that is hot in most samples
+fills more than SET of a window and goes into overload after one window.
+
+SET must stay above the largest would-be-blanked fraction of a pulse train
+that is to be blanked. A 20 us pulse at 10 % duty is 1,125 samples, and with
+PRE and POST it fills 1,149 of the 4,096 samples of a window (28 %), so it is
+blanked with SET 96 and still lets overload end with CLEAR 80.
 
 .. include:: ifm_notch.rst
 
@@ -205,10 +270,12 @@ and the blanked flag of sample *n* while the sample is held in stage 1,026,
 and section 2 takes section 1's filtered output while it is held in stage
 1,028. A section shows its output for sample *n*, with its DETECT level,
 frequency and power ratio after that sample, while the sample is held in
-its output stage (1,028 or 1,030). Its settings change at the step at which
-the first sample of a new setting enters stage 1,026. A restart pulse on
+its output stage (1,028 or 1,030). Each section takes the notch settings of
+the sample at its own input, so section 1 changes its settings at the step
+at which the first sample of a new set enters stage 1,026 and section 2 at
+the step at which that sample enters stage 1,028. A restart pulse on
 ``notch_restart`` is held until the next step, and the section restarts with
-the sample that enters stage 1,026 at that step. A realign clears the
+the sample that enters its own input stage (1,026 or 1,028) at that step. A realign clears the
 sections' state at the edge that samples ``fe_realign``.
 
 ``dm_ifm`` connects each section by these ports. Inputs are held for the
@@ -275,10 +342,12 @@ is
    * - 2
      - 2, section 2
    * - 3 (automatic)
-     - *d1(n)* + *d2(n)*
+     - 2 when *d2(n)* = 1, 1 when *d1(n)* = 1 and *d2(n)* = 0, 0 otherwise
 
-Automatic mode inserts as many sections, in order, as detect a tone, so a
-detection by section 2 alone inserts section 1. Section *k* is inserted for
+Automatic mode puts section 2's output on the bus whenever section 2
+detects, whatever section 1 does, so both sections are in line and a tone
+that only section 2 detects is never shown un-notched. Section 1 alone is
+selected when only it detects. Section *k* is inserted for
 sample *n*, *ins_k(n)* = 1, when *src(n)* >= *k*. *v(n)* is *x(n)* for
 source 0 and the section's filtered output otherwise, 16 bits signed with
 ``DM_IFM_SEC_FRAC`` = 8 more fractional bits than the bus. NOTCH_MODE is
@@ -332,7 +401,7 @@ those of sample *n*.
 Correlator bound. The accumulator bound of ``engine.rst`` assumes a bus value
 of at most 32 in magnitude. Every value that the gain gives is in -32 to 31,
 so \|yi\| and \|yq\| are still at most 1,984, a product at most 7,936, and a
-sum of 262,143 samples at most 2,080,367,424 < 2^31. The bound holds in
+sum of 262,143 samples at most 2,080,366,848 < 2^31. The bound holds in
 every mode.
 
 Settings
@@ -380,7 +449,9 @@ Where the settings are used:
        HOLD
    * - blank (sample in stage 1,025)
      - PRE, POST
-   * - sections (sample in stage 1,026)
+   * - section 1 (sample in stage 1,026)
+     - the notch settings
+   * - section 2 (sample in stage 1,028)
      - the notch settings
    * - select (sample in stage 1,030)
      - NOTCH_MODE
@@ -402,10 +473,14 @@ counts hold the samples before it. In the first cycle of a run of cycles
 with ``latch_epoch`` high, ``rec_flags`` and ``rec_words`` take the flags of
 the sample shown and the counts, and the counts restart at 0, so the sample
 shown starts the next interval. While ``epoch_armed`` is low the counts are
-held at 0. Every count saturates at its field's largest value. Transitions
+held at 0. ``latch_epoch`` also comes for an epoch that ``dm_time`` drops,
+so the counts restart there as well, and the record of that interval is
+lost with the epoch. The next measurement or front-end record carries
+EPOCH_DROPPED (``time.rst``), which tells firmware that one interval's
+counts are missing. Every count saturates at its field's largest value. Transitions
 compare each bus sample with the one before it, and the first sample after a
-reset or a realign compares with 0. ``rec_words`` [64 *w* - 129 : 64 *w* -
-192] is word *w*.
+reset or a realign compares with 0. ``rec_words`` [64 *w* - 65 : 64 *w* -
+128] is word *w*, so word 2 is bits 63 to 0 and word 7 bits 383 to 320.
 
 .. list-table::
    :header-rows: 1

@@ -265,7 +265,8 @@ and iteration *i* = 0 to 15 is, with *d* = 1 when *z* >= 0 and -1 otherwise,
 ============ ======= ======= ====== ====== ====== ===== ===== =====
 
 The coefficient is *q* = (min(max((*x* + 4) >>> 3, -32,767), 32,767), the
-same for *y*). *X0* is the CORDIC gain of 16 iterations times 2^18, rounded.
+same for *y*). *X0* is 2^18 divided by the CORDIC gain of 16 iterations
+(159,187.7), rounded, which gives a coefficient of magnitude 1.
 On a grid of 2^15 angles, \|*q*\| is within 5 x 10^-5 of 1 and the angle of
 *q* within 1.3 x 10^-5 cycle of Theta. Because \|*q*\| can exceed 1 by that
 much, POLE values of 15 are taken as 14, which keeps the pole inside the unit
@@ -404,13 +405,14 @@ Recommended settings
      - 55
      - DETECT falls about 1 ms after the tone ends
    * - SET
-     - 170
-     - 2.0 dB
+     - 80
+     - 0.94 dB
    * - CLEAR
-     - 85
-     - 1.0 dB
+     - 40
+     - 0.47 dB
 
-These give IFM_NOTCH_A = 0x370F67A8 and IFM_NOTCH_B = 0x005500AA. The width
+These give IFM_NOTCH_A = 0x370F67A8 and IFM_NOTCH_B = 0x00280050, the reset
+values of the registers. The width
 at POLE = 8 costs little of a GNSS signal when a section is inserted with no
 tone present, and a larger POLE narrows the notch further at the cost of a
 longer settling after the zero arrives. STEP_TRK sets the jitter of the zero
@@ -418,4 +420,16 @@ on a tone and the rate that it can follow, so it trades suppression at low
 J/N against tracking of a drifting tone. White noise gains 2 / (1 + *r*)
 through a filter, 0.28 dB through the acquisition filter at POLE_ACQ = 3, so
 rho sits near -0.28 dB with no tone. A tone at J/N 0 dB that is removed gives
-rho near 2.7 dB, so SET must stay below that to detect it.
+rho near 2.7 dB. Two tones at J/N 0 dB each give section 1 an input power
+of 3 *N*, of which the acquisition filter removes one tone, so rho is
+about 10 log10(3 / 2) - 0.28 = 1.5 dB at most there, less the part of the
+other tone that the wide notch also takes. SET lies between the noise level
+and that value, and CLEAR between the noise level and SET, with about 1 dB
+and 0.5 dB of margin above the noise.
+
+Note that the first samples after a reset, a realign or a restart are an
+exception. *Pin* and *Pout* start from 0, and over the first twenty or so
+samples the ratio of two short averages can exceed 1.5 dB on noise alone.
+DETECT can then rise on noise and falls again after the hold. No single SET
+both avoids that and detects two tones at J/N 0 dB, so the recommended SET
+favours the tones.
