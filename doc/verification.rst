@@ -91,14 +91,12 @@ leave a choice, it takes these readings:
    * - bus sample shown when a realign comes
      - not counted, because no step replaces it
 
-The unit differs from the first and third readings, and the tests
-``ifm_blank_start`` and ``ifm_section2_cfg`` fail on them
-(``dv/known_issues.list``). The tests ``ifm_random_dev``, ``ifm_modes_dev``,
-``ifm_thresholds_dev`` and ``ifm_realign_dev`` run the scenarios that these
-two differences break with the model's ``options`` bits set to follow the
-unit (bit 0 the blank stage, bit 1 the section 2 settings), so that the rest
-of each scenario is still checked. The same scenarios without the options
-stay in the suite as known issues.
+The unit follows every reading, and ``ifm.rst`` now states the first three.
+The model's ``options`` bits (bit 0 the blank stage, bit 1 the section 2
+settings) still select the unit's earlier behaviour, and no test sets them.
+The tests that fail while the model still follows the earlier automatic
+source, AGC window and register reset values are listed in
+``dv/known_issues.list`` with the rule that changed.
 
 .. list-table::
    :header-rows: 1
@@ -322,7 +320,7 @@ checks.
      - ``ram_tiles`` (unit)
      - none
    * - Interference mitigation: blanking, overload, notch sections, source selection, gain, settings apply, front-end record, events, realign and reset
-     - ``ifm_bypass``, ``ifm_random`` (known issue), ``ifm_modes`` (known issue), ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds`` (known issue), ``ifm_restart``, ``ifm_realign`` (known issue), ``ifm_full``, ``ifm_blank_start`` (known issue), ``ifm_section2_cfg`` (known issue), ``ifm_registers`` and the ``_dev`` runs of four of them (unit)
+     - ``ifm_bypass``, ``ifm_random`` (known issue), ``ifm_modes`` (known issue), ``ifm_gaps``, ``ifm_tones`` (known issue), ``ifm_thresholds``, ``ifm_restart`` (known issue), ``ifm_realign``, ``ifm_full``, ``ifm_blank_start`` (known issue), ``ifm_section2_cfg`` and ``ifm_registers`` (unit)
      - none
    * - The front-end driver and the C models' own checks
      - *models* (``tb_models``)
