@@ -550,7 +550,7 @@ module tb_ifm;
       end
       default: accept = pick(0, 99) < ready_percent;
     endcase
-    // the unit queues the events of a sample in slots 1 to 7 of the next period, so
+    // the unit queues event kind k of a bus sample in slot k + 1 of its period, so
     // beat 7 may first show in slot 0 only, where the order of leave and queue is known
     if (m_evt_valid && beat == 6 && flowing && fe_slot_now != 7) accept = 1'b0;
     m_evt_ready = accept;
