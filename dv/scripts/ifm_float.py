@@ -453,6 +453,9 @@ def figure_snr(figures, runs):
     float_snr = snr_of(tone, modelled, first)
     print(f'SNR over {seconds * 1e3:.1f} ms: no tone {clean_snr:.2f} dB, tone {tone_snr:.2f} dB, '
           f'floating-point model on the tone run {float_snr:.2f} dB')
+    if not all(math.isfinite(value) for value in (clean_snr, tone_snr, float_snr)):
+        figures.report('SNR figures', 'not measured (no signal left in a scene)', 'finite SNRs', False)
+        return
     figures.report('SNR loss to the tone', f'{clean_snr - tone_snr:.2f}', '<= 2.00', clean_snr - tone_snr <= 2.0,
                    'dB')
     figures.report('SNR against the floating-point model', f'{tone_snr - float_snr:+.2f}', 'within 0.50',
@@ -502,6 +505,9 @@ def figure_combined(figures, runs):
     loss_both = snr['clean'] - snr['both']
     print(f'SNR: clean {snr["clean"]:.2f}, tone {snr["tone"]:.2f}, pulses {snr["pulse"]:.2f}, '
           f'both {snr["both"]:.2f} dB; losses tone {loss_tone:.2f}, pulses {loss_pulse:.2f}, both {loss_both:.2f} dB')
+    if not all(math.isfinite(value) for value in snr.values()):
+        figures.report('combined loss', 'not measured (no signal left in a scene)', 'finite SNRs', False)
+        return
     figures.report('combined loss against the sum of the two', f'{loss_both - loss_tone - loss_pulse:+.2f}',
                    'within 1.00', abs(loss_both - loss_tone - loss_pulse) <= 1.0, 'dB')
 
