@@ -573,8 +573,11 @@ event port never delays the series. Each run of consecutive skipped edges
 sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED once and writes one PPS
 skipped record, with the time of its first edge and the number of edges it
 skipped (64 bits), when the PPS event queue is empty. A series however far
-behind therefore writes one skipped record. A period under 16 samples is
-taken as 16.
+behind therefore writes one skipped record. A new command or a mode change
+ends the run of a series that is skipping, and its skipped record is still
+written, with the edges that were found late before the command. It waits
+for an empty queue as any other, unless the new series skips an edge first,
+which gives it at once. A period under 16 samples is taken as 16.
 
 In time-mark capture mode ``pps`` stays low. Each rising edge of
 ``time_mark`` passes the two-flop synchronizer wrapper, and the unit stamps
@@ -618,10 +621,11 @@ that finds its queue full is lost, although its event still sets the status.
 Each queue counts its lost records from reset, saturating at 65,535. The next
 record that enters the queue carries the count and sets LOST if a record was
 lost since the previous one entered. Such a loss is not counted by the ring.
-It needs PPS_TIME_HI writes less than eight cycles apart, an event record
-port that is not ready, or a new command or mode change while a series still
-has skip reports waiting, which are then counted as lost. A series never loses
-a skip report to a full queue, because each waits until the queue is empty.
+It needs PPS_TIME_HI writes less than eight cycles apart or an event record
+port that is not ready. A series never loses a skip report to a full queue,
+because each waits until the queue is empty. The one exception is the
+skipped record of a replaced series that still waits when the new series
+skips an edge, and finds the queue full.
 ``time.rst`` gives the cycle rules.
 
 A reset takes ``pps`` low within three cycles of ``rst_n`` falling, disarms

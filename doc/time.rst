@@ -346,7 +346,8 @@ bus that jumps ahead, which only a testbench drives, can make edge *k* + *m*
 late, and it is then handled as any late edge.
 
 ``pps_armed`` stays low in free-running mode. A new ``pps_arm`` replaces the
-series as in steered mode, and a search in progress is dropped with it.
+series as in steered mode, a search in progress is dropped with it, and an
+open skip report closes (see Skip reports).
 
 Skip reports
 ~~~~~~~~~~~~
@@ -367,7 +368,8 @@ the first cycle *u* at or after its closing cycle in which all of these hold:
 * ``pps_fired`` and ``pps_skipped`` are low,
 * no edge is due in cycle *u* - 1 or *u* (the due cycle of the edge
   pipeline), so ``pps_fired`` is low in cycles *u* + 1 and *u* + 2,
-* ``pps_arm`` is low and ``pps_mode`` does not change.
+* ``pps_arm`` is low and ``pps_mode`` does not change,
+* no steered command is decided late in cycle *u*.
 
 Word 1 of the record is ``sample_index`` in the cycle of the pulse, as for
 every skipped record. With an empty queue the report is given in the cycle
@@ -380,28 +382,39 @@ event port never delays the checks or the searches of a series.
 A late steered command gives its ``pps_skipped`` pulse in cycle *a* + 5, and
 its record carries a count of 1.
 
-A late decision in a cycle in which a closed report waits, or in the cycle
-*u* in which it is given, can only come from a bus that jumps. In the first
-case the edge joins the waiting report, whose count then also holds edges
+A late decision of a series in a cycle in which its own closed report
+waits, or in the cycle *u* in which it is given, can only come from a bus
+that jumps. In the first case the edge joins the waiting report, whose count then also holds edges
 that are not consecutive. In the second case it opens a new report.
 
 A ``pps_arm`` or a change of ``pps_mode`` in cycle *t* drops the series and
-its search, and a report that is open or waits. A report given in cycle *t*
-(decided in cycle *t* - 1) is written. A dropped report is counted as one
-lost PPS record at the end of cycle *t* + 1, with the count saturating at
-65,535 as for any lost record, so the first PPS record that enters its queue
-at the end of cycle *t* + 2 or later carries the new count and sets LOST. An
-edge whose late decision would fall in cycle *t* is dropped with its check,
-as every edge in its check is, and is neither fired nor counted. A reset
-drops a report without counting it.
+its search, and closes a report that is open. The report keeps the time of
+its first skipped edge and counts the edges of the series whose late
+decision came before cycle *t*: 1 for the edge that opened it, 1 for each
+step, and for each search the *m* if the drop comes in cycle *a(k)* + 191 or
+later, or else 1 for its late edge *k*. Its closing cycle is *t* + 2, which
+lets the last count reach both halves of the count, and from then on it is
+given as any closed report, with PPS_STATUS.SKIPPED and
+IRQ_STATUS.PPS_SKIPPED. A report that already waits in cycle *t* keeps
+waiting, and a report given in cycle *t* (decided in cycle *t* - 1) is
+written. An edge whose late decision would fall in cycle *t* is dropped with
+its check, as every edge in its check is, and is neither fired nor counted.
+
+A report of a dropped series that still waits in the late decision cycle
+*u* of an edge of a later series is given in cycle *u* + 1 whatever the
+state of the queue, and that edge opens a new report. If the PPS queue is
+full in cycle *u* + 1, the record is lost and counted as any record that finds its queue full,
+and the pulse still sets the status. A closed report is also not given in
+the late decision cycle of a steered command, whose own record goes first.
+A reset drops a report without counting it.
 
 Mode changes
 ~~~~~~~~~~~~
 
 ``pps_mode`` is compared with its value in the cycle before. A change in
 cycle *t* drops every edge, armed, in its check, in a search or in a series,
-without an event, and drops a waiting skip report, which is counted as lost
-(see Skip reports). From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and
+without an event, and closes an open skip report, which is then given as in
+Skip reports. From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and
 no ``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
 cycle *t* is taken under the new mode. ``pps_arm`` is ignored in modes 0 and
 3, so ``pps`` stays low in time-mark capture mode.
@@ -495,17 +508,16 @@ A pulse that finds its queue full loses its record, although the pulse and
 the status it sets are given. Each source counts its lost records in 16 bits,
 saturating at 65,535, from reset. A record takes the count of its source into
 word 7 when it enters its queue, and sets LOST if a record of the same source
-was lost since the previous one entered. A skip report that a new command
-or a mode change drops counts as a lost PPS record too. While
+was lost since the previous one entered. While
 ``m_evt_ready`` is high, as ``dm_dma`` keeps it, a PPS record is lost only
-when arming writes of PPS_TIME_HI come less than eight cycles apart or a
-series is replaced while a skip report waits, and no time-mark or
+when arming writes of PPS_TIME_HI come less than eight cycles apart, and no time-mark or
 dropped-epoch record is lost. A skip report waits for an empty queue
 instead (see Skip reports), fired edges of a series are at least 128
 cycles apart, stored time marks are at least 16 cycles apart, and epochs are
 at least 562,500 samples apart. With ``m_evt_ready`` held low, a series loses
-the record of an edge that fires while its queue is full, and never a skip
-report.
+the record of an edge that fires while its queue is full, and loses a skip
+report only when it belongs to a replaced series and is given at a late
+decision of the new one (see Skip reports).
 
 Reset
 -----
