@@ -748,11 +748,17 @@ records and the record stream rules. For the PPS it asserts that ``pps`` rises
 only with ``pps_fired``, that a pulse comes only from a live command, that a
 steered command is decided once, that fired and skipped are exclusive, that an
 edge fires two cycles before the bus shows its position, that a series gives a
-skip report only into an empty PPS queue and only once its run of skipped
-edges has closed, that a report carries a count of at least 1, that a series
+skip report only into an empty PPS queue, unless it belongs to a replaced
+series and the new series decides an edge late, and only once its run of
+skipped edges has closed, that a report that closes with room and no edge
+due is given in the next cycle, that a report leaves its register only as a
+skipped record, also at a new command or mode change, that a report carries
+a count of at least 1, that a late edge joins a waiting report only after a
+jump of the bus, that a series
 resumes exactly 256 cycles after the start of a late edge that starts a
 search, with an edge that is not late against its own reference, that a
-report's count reaches exactly the edge that closes it, that no edge of a series is late after a
-fired edge of the series, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
+report's count reaches exactly the edge that closes it unless an edge joined
+it after a jump, that no edge of a series is late after a fired edge of the
+series while the bus advances one position a cycle, and that ``pps`` stays low in time-mark mode. It also asserts the spacing and fraction of time
 marks, the missed count, the framing and hold rules of event records, the
 zero words, and that a record with LOST carries a non-zero lost count.

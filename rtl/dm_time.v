@@ -501,8 +501,6 @@ module dm_time #(
   wire [ 2:0] pps_record_slot;
   wire [63:0] pps_record_count;
   wire        pps_queue_empty;
-  wire        pps_lost_valid;
-  wire [15:0] pps_lost_count;
 
   dm_time_pps u_pps (
       .clk            (clk),
@@ -524,9 +522,7 @@ module dm_time #(
       .record_time    (pps_record_time),
       .record_index   (pps_record_index),
       .record_slot    (pps_record_slot),
-      .record_count   (pps_record_count),
-      .lost_valid     (pps_lost_valid),
-      .lost_count     (pps_lost_count)
+      .record_count   (pps_record_count)
   );
 
   dm_time_mark u_mark (
@@ -554,8 +550,6 @@ module dm_time #(
       .pps_record_index(pps_record_index),
       .pps_record_slot (pps_record_slot),
       .pps_record_count(pps_record_count),
-      .pps_lost_valid  (pps_lost_valid),
-      .pps_lost_count  (pps_lost_count),
       .tm_valid        (tm_valid),
       .tm_time         (tm_time),
       .drop_valid      (meas_dropped),

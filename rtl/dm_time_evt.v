@@ -9,8 +9,6 @@ module dm_time_evt (
     input      [63:0] pps_record_index,
     input      [ 2:0] pps_record_slot,
     input      [63:0] pps_record_count,
-    input             pps_lost_valid,
-    input      [15:0] pps_lost_count,
     input             tm_valid,
     input      [95:0] tm_time,
     input             drop_valid,
@@ -77,7 +75,6 @@ module dm_time_evt (
   reg [WORD_W-1:0] mark_word;
   reg [WORD_W-1:0] drop_word;
   reg [WORD_W-1:0] word;
-  reg [LOST_W:0] pps_lost_sum;
 
   integer s;
 
@@ -126,12 +123,6 @@ module dm_time_evt (
     endcase
   end
 
-  // dropped skip reports of a series add to the pps lost count
-  always @* begin
-    pps_lost_sum = {1'b0, lost_reg[SOURCE_PPS]} + {1'b0, pps_lost_count} +
-                   {{LOST_W{1'b0}}, pulse[SOURCE_PPS] && !push[SOURCE_PPS]};
-  end
-
   // queue control and lost counts
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -155,10 +146,6 @@ module dm_time_evt (
         end
         if (pop[s]) begin
           head_reg[s] <= head_reg[s] + 1'b1;
-        end
-        if ((s[1:0] == SOURCE_PPS) && pps_lost_valid) begin
-          lost_flag_reg[s] <= 1'b1;
-          lost_reg[s] <= pps_lost_sum[LOST_W] ? LOST_MAX : pps_lost_sum[LOST_W-1:0];
         end
         if (push[s] && !pop[s]) begin
           count_reg[s] <= count_reg[s] + 2'd1;

@@ -18,9 +18,7 @@ module dm_time_pps (
     output reg [95:0] record_time,
     output reg [63:0] record_index,
     output reg [ 2:0] record_slot,
-    output reg [63:0] record_count,
-    output reg        lost_valid,
-    output     [15:0] lost_count
+    output reg [63:0] record_count
 );
 
   localparam HALF_W = 32;
@@ -29,7 +27,6 @@ module dm_time_pps (
   localparam POSITION_W = 67;
   localparam ROUND_BIT = 28;
   localparam QERR_W = 32;
-  localparam LOST_W = 16;
   localparam STAGES = 4;
   localparam ADVANCE_STEPS = 4;
   localparam PIECE_W = 16;
@@ -41,7 +38,6 @@ module dm_time_pps (
   localparam [HALF_W-1:0] PERIOD_MIN = 32'd16;
   localparam [HALF_W-1:0] LEAD = 32'd16;
   localparam [HALF_W-1:0] COMPARE_AHEAD = 32'd5;
-  localparam [LOST_W-1:0] ONE_LOST = 16'd1;
   localparam COUNT_W = 64;
   localparam PERIOD_W = 64;
   localparam QUOTIENT_W = 60;
@@ -64,6 +60,7 @@ module dm_time_pps (
   localparam [1:0] REPORT_NONE = 2'd0;
   localparam [1:0] REPORT_OPEN = 2'd1;
   localparam [1:0] REPORT_CLOSED = 2'd2;
+  localparam [1:0] REPORT_CLOSING = 2'd3;
 
   // command and series
   reg [1:0] mode_reg;
@@ -98,9 +95,11 @@ module dm_time_pps (
   reg remainder_carry_reg;
   reg after_carry_reg;
   reg count_carry_reg;
+  reg count_high_reg;
 
   // skip report of a series
   reg [1:0] report_reg;
+  reg report_dropped_reg;
   reg [TIME_W-1:0] report_time_reg;
   reg [COUNT_W-1:0] report_count_reg;
   reg [LATE_RUN_W-1:0] late_run_reg;
@@ -150,13 +149,22 @@ module dm_time_pps (
   wire fire = due_reg && !mode_change;
   wire series_late = decide && late && series_reg;
   wire series_close = decide && !late && series_reg && (report_reg == REPORT_OPEN);
+  wire steered_late = decide && late && !series_reg;
   // a skip report enters only an empty queue and keeps clear of a firing
   // edge, so the fired record that follows it always finds room
-  wire report = (report_reg == REPORT_CLOSED) && queue_empty && !pps_fired && !pps_skipped &&
-                !due && !due_reg && !drop;
+  wire report_free = queue_empty && !pps_fired && !pps_skipped && !due && !due_reg && !drop &&
+                     !steered_late;
+  // the report of a replaced series goes out at once when the new series
+  // skips an edge, as one register holds a single report
+  wire report_forced = (report_reg == REPORT_CLOSED) && report_dropped_reg && series_late;
+  wire report = (((report_reg == REPORT_CLOSED) || series_close) && report_free) || report_forced;
   wire fresh_report = (report_reg == REPORT_NONE) || report;
   wire series_search = series_late && !fresh_report && (late_run_reg == LAST_LATE_STEP);
   wire series_step = series_late && !series_search;
+  wire search_uncounted = (search_reg == SEARCH_LIMIT) || (search_reg == SEARCH_SPLIT) ||
+                          (search_reg == SEARCH_DIVIDE);
+  wire search_count = (search_reg == SEARCH_RESUME) && piece_reg[0];
+  wire drop_count = drop && (report_reg == REPORT_OPEN) && search_uncounted;
   wire [POSITION_W-1:0] position = {sample_index, slot};
   wire [POSITION_W-1:0] time_edge = time_reg[TIME_W-1:ROUND_BIT+1];
   wire round_up = time_reg[ROUND_BIT];
@@ -367,16 +375,30 @@ module dm_time_pps (
   end
 
   // skip report: opened by a late series edge, counted by its searches,
-  // closed by the next edge that is not late
+  // closed by the next edge that is not late or by a new command or mode
   always @(posedge clk) begin
-    if (!rst_n || drop) begin
+    if (!rst_n) begin
       report_reg <= REPORT_NONE;
+      report_dropped_reg <= 1'b0;
+    end else if (drop) begin
+      if (report_reg == REPORT_OPEN) begin
+        report_reg <= REPORT_CLOSING;
+      end else if (report_reg == REPORT_CLOSING) begin
+        report_reg <= REPORT_CLOSED;
+      end
+      if (report_reg != REPORT_NONE) begin
+        report_dropped_reg <= 1'b1;
+      end
     end else begin
-      if (report) begin
-        report_reg <= REPORT_NONE;
+      if (report_reg == REPORT_CLOSING) begin
+        report_reg <= REPORT_CLOSED;
       end
       if (series_close) begin
         report_reg <= REPORT_CLOSED;
+      end
+      if (report) begin
+        report_reg <= REPORT_NONE;
+        report_dropped_reg <= 1'b0;
       end
       if (series_late) begin
         report_reg <= REPORT_OPEN;
@@ -384,7 +406,8 @@ module dm_time_pps (
     end
   end
 
-  // a step counts one edge, with the carry into the upper half a cycle later
+  // a step, or a search dropped before its count, counts one edge, with the
+  // carry into the upper half a cycle later
   always @(posedge clk) begin
     if (!rst_n || drop) begin
       late_run_reg <= {LATE_RUN_W{1'b0}};
@@ -398,36 +421,33 @@ module dm_time_pps (
     if (series_step && fresh_report) begin
       report_time_reg  <= time_reg;
       report_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    end else if (series_step) begin
+    end else if (series_step || drop_count) begin
       {step_carry_reg, report_count_reg[HALF_W-1:0]} <= {1'b0, report_count_reg[HALF_W-1:0]} +
                                                         33'd1;
     end
     if (step_carry_reg) begin
       report_count_reg[COUNT_W-1:HALF_W] <= report_count_reg[COUNT_W-1:HALF_W] + 1'b1;
     end
-    if (search_reg == SEARCH_RESUME) begin
-      if (piece_reg[0]) begin
-        {count_carry_reg, report_count_reg[HALF_W-1:0]} <=
-            {1'b0, report_count_reg[HALF_W-1:0]} + {1'b0, quotient_reg[HALF_W-1:0]} + 33'd1;
-      end
-      if (piece_reg[1]) begin
-        report_count_reg[COUNT_W-1:HALF_W] <= report_count_reg[COUNT_W-1:HALF_W] +
-                                              {4'd0, quotient_reg[QUOTIENT_W-1:HALF_W]} +
-                                              {{(HALF_W - 1) {1'b0}}, count_carry_reg};
-      end
+    if (search_count) begin
+      {count_carry_reg, report_count_reg[HALF_W-1:0]} <=
+          {1'b0, report_count_reg[HALF_W-1:0]} + {1'b0, quotient_reg[HALF_W-1:0]} + 33'd1;
+    end
+    if (count_high_reg) begin
+      report_count_reg[COUNT_W-1:HALF_W] <= report_count_reg[COUNT_W-1:HALF_W] +
+                                            {4'd0, quotient_reg[QUOTIENT_W-1:HALF_W]} +
+                                            {{(HALF_W - 1) {1'b0}}, count_carry_reg};
     end
   end
 
-  // a report dropped by a new command or mode counts as one lost record
+  // the upper half of a search count follows even when a drop ends the
+  // search in between
   always @(posedge clk) begin
     if (!rst_n) begin
-      lost_valid <= 1'b0;
+      count_high_reg <= 1'b0;
     end else begin
-      lost_valid <= drop && (report_reg != REPORT_NONE);
+      count_high_reg <= search_count;
     end
   end
-
-  assign lost_count = ONE_LOST;
 
   // late check, one 32-bit piece per stage
   always @(posedge clk) begin

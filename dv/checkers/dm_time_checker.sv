@@ -31,7 +31,7 @@ module dm_time_checker #(
     input logic [          63:0] pps_record_index,
     input logic [           2:0] pps_record_slot,
     input logic                  pps_queue_empty,
-    input logic                  pps_lost_valid,
+    input logic                  pps_due,
     input logic                  pps_series_late,
     input logic                  pps_series_close,
     input logic                  pps_series_search,
@@ -39,6 +39,8 @@ module dm_time_checker #(
     input logic                  pps_late,
     input logic                  pps_restart,
     input logic [           1:0] pps_report_state,
+    input logic                  pps_report_dropped,
+    input logic                  pps_report,
     input logic [          95:0] pps_edge_time,
     input logic [          66:0] pps_reference,
     input logic [          95:0] pps_period,
@@ -168,7 +170,13 @@ module dm_time_checker #(
 
   wire accepted_arm = pps_arm && (pps_mode == MODE_FREE || pps_mode == MODE_STEERED);
   wire mode_changed = pps_mode != mode_before;
-  wire pps_decision = pps_fired || pps_skipped;
+  // a replaced series' skip report can come after the new command's arm
+  logic replaced_report;
+  wire pps_decision = pps_fired || (pps_skipped && !replaced_report);
+
+  always_ff @(posedge clk) begin
+    replaced_report <= rst_n && pps_report && pps_report_dropped;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,19 +231,39 @@ module dm_time_checker #(
   a_pps_armed_steered :
   assert property (disable iff (!rst_n) pps_armed |-> command_steered);
 
-  // a series reports a skipped edge only into an empty PPS queue
-  a_pps_report_room :
-  assert property (disable iff (!rst_n)
-    pps_skipped && pps_mode == MODE_FREE && $past(pps_mode) == MODE_FREE |-> $past(pps_queue_empty));
-
-  // One report holds a run of consecutive skipped edges. That holds while the
-  // bus advances one position a cycle, because no edge after a fired one is
-  // late, and a bus that jumps ahead breaks it.
   localparam logic [1:0] REPORT_NONE = 2'd0;
   localparam logic [1:0] REPORT_CLOSED = 2'd2;
   localparam logic [7:0] RESUME_WAIT = 8'd252;
 
+  // the report of a replaced series goes out at a late edge of the new one
+  wire pps_report_forced = pps_series_late && pps_report_state == REPORT_CLOSED && pps_report_dropped;
+
+  // a series reports a skipped edge only into an empty PPS queue
+  a_pps_report_room :
+  assert property (disable iff (!rst_n)
+    pps_skipped && pps_mode == MODE_FREE && $past(pps_mode) == MODE_FREE |->
+      $past(pps_queue_empty) || $past(pps_report_forced));
+
+  // a report that closes with room and no edge due is given in the next cycle
+  a_pps_report_prompt :
+  assert property (disable iff (!rst_n)
+    pps_series_close && pps_queue_empty && !pps_fired && !pps_skipped && !pps_due && !$past(pps_due)
+      |=> pps_skipped);
+
+  // a report leaves its register only as a skipped record, also when a new
+  // command or mode change ends its series
+  a_pps_report_kept :
+  assert property (disable iff (!rst_n)
+    $past(rst_n) && $past(pps_report_state) != REPORT_NONE && pps_report_state == REPORT_NONE
+      |-> pps_skipped);
+
+  // One report holds a run of consecutive skipped edges. That holds while the
+  // bus advances one position a cycle, because no edge after a fired one is
+  // late, and a bus that jumps ahead breaks it, so a jump since the report
+  // opened turns the check off.
   logic fired_with_report;
+  logic jumped_with_report;
+  logic joined_report;
   logic [7:0] resume_timer;
   logic steady;
   logic [66:0] position_before;
@@ -250,13 +278,25 @@ module dm_time_checker #(
     position_before <= {sample_index, slot};
     if (!rst_n || pps_dropped) begin
       fired_with_report <= 1'b0;
+      jumped_with_report <= 1'b0;
+      joined_report <= 1'b0;
       resume_timer <= 8'd0;
       steady <= 1'b0;
     end else begin
-      if (pps_series_late && pps_report_state == REPORT_NONE) begin
+      if (pps_series_late && (pps_report_state == REPORT_NONE || pps_report_forced)) begin
         fired_with_report <= 1'b0;
-      end else if (pps_fired) begin
-        fired_with_report <= 1'b1;
+        jumped_with_report <= 1'b0;
+        joined_report <= 1'b0;
+      end else begin
+        if (pps_series_late && pps_report_state == REPORT_CLOSED) begin
+          joined_report <= 1'b1;
+        end
+        if (pps_fired) begin
+          fired_with_report <= 1'b1;
+        end
+        if ({sample_index, slot} != position_before + 67'd1) begin
+          jumped_with_report <= 1'b1;
+        end
       end
       if (pps_series_search) begin
         resume_timer <= RESUME_WAIT;
@@ -272,17 +312,24 @@ module dm_time_checker #(
 
   a_pps_report_consecutive :
   assert property (disable iff (!rst_n)
-    pps_series_late && pps_report_state != REPORT_NONE |-> !fired_with_report);
+    pps_series_late && pps_report_state != REPORT_NONE && !pps_report_forced && !jumped_with_report
+      |-> !fired_with_report);
+
+  // a late edge joins a closed report that waits only after a jump of the bus
+  a_pps_report_join :
+  assert property (disable iff (!rst_n)
+    pps_series_late && pps_report_state == REPORT_CLOSED && !pps_report_forced |-> jumped_with_report);
 
   // a series resumes exactly 256 cycles after the start of a late edge that
   // starts a search
   a_pps_resume_cycle :
   assert property (disable iff (!rst_n) resume_timer == 8'd1 && !pps_dropped |-> pps_restart);
 
-  // the report counts every edge up to the one that closes it, and the edge
-  // before that one would have been late
+  // the report counts every edge up to the one that closes it, unless an edge
+  // joined it after a jump, and the edge before that one would have been late
   a_pps_report_count :
-  assert property (disable iff (!rst_n) pps_series_close |-> pps_edge_time == counted_time);
+  assert property (disable iff (!rst_n)
+    pps_series_close && !joined_report |-> pps_edge_time == counted_time);
 
   a_pps_resume_first :
   assert property (disable iff (!rst_n) pps_series_close |-> previous_margin[66]);
@@ -300,20 +347,16 @@ module dm_time_checker #(
   end
 
   a_pps_resume_on_time :
-  assert property (disable iff (!rst_n) resumed_age == 3'd1 && steady |-> pps_decide && !pps_late);
+  assert property (disable iff (!rst_n)
+    resumed_age == 3'd1 && steady && !pps_dropped |-> pps_decide && !pps_late);
 
   a_pps_report_closed :
   assert property (disable iff (!rst_n)
     pps_skipped && pps_mode == MODE_FREE && $past(pps_mode) == MODE_FREE |->
-      $past(pps_report_state) == REPORT_CLOSED);
+      $past(pps_report_state == REPORT_CLOSED || pps_series_close));
 
   a_pps_report_counted :
   assert property (disable iff (!rst_n) pps_skipped |-> pps_record_count != 64'd0);
-
-  // a series' skip reports are dropped only by a new command or a mode change
-  a_pps_lost_on_replace :
-  assert property (disable iff (!rst_n)
-    pps_lost_valid |-> $past(accepted_arm || mode_changed));
 
   // time marks
   a_mark_spacing :
@@ -362,7 +405,7 @@ module dm_time_checker #(
 
   a_pps_skip_late :
   assert property (disable iff (!rst_n)
-    pps_skipped && steered_open |-> command_late && command_age == 3'(PPS_CHECK_CYCLES - 1));
+    pps_skipped && !replaced_report && steered_open |-> command_late && command_age == 3'(PPS_CHECK_CYCLES - 1));
 
   a_pps_skip_due :
   assert property (disable iff (!rst_n)

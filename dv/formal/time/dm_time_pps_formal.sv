@@ -24,8 +24,6 @@ module dm_time_pps_formal #(
   wire [63:0] record_index;
   wire [ 2:0] record_slot;
   wire [63:0] record_count;
-  wire        lost_valid;
-  wire [15:0] lost_count;
 
   // sample bus after alignment: the position advances by one every cycle
   logic [POSITION_W-1:0] position;
@@ -51,9 +49,7 @@ module dm_time_pps_formal #(
       .record_time    (record_time),
       .record_index   (record_index),
       .record_slot    (record_slot),
-      .record_count   (record_count),
-      .lost_valid     (lost_valid),
-      .lost_count     (lost_count)
+      .record_count   (record_count)
   );
 
   // reset in the first cycle, then one cycle for the mode register

@@ -28,8 +28,6 @@ module dm_time_pps_search_formal (
   wire [63:0] record_index;
   wire [ 2:0] record_slot;
   wire [63:0] record_count;
-  wire        lost_valid;
-  wire [15:0] lost_count;
 
   // sample bus after alignment: the position advances by one every cycle
   logic [POSITION_W-1:0] position;
@@ -55,9 +53,7 @@ module dm_time_pps_search_formal (
       .record_time    (record_time),
       .record_index   (record_index),
       .record_slot    (record_slot),
-      .record_count   (record_count),
-      .lost_valid     (lost_valid),
-      .lost_count     (lost_count)
+      .record_count   (record_count)
   );
 
   // reset in the first cycle; every register of the search is reset, so
@@ -147,12 +143,14 @@ module dm_time_pps_search_formal (
   assert_resume_only_searched :
   assert property (@(posedge clk) !checking || !dut.resume_reg || searching || waiting);
 
-  // a series gives its skip report only once the report has closed, and only
-  // into an empty PPS queue
+  // a series gives its skip report only once the report has closed, at the
+  // earliest in its closing cycle, and only into an empty PPS queue, unless
+  // the report belongs to a replaced series and the new series skips an edge
   localparam logic [1:0] REPORT_CLOSED = 2'd2;
   logic report_ready;
   always_ff @(posedge clk) begin
-    report_ready <= dut.report_reg == REPORT_CLOSED && queue_empty;
+    report_ready <= ((dut.report_reg == REPORT_CLOSED || dut.series_close) && queue_empty) ||
+                    (dut.report_reg == REPORT_CLOSED && dut.report_dropped_reg && dut.series_late);
   end
 
   assert_report :
