@@ -366,7 +366,7 @@ cover them.
      - none
    * - F1
      - run tags that wrap within one integration
-     - *chan_run_tags* (refusals while the run's own tag is live)
+     - *chan_run_tags* (refusals while the run's own tag is live), checker assertions ``a_start_report``, ``a_stop_report``, ``a_run_refused``
      - none
    * - F2
      - a refused START with a pending MODE

@@ -46,6 +46,9 @@ module dm_regs_checker #(
     input [ 5*ENGINES-1:0] run_channel,
     input [   ENGINES-1:0] start_late_valid,
     input [ 5*ENGINES-1:0] start_late_channel,
+    input [   ENGINES-1:0] ev_valid,
+    input [ 5*ENGINES-1:0] ev_channel,
+    input [ 8*ENGINES-1:0] ev_code,
     input [   ENGINES-1:0] mode_applied_valid,
     input [ 5*ENGINES-1:0] mode_applied_channel,
     input [       10239:0] ch_loop_cfg,
@@ -66,6 +69,8 @@ module dm_regs_checker #(
   localparam logic [2:0] OP_START = 3'd1;
   localparam logic [2:0] OP_STOP = 3'd2;
   localparam logic [2:0] OP_SLEW = 3'd3;
+  localparam logic [7:0] EVT_RUN_REFUSED = 8'h16;
+  localparam int REFUSALS_W = 8;
   localparam logic [16:0] ADDR_ACQ_CMD = 17'h10400;
 
   // a sync slew goes out in cycle t0(c) + 9 of a sample c with no firmware command
@@ -303,6 +308,9 @@ module dm_regs_checker #(
         ch_sec_sel[2*channel+:2]
       };
       wire start_here = cmd_valid && cmd_op == OP_START && cmd_channel == 5'(channel);
+      wire stop_here = cmd_valid && cmd_op == OP_STOP && cmd_channel == 5'(channel);
+      wire refused_here = ev_valid[ENGINE] && ev_channel[5*ENGINE+:5] == 5'(channel) &&
+          ev_code[8*ENGINE+:8] == EVT_RUN_REFUSED;
       wire run_here = run_valid[ENGINE] && run_channel[5*ENGINE+:5] == 5'(channel);
       wire late_here = start_late_valid[ENGINE] && start_late_channel[5*ENGINE+:5] == 5'(channel);
       wire applied_here = mode_applied_valid[ENGINE] &&
@@ -311,6 +319,8 @@ module dm_regs_checker #(
       // values of the previous cycle
       logic [340:0] active_last;
       logic start_last;
+      logic stop_last;
+      logic [REFUSALS_W-1:0] refusals;
       logic accepted_last;
       logic applied_last;
       logic running_last;
@@ -318,15 +328,35 @@ module dm_regs_checker #(
       always_ff @(posedge clk) begin
         active_last   <= active;
         start_last    <= start_here;
+        stop_last     <= stop_here;
         accepted_last <= start_last && run_here;
         applied_last  <= applied_here;
         running_last  <= rst_n;
       end
 
-      // the engine answers every START in the next cycle, accepted or refused
+      // The engine answers a START or STOP in the next cycle with run_valid
+      // when accepted, or start_late_valid when a START is late. A command
+      // refused for its run tag has neither, and owes one event 0x16.
+      wire tag_refused = running_last && (start_last || stop_last) && !run_here && !late_here;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          refusals <= '0;
+        end else begin
+          refusals <= refusals + REFUSALS_W'(tag_refused) - REFUSALS_W'(refused_here);
+        end
+      end
+
       a_start_report :
       assert property (@(posedge clk) disable iff (!rst_n)
-        running_last && start_last |-> run_here != late_here);
+        running_last && start_last |-> !(run_here && late_here));
+
+      a_stop_report :
+      assert property (@(posedge clk) disable iff (!rst_n) running_last && stop_last |-> !late_here);
+
+      // every event 0x16 of the channel answers a refused command
+      a_run_refused :
+      assert property (@(posedge clk) disable iff (!rst_n) refused_here |-> refusals != '0);
 
       // the active set changes only after an accepted START or a mode_applied,
       // so a refused START leaves it as it was
