@@ -41,6 +41,8 @@ module dm_ifm_notch (
   localparam GRAD_SHIFT = 30;
   localparam SCALED_W = SUM_W + GRAD_SHIFT;
   localparam COUNT_W = 18;
+  localparam WARM_W = 18;
+  localparam WARM_EXTRA = 2;
   localparam HOLD_W = 8;
   localparam LAST_STAGE = 15;
 
@@ -123,6 +125,9 @@ module dm_ifm_notch (
   reg signed  [                 RHO_W-1:0] rho_reg;
   reg                                      detect_reg;
   reg         [               COUNT_W-1:0] count_reg;
+  reg         [                WARM_W-1:0] warm_reg;
+  reg         [                WARM_W-1:0] warm_end_reg;
+  reg                                      settled_reg;
 
   // adaptation
   reg signed  [                 SUM_W-1:0] grad_reg;
@@ -312,7 +317,7 @@ module dm_ifm_notch (
     input signed [SUM_W:0] first;
     input signed [SUM_W:0] second;
     input signed [SUM_W:0] constant;
-    reg [SUM_W:0] partial;
+    reg [  SUM_W:0] partial;
     reg [SUM_W-1:0] carry;
     begin
       partial = first ^ second ^ constant;
@@ -362,7 +367,7 @@ module dm_ifm_notch (
       eff_a_i_reg <= blank_reg ? pred : x_i_reg;
     end
     if (stage_reg[7]) begin
-      y_a_q_reg <= y_q_next;
+      y_a_q_reg   <= y_q_next;
       eff_a_q_reg <= blank_reg ? pred : x_q_reg;
     end
   end
@@ -527,6 +532,30 @@ module dm_ifm_notch (
     end
   end
 
+  // detection warm-up
+  localparam [WARM_W-1:0] WARM_FULL = {1'b1, {(WARM_W - 1) {1'b0}}};
+  wire [4:0] warm_shift = {1'b0, avg_late} + WARM_EXTRA[4:0];
+
+  // The end of the warm-up is decoded in stage 12 and compared in stage 13, so
+  // the shift, the compare and the detection each take a cycle of their own.
+  always @(posedge clk) begin
+    if (flush || restart) begin
+      warm_reg <= {WARM_W{1'b0}};
+      warm_end_reg <= WARM_FULL;
+      settled_reg <= 1'b0;
+    end else begin
+      if (stage_reg[12]) begin
+        warm_end_reg <= WARM_FULL >> (WARM_W - 1 - warm_shift);
+      end
+      if (stage_reg[13]) begin
+        settled_reg <= warm_reg >= warm_end_reg;
+      end
+      if (live_reg[14] && (warm_reg != WARM_FULL)) begin
+        warm_reg <= warm_reg + 1'b1;
+      end
+    end
+  end
+
   // detection
   wire signed [RHO_W+1:0] rho_wide = {{2{rho_reg[RHO_W-1]}}, rho_reg};
   wire [COUNT_W-1:0] hold_count = {hold, 10'd0};
@@ -537,7 +566,7 @@ module dm_ifm_notch (
       count_reg  <= {COUNT_W{1'b0}};
     end else if (live_reg[14]) begin
       if (!detect_reg) begin
-        if (rho_wide >= set_level) begin
+        if (settled_reg && (rho_wide >= set_level)) begin
           detect_reg <= 1'b1;
           count_reg  <= {COUNT_W{1'b0}};
         end
