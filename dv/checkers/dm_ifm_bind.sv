@@ -54,5 +54,7 @@ bind dm_ifm dm_ifm_checker #(
     .sec_pin          ({u_section2.pin_reg, u_section1.pin_reg}),
     .sec_pout         ({u_section2.pout_reg, u_section1.pout_reg}),
     .sec_detect       ({u_section2.detect_reg, u_section1.detect_reg}),
-    .sec_count        ({u_section2.count_reg, u_section1.count_reg})
+    .sec_count        ({u_section2.count_reg, u_section1.count_reg}),
+    .sec_warm         ({u_section2.warm_reg, u_section1.warm_reg}),
+    .sec_avg          ({u_section2.avg_late, u_section1.avg_late})
 );

@@ -54,7 +54,9 @@ module dm_ifm_checker #(
     input logic [ 1:0][31:0] sec_pin,
     input logic [ 1:0][31:0] sec_pout,
     input logic [ 1:0]       sec_detect,
-    input logic [ 1:0][17:0] sec_count
+    input logic [ 1:0][17:0] sec_count,
+    input logic [ 1:0][17:0] sec_warm,
+    input logic [ 1:0][ 3:0] sec_avg
 );
 
   default clocking cb @(posedge clk);
@@ -168,6 +170,28 @@ module dm_ifm_checker #(
 
     a_hold_count :
     assert property (disable iff (!rst_n) !sec_detect[n] |-> sec_count[n] == 18'd0);
+
+    // detection warm-up
+    logic [17:0] warm_end;
+    logic [17:0] warm_last;
+    logic [17:0] warm_end_last;
+
+    assign warm_end = 18'd1 << ({1'b0, sec_avg[n]} + 5'd2);
+
+    always_ff @(posedge clk) begin
+      warm_last <= sec_warm[n];
+      warm_end_last <= warm_end;
+    end
+
+    a_warm_detect :
+    assert property (disable iff (!rst_n) $rose(sec_detect[n]) |-> warm_last >= warm_end_last);
+
+    a_warm_count :
+    assert property (disable iff (!rst_n) sec_warm[n] != warm_last |->
+        sec_warm[n] == warm_last + 18'd1 || sec_warm[n] == 18'd0);
+
+    c_warm_end :
+    cover property (disable iff (!rst_n) sec_warm[n] != warm_last && sec_warm[n] == warm_end);
   end
 
   // cover points
