@@ -709,11 +709,13 @@ asserts that a start is followed by seven cycles without one and finds the
 CORDIC's pair count at 0, that a restart comes only with a step, that the
 outputs change only in the cycle after a step, a ``clear`` or a reset, that a
 blanked output is 0, that both coefficient components lie within +/-32,767,
-that neither power average exceeds 2^31, and that the clear count is 0 while
-DETECT is low. These section rules are checked in simulation only. Its cover
-points reach
+that neither power average exceeds 2^31, that the clear count is 0 while
+DETECT is low, that the warm-up count only steps by one or returns to 0, and
+that DETECT never rises before the warm-up count has reached 2^(AVG+2).
+These section rules are checked in simulation only. Its cover points reach
 every blanker, notch and gain mode, every bus source, detection and clear of
-each section, overload start and end, a settings apply and one that waits
-for a set in flight, both restarts, a realign, a latch and a lost event.
+each section, the end of each section's warm-up, overload start and end, a
+settings apply and one that waits for a set in flight, both restarts, a
+realign, a latch and a lost event.
 ``dv/formal/ifm`` proves the latency and blanked rules at
 ``LINE_STAGES`` = 4 (``formal.rst``).

@@ -34,7 +34,9 @@ The section keeps running averages of its input power and of the
 acquisition filter's output power. Their ratio, taken as a difference of
 base-2 logarithms, drives the DETECT level. The acquisition filter removes a
 tone as soon as the zero is near it, so DETECT rises before the narrow notch
-has settled on the tone.
+has settled on the tone. After a reset, a ``clear`` or a restart the averages
+start from 0, and DETECT cannot rise until they have taken a warm-up of
+2^(AVG+2) unblanked samples.
 
 Conventions
 ~~~~~~~~~~~
@@ -130,6 +132,9 @@ State
    * - *c*, clear count
      - 18
      - unsigned
+   * - *u*, warm-up count
+     - 18
+     - unsigned, saturates at 2^17
 
 After a reset, a ``clear`` or a restart every state is 0, except *q*, which is
 (32,767, 0), the coefficient of angle 0.
@@ -167,7 +172,7 @@ this order.
    *wb(n)* = sat16(*eb* - *yb* + (*yb* >>> *k_b*)).
 
 The remaining steps are skipped on a blanked sample, which leaves *Pin*,
-*Pout*, rho, *D* and *c* as they are and sets Delta(*n*) = 0. *D0* is the
+*Pout*, rho, *D*, *c* and *u* as they are and sets Delta(*n*) = 0. *D0* is the
 DETECT level before the sample, the value that sample *n*-1 left.
 
 5. Powers: *sx* = *xi*\ ^2 + *xq*\ ^2 and *sy* = *ybi*\ ^2 + *ybq*\ ^2 (32
@@ -182,17 +187,23 @@ DETECT level before the sample, the value that sample *n*-1 left.
 6. Ratio: rho(*n*) = lambda(*Pin*) - lambda(*Pout*), with the new averages
    and the logarithm of Logarithm below.
 
-7. Detection, with *H* = HOLD x 1,024:
+7. Detection, with *H* = HOLD x 1,024 and *U* = 2^(*a*\ +2):
 
-   * *D* = 0: when rho >= SET, *D* becomes 1 and *c* = 0.
+   * *D* = 0: when rho >= SET and *u* >= *U*, *D* becomes 1 and *c* = 0.
    * *D* = 1 and rho < CLEAR: when *c* = *H*, *D* becomes 0 and *c* = 0,
      and otherwise *c* = *c* + 1.
    * *D* = 1 and rho >= CLEAR: *c* = 0.
 
-   DETECT therefore rises on the first sample whose ratio reaches SET, and
-   falls on the (*H* + 1)th consecutive unblanked sample whose ratio is below
-   CLEAR. Blanked samples neither count nor break the run. SET and CLEAR are
-   compared as 16-bit signed numbers with rho sign-extended.
+   Then *u* = min(*u* + 1, 2^17), on every unblanked sample whatever *D*.
+
+   *u* is the number of unblanked samples since the start before sample
+   *n*, so the first *U* unblanked samples after a reset, a ``clear`` or a
+   restart cannot raise DETECT (the warm-up), and *U* follows the *a* of each
+   sample. DETECT therefore rises on the first sample after the warm-up whose
+   ratio reaches SET, and falls on the (*H* + 1)th consecutive unblanked
+   sample whose ratio is below CLEAR. Blanked samples neither count nor break
+   the run. SET and CLEAR are compared as 16-bit signed numbers with rho
+   sign-extended.
 
 8. Adaptation, with (*y*, *p*) = (*ya*, *pa*) and *m* = STEP_TRK when *D0* =
    1, and (*y*, *p*) = (*yb*, *pb*) and *m* = STEP_ACQ when *D0* = 0:
@@ -324,10 +335,10 @@ are ready, and it is rounded and saturated in the next.
      - *Pin* shift, *Pin*, *Pout* difference, *Pout* shift, *g*
    * - 11, 12
      -
-     - lambda(*Pin*), *Pout*, lambda(*Pout*)
+     - lambda(*Pin*), *Pout*, lambda(*Pout*), *U*
    * - 13, 14
      -
-     - rho, detection, Delta shift and clamp
+     - rho, *u* >= *U*, detection, *u*, Delta shift and clamp
    * - 15
      -
      - Theta
@@ -405,7 +416,7 @@ Recommended settings
      - output notch 70 kHz wide at 3 dB at 56.25 Msps
    * - AVG
      - 10
-     - power averages over about 1,024 samples
+     - power averages over about 1,024 samples, and a warm-up of 4,096
    * - STEP_ACQ
      - 7
      - the zero reaches a tone anywhere in +/-25 MHz well within 1 ms at
@@ -442,9 +453,18 @@ other tone that the wide notch also takes. SET lies between the noise level
 and that value, and CLEAR between the noise level and SET, with about 1 dB
 and 0.5 dB of margin above the noise.
 
-Note that the first samples after a reset, a realign or a restart are an
-exception. *Pin* and *Pout* start from 0, and over the first twenty or so
-samples the ratio of two short averages can exceed 1.5 dB on noise alone.
-DETECT can then rise on noise and falls again after the hold. No single SET
-both avoids that and detects two tones at J/N 0 dB, so the recommended SET
-favours the tones.
+Warm-up
+~~~~~~~
+
+*Pin* and *Pout* start from 0 after a reset, a ``clear`` or a restart. Over
+the first twenty or so samples the ratio of two short averages can exceed
+1.5 dB on noise alone, well above SET, and no single SET both avoids that
+and detects two tones at J/N 0 dB. DETECT is therefore held low for the
+first 2^(*a*\ +2) unblanked samples, after which the start of each average
+has decayed to e^-4 of its weight. The count leaves out blanked samples
+because they do not update the averages, so a burst of blanking cannot end
+the warm-up early. At AVG = 10 the warm-up is 4,096 samples, about 73 us at
+56.25 Msps, and a tone that is present from the start can be detected from
+its end. Only the rise of DETECT is held. The filters, the averages, rho and
+the adaptation keep their rules, and differ from a section without the
+warm-up only through DETECT, which picks the filter and step that adapt.
