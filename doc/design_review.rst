@@ -664,7 +664,9 @@ the fixes of I3 and I5 leave the cases of I7, I9 and I10. The notch figures
 in I8 and I9 come from a short calculation of the section arithmetic of
 ``ifm_notch.rst`` with the recommended settings, tones in Gaussian noise at
 the bus and no blanking. It is not a script of the project and was not
-compared with the RTL or the reference model.
+compared with the RTL or the reference model. The figures of I17 come from
+a similar calculation on a copy of the reference model's section arithmetic
+with the warm-up added, not a script of the project either.
 
 .. list-table::
    :header-rows: 1
@@ -859,6 +861,23 @@ compared with the RTL or the reference model.
      - low
      - open
      - open
+   * - I17
+     - *Pin* and *Pout* start from 0 after a reset, a realign or a restart,
+       and the ratio of the two short averages reaches SET on noise alone in
+       the first twenty or so samples. DETECT rises, a tone event is raised,
+       and in automatic mode the section is inserted for at least the clear
+       hold (about 1 ms). At the recommended settings, with noise of 2.5
+       input steps rms per component, 39 of 400 starts raised DETECT, with
+       ratios up to 163 units against SET 80.
+     - medium
+     - DETECT cannot rise during a warm-up of 2^(AVG+2) unblanked samples
+       after a start (``ifm_notch.rst``, Warm-up). The same calculation
+       with the warm-up gave no detection on noise in 400 starts, a largest
+       ratio of -15 units after the warm-up, and detection of a tone at J/N
+       0 dB within 0.44 ms of its onset, an onset at the start included.
+     - the checker's ``a_warm_detect`` in every mitigation test, and
+       ``ifm_realign`` (events on, realigns and resets) once the model has
+       the warm-up
 
 PPS skip and run-tag review
 ---------------------------
