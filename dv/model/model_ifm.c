@@ -22,7 +22,6 @@ extern "C" {
 #define TAP_STAGE 1025
 #define SECTION1_STAGE 1025
 #define SECTION2_STAGE 1027
-#define SELECT_STAGE 1030
 #define GAIN_STAGE 1031
 
 /* section 2 restarts with the sample that enters its own input at the step */
@@ -34,7 +33,7 @@ typedef struct {
   int ovl_set, ovl_clear, ovl_hold;
   int gain_manual, gain_threshold, gain_window;
   int64_t gain_target, gain_hyst;
-  int pole, avg, step_acq, step_trk, notch_hold;
+  int pole, pole_acq, avg, step_acq, step_trk, notch_hold;
   int notch_set, notch_clear;
 } cfg_t;
 
@@ -47,7 +46,7 @@ typedef struct {
   /* blank stage */
   int blanked, bi, bq;
   /* sections: output, detect, frequency, ratio */
-  int s1_valid, s1i, s1q, s1_blank, d1, f1, r1;
+  int s1i, s1q, d1, f1, r1;
   int s2i, s2q, d2, f2, r2;
   /* select and gain */
   int src, ins1, ins2;
@@ -58,7 +57,7 @@ typedef struct {
   uint32_t theta;
   uint32_t history[3];
   int qi, qq;
-  int wi, wq, ui, uq;
+  int wai, waq, wbi, wbq;
   uint32_t pin, pout;
   int rho, detect;
   int clear_count;
@@ -68,11 +67,11 @@ typedef struct {
   long long last_position;
   int has_last;
   int64_t last_g, last_delta;
-  int last_shift, last_x[2], last_y[2], last_v[2];
+  int last_shift;
 } section_t;
 
 typedef struct {
-  int valid, index_valid;
+  int valid;
   int64_t index;
   int zi, zq;
   int ovl, d1, ins1, d2, ins2, src, gain, blanked, sat;
@@ -113,7 +112,7 @@ typedef struct {
 
   /* input stage */
   uint32_t mean;
-  int post_count, overload_count, blank_count, clear_run;
+  int post_count, overload_count, clear_run;
   int64_t window_blanked;
   int64_t last_window_blanked;
   int overload;
@@ -160,13 +159,14 @@ typedef struct {
   int options;
 
   /* registers */
-  uint32_t shadow[8];
+  uint32_t shadow[9];
   int restart_request;
 } model_t;
 
 static model_t m;
 
 static void queue_events(void);
+static void take_idle(void);
 
 /* arithmetic */
 
@@ -209,7 +209,7 @@ static const int32_t cordic_angle[16] = {2097152, 1238021, 654136, 332050, 16666
                                          652,     326,     163,    81};
 
 static void coefficient(uint32_t theta, int *qi, int *qq) {
-  const int64_t start = 159179;
+  const int64_t start = 159188;
   int64_t x, y, z;
   int64_t t = sign_extend(theta >> 8, 24);
   switch (theta >> 30) {
@@ -280,6 +280,8 @@ static void decode(const uint32_t *words, cfg_t *c) {
   c->gain_target = cfg_bits(words, 99, 22);
   c->gain_hyst = cfg_bits(words, 121, 22);
   c->pole = (int)(notch_a & 15u);
+  if (c->pole == 15) c->pole = 14;
+  c->pole_acq = (int)((notch_a >> 13) & 7u);
   c->avg = (int)((notch_a >> 4) & 15u);
   c->step_acq = (int)((notch_a >> 8) & 31u);
   c->step_trk = (int)((notch_a >> 16) & 31u);
@@ -296,11 +298,8 @@ static void put_bits(uint32_t *words, int low, int width, uint32_t value) {
   }
 }
 
-/* shadow registers in address order: MODE, BLANK, BLANK_WINDOW, OVERLOAD,
-   NOTCH_A, NOTCH_B, GAIN, GAIN_TARGET and GAIN_HYST share the last slot pair */
-enum { REG_MODE, REG_BLANK, REG_WINDOW, REG_OVERLOAD, REG_NOTCH_A, REG_NOTCH_B, REG_GAIN, REG_TARGET };
-
-static uint32_t shadow_hyst;
+/* shadow registers in address order */
+enum { REG_MODE, REG_BLANK, REG_WINDOW, REG_OVERLOAD, REG_NOTCH_A, REG_NOTCH_B, REG_GAIN, REG_TARGET, REG_HYST };
 
 static void shadow_to_words(uint32_t *words) {
   memset(words, 0, sizeof(uint32_t) * CFG_WORDS);
@@ -317,7 +316,7 @@ static void shadow_to_words(uint32_t *words) {
   put_bits(words, 88, 6, m.shadow[REG_GAIN] >> 16);
   put_bits(words, 94, 5, m.shadow[REG_GAIN] >> 24);
   put_bits(words, 99, 22, m.shadow[REG_TARGET]);
-  put_bits(words, 121, 22, shadow_hyst);
+  put_bits(words, 121, 22, m.shadow[REG_HYST]);
   put_bits(words, 143, 32, m.shadow[REG_NOTCH_A]);
   put_bits(words, 175, 32, m.shadow[REG_NOTCH_B]);
 }
@@ -326,11 +325,11 @@ static void shadow_reset(void) {
   memset(m.shadow, 0, sizeof(m.shadow));
   m.shadow[REG_BLANK] = 0xCA000200u;
   m.shadow[REG_OVERLOAD] = 0x00042040u;
-  m.shadow[REG_NOTCH_A] = 0x370F0BA8u;
+  m.shadow[REG_NOTCH_A] = 0x370F67A8u;
   m.shadow[REG_NOTCH_B] = 0x005500AAu;
   m.shadow[REG_GAIN] = 0x0C0C0100u;
   m.shadow[REG_TARGET] = 0x100u;
-  shadow_hyst = 0x20u;
+  m.shadow[REG_HYST] = 0x20u;
 }
 
 static int new_set(const uint32_t *words) {
@@ -381,37 +380,45 @@ static void section_restart(section_t *s, entry_t *previous, int which) {
   }
 }
 
+static int predict_i(int qi, int qq, int wi, int wq) { return rnd((int64_t)qi * wi - (int64_t)qq * wq); }
+
+static int predict_q(int qi, int qq, int wi, int wq) { return rnd((int64_t)qi * wq + (int64_t)qq * wi); }
+
 static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int blank, int *yi_out,
                            int *yq_out, int *detect, int *freq, int *ratio) {
-  int qi, qq, pi, pq, vi, vq, yi, yq, ei, eq;
+  int qi, qq, pai, paq, pbi, pbq, yai, yaq, ybi, ybq, eai, eaq, ebi, ebq;
+  int detect_before = s->detect;
   coefficient(s->history[2], &qi, &qq);
   s->qi = qi;
   s->qq = qq;
 
-  pi = rnd((int64_t)qi * s->wi - (int64_t)qq * s->wq);
-  pq = rnd((int64_t)qi * s->wq + (int64_t)qq * s->wi);
-  vi = rnd((int64_t)qi * s->ui - (int64_t)qq * s->uq);
-  vq = rnd((int64_t)qi * s->uq + (int64_t)qq * s->ui);
-
+  /* output filter (a) and acquisition filter (b) */
+  pai = predict_i(qi, qq, s->wai, s->waq);
+  paq = predict_q(qi, qq, s->wai, s->waq);
+  pbi = predict_i(qi, qq, s->wbi, s->wbq);
+  pbq = predict_q(qi, qq, s->wbi, s->wbq);
   if (!blank) {
-    yi = sat16((int64_t)xi - pi);
-    yq = sat16((int64_t)xq - pq);
-    ei = xi;
-    eq = xq;
+    yai = sat16((int64_t)xi - pai);
+    yaq = sat16((int64_t)xq - paq);
+    ybi = sat16((int64_t)xi - pbi);
+    ybq = sat16((int64_t)xq - pbq);
+    eai = ebi = xi;
+    eaq = ebq = xq;
   } else {
-    yi = 0;
-    yq = 0;
-    ei = pi;
-    eq = pq;
+    yai = yaq = ybi = ybq = 0;
+    eai = pai;
+    eaq = paq;
+    ebi = pbi;
+    ebq = pbq;
   }
-  s->wi = sat16((int64_t)ei - yi + floor_shift(yi, c->pole));
-  s->wq = sat16((int64_t)eq - yq + floor_shift(yq, c->pole));
-  s->ui = ei;
-  s->uq = eq;
+  s->wai = sat16((int64_t)eai - yai + floor_shift(yai, c->pole));
+  s->waq = sat16((int64_t)eaq - yaq + floor_shift(yaq, c->pole));
+  s->wbi = sat16((int64_t)ebi - ybi + floor_shift(ybi, c->pole_acq));
+  s->wbq = sat16((int64_t)ebq - ybq + floor_shift(ybq, c->pole_acq));
 
   if (!blank) {
     uint32_t sx = (uint32_t)((int64_t)xi * xi + (int64_t)xq * xq);
-    uint32_t sy = (uint32_t)((int64_t)yi * yi + (int64_t)yq * yq);
+    uint32_t sy = (uint32_t)((int64_t)ybi * ybi + (int64_t)ybq * ybq);
     int64_t g, delta;
     int shift;
     s->pin = (uint32_t)((int64_t)s->pin + floor_shift((int64_t)sx - (int64_t)s->pin, c->avg));
@@ -432,8 +439,14 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
     } else {
       s->clear_count = 0;
     }
-    g = (int64_t)yq * vi - (int64_t)yi * vq;
-    shift = (lambda(s->pin) >> 8) + (s->detect ? c->step_trk : c->step_acq);
+    /* the narrow filter adapts once a tone is detected, the wide one before */
+    if (detect_before) {
+      g = (int64_t)yaq * pai - (int64_t)yai * paq;
+      shift = (lambda(s->pin) >> 8) + c->step_trk;
+    } else {
+      g = (int64_t)ybq * pbi - (int64_t)ybi * pbq;
+      shift = (lambda(s->pin) >> 8) + c->step_acq;
+    }
     delta = floor_shift(g * ((int64_t)1 << 30), shift);
     if (delta < -(1 << 24)) delta = -(1 << 24);
     if (delta > (1 << 24) - 1) delta = (1 << 24) - 1;
@@ -441,19 +454,13 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
     s->last_g = g;
     s->last_delta = delta;
     s->last_shift = shift;
-    s->last_x[0] = xi;
-    s->last_x[1] = xq;
-    s->last_y[0] = yi;
-    s->last_y[1] = yq;
-    s->last_v[0] = vi;
-    s->last_v[1] = vq;
   }
   s->history[2] = s->history[1];
   s->history[1] = s->history[0];
   s->history[0] = s->theta;
 
-  *yi_out = yi;
-  *yq_out = yq;
+  *yi_out = yai;
+  *yq_out = yaq;
   *detect = s->detect;
   *freq = sign_extend(s->theta >> 16, 16);
   *ratio = s->rho;
@@ -508,6 +515,9 @@ void ifmm_realign(void) {
   m.cfg_taken = 0;
   queue_events();
   clear_alignment();
+  /* dm_fe shows no sample for over 2,000 cycles after a realign, so a pending set
+     is taken at once */
+  if (m.registers) take_idle();
 }
 
 void ifmm_fe_window(int window_event, int window) {
@@ -547,6 +557,8 @@ void ifmm_pending_valid(int valid) {
 }
 
 int ifmm_cfg_width(void) { return CFG_BITS; }
+
+int ifmm_pending_get(int word) { return (word >= 0 && word < CFG_WORDS) ? (int)m.pending[word] : 0; }
 
 void ifmm_use_registers(int on) { m.registers = on != 0; }
 
@@ -950,8 +962,8 @@ static const struct {
   uint32_t mask;
 } shadow_map[] = {
     {0x10100, REG_MODE, 0x000000ffu},    {0x10104, REG_BLANK, 0xfff00fffu},  {0x10108, REG_WINDOW, 0x03ff03ffu},
-    {0x1010c, REG_OVERLOAD, 0x00ffffffu}, {0x10110, REG_NOTCH_A, 0xffffffffu}, {0x10114, REG_NOTCH_B, 0xffffffffu},
-    {0x10120, REG_GAIN, 0x1f3f0fffu},    {0x10124, REG_TARGET, 0x003fffffu},
+    {0x1010c, REG_OVERLOAD, 0x00ffffffu}, {0x10110, REG_NOTCH_A, 0xff1fffffu}, {0x10114, REG_NOTCH_B, 0xffffffffu},
+    {0x10120, REG_GAIN, 0x1f3f0fffu},    {0x10124, REG_TARGET, 0x003fffffu},  {0x10128, REG_HYST, 0x003fffffu},
 };
 
 static uint32_t merge_strobe(uint32_t old, uint32_t data, int strb, uint32_t mask) {
@@ -971,9 +983,7 @@ int ifmm_reg_write(int address, int data, int strb, long long bus_index) {
           merge_strobe(m.shadow[shadow_map[r].slot], value, strb, shadow_map[r].mask);
       return 0;
     }
-  if (address == 0x10128) {
-    shadow_hyst = merge_strobe(shadow_hyst, value, strb, 0x003fffffu);
-  } else if (address == 0x10130 && (strb & 1)) {
+  if (address == 0x10130 && (strb & 1)) {
     if (value & 1u) {
       shadow_to_words(m.pending);
       m.pending_valid = 1;
@@ -995,7 +1005,6 @@ int ifmm_reg_read(int address, int *data) {
     if (shadow_map[r].address == address) value = m.shadow[shadow_map[r].slot];
   status_words(words);
   switch (address) {
-  case 0x10128: value = shadow_hyst; break;
   case 0x10130: value = (uint32_t)m.pending_valid << 8; break;
   case 0x10140:
     value = (words[0] & 0x1fu) | (((words[0] >> 5) & 3u) << 8) | (((words[0] >> 7) & 1u) << 16) |
@@ -1040,12 +1049,6 @@ long long ifmm_probe(int what) {
   case 30: return m.section[1].last_g;
   case 31: return m.section[1].last_delta;
   case 32: return m.section[1].last_shift;
-  case 33: return m.section[1].last_x[0];
-  case 34: return m.section[1].last_x[1];
-  case 35: return m.section[1].last_y[0];
-  case 36: return m.section[1].last_y[1];
-  case 37: return m.section[1].last_v[0];
-  case 38: return m.section[1].last_v[1];
   case 17: return m.section[1].pin;
   case 18: return m.section[1].pout;
   case 20: return m.bus.valid;

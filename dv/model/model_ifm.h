@@ -52,6 +52,7 @@ void ifmm_epoch(long long epoch_index, int epoch_armed);
 void ifmm_pending_word(int word, int value);
 void ifmm_pending_valid(int valid);
 int ifmm_cfg_width(void);
+int ifmm_pending_get(int word);
 
 /* register mode (the top-level model): the pending set, its valid level and the
    restart pulses come from ifmm_reg_write instead; returns 0, or 1 for SLVERR */
@@ -78,7 +79,10 @@ int ifmm_irq_pulses(void);
 int ifmm_status_word(int word);
 int ifmm_status_width(void);
 
-/* event records in queue order: count, words 0 to 7 of the oldest, pop */
+/* event records in queue order: count, words 0 to 7 of the oldest, pop; the
+   transitions of the sample that a step loads into the bus register are queued
+   by the next step (the unit queues them in slots 1 to 7 of the next period) or
+   by a realign */
 int ifmm_event_count(void);
 long long ifmm_event_word(int event, int word);
 void ifmm_event_pop(void);
@@ -100,7 +104,12 @@ void ifmm_record_pop(void);
 #define IFMM_OPTION_SECTION2_EARLY_CFG 0x2
 void ifmm_options(int options);
 
-/* internal state for debugging and coverage; unknown names return 0 */
+/* internal state for debugging and coverage, unknown names return 0; the bus
+   register after the last step is the sample that the next period shows */
+#define IFMM_PROBE_BUS_VALID 20
+#define IFMM_PROBE_BUS_I 21
+#define IFMM_PROBE_BUS_Q 22
+#define IFMM_PROBE_BUS_INDEX 23
 long long ifmm_probe(int what);
 
 #ifdef __cplusplus

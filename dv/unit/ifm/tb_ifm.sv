@@ -99,6 +99,18 @@ module tb_ifm;
   import "DPI-C" function void ifmm_record_pop();
   import "DPI-C" function longint ifmm_probe(input int what);
   import "DPI-C" function int ifmm_cfg_width();
+  import "DPI-C" function int ifmm_pending_get(input int word);
+  import "DPI-C" function void ifmm_use_registers(input int on);
+  import "DPI-C" function int ifmm_reg_write(
+    input int     address,
+    input int     data,
+    input int     strb,
+    input longint bus_index
+  );
+  import "DPI-C" function int ifmm_reg_read(
+    input  int address,
+    output int data
+  );
   import "DPI-C" function void ifmm_options(input int options);
   import "DPI-C" function int ifmm_status_width();
 
@@ -203,6 +215,7 @@ module tb_ifm;
     int gain_target;
     int gain_hyst;
     int pole;
+    int pole_acq;
     int avg;
     int step_acq;
     int step_trk;
@@ -242,6 +255,9 @@ module tb_ifm;
   int overload_seen = 0;
   int saturated_seen = 0;
   int lost_seen = 0;
+  int left_out_seen = 0;
+  int codes_seen[4][3];
+  int record_fields_seen[16];
 
   // dm_fe stand-in
   bit in_reset = 1'b1;
@@ -257,9 +273,8 @@ module tb_ifm;
   int sample_now_i = 0;
   int sample_now_q = 0;
   longint index_now = 0;
-  bit forced = 1'b0;
-  int forced_i = 0;
-  int forced_q = 0;
+  longint spike_at = -1;
+  int spike_value = 25;
   int gap_low = 16;
   int gap_high = 40;
   int latch_gain = 0;
@@ -362,8 +377,9 @@ module tb_ifm;
     s.gain_target = 256;
     s.gain_hyst = 32;
     s.pole = 8;
+    s.pole_acq = 3;
     s.avg = 10;
-    s.step_acq = 11;
+    s.step_acq = 7;
     s.step_trk = 15;
     s.notch_hold = 55;
     s.notch_set = 170;
@@ -396,8 +412,8 @@ module tb_ifm;
     v[`DM_IFM_CFG_GAIN_TARGET] = 22'(s.gain_target);
     v[`DM_IFM_CFG_GAIN_HYST] = 22'(s.gain_hyst);
     // unused bits of the notch words carry the spare pattern, which both sides ignore
-    notch_a = {8'(s.notch_hold), 3'(s.notch_spare), 5'(s.step_trk), 3'(s.notch_spare >> 3),
-               5'(s.step_acq), 4'(s.avg), 4'(s.pole)};
+    notch_a = {8'(s.notch_hold), 3'(s.notch_spare), 5'(s.step_trk), 3'(s.pole_acq), 5'(s.step_acq),
+               4'(s.avg), 4'(s.pole)};
     notch_b = {16'(s.notch_clear), 16'(s.notch_set)};
     v[`DM_IFM_CFG_NOTCH] = {notch_b, notch_a};
     return v;
@@ -432,6 +448,7 @@ module tb_ifm;
     s.gain_target = pick(0, 2 << w);
     s.gain_hyst = pick(0, 8) == 0 ? pick(0, 4194303) : pick(0, 1 << (w - 2));
     s.pole = pick(0, 15);
+    s.pole_acq = pick(0, 7);
     s.avg = pick(0, 15);
     s.step_acq = pick(0, 31);
     s.step_trk = pick(0, 31);
@@ -447,8 +464,9 @@ module tb_ifm;
     settings_t s;
     s = random_settings();
     s.pole = pick(6, 10);
+    s.pole_acq = pick(2, 4);
     s.avg = pick(8, 11);
-    s.step_acq = pick(9, 12);
+    s.step_acq = pick(6, 9);
     s.step_trk = pick(12, 16);
     s.notch_hold = pick(0, 2);
     s.notch_set = pick(100, 250);
@@ -482,11 +500,10 @@ module tb_ifm;
 
   // stimulus of one capture sample
   task automatic next_sample();
-    if (forced) begin
-      sample_now_i = forced_i;
-      sample_now_q = forced_q;
-    end else begin
-      ifms_next(sample_now_i, sample_now_q);
+    ifms_next(sample_now_i, sample_now_q);
+    if (next_index == spike_at) begin
+      sample_now_i = spike_value;
+      sample_now_q = -spike_value;
     end
     index_now = next_index;
     next_index++;
@@ -533,7 +550,7 @@ module tb_ifm;
       end
       default: accept = pick(0, 99) < ready_percent;
     endcase
-    // the unit queues the events of a sample in slots 1 to 7 of the next period, so
+    // the unit queues event kind k of a bus sample in slot k + 1 of its period, so
     // beat 7 may first show in slot 0 only, where the order of leave and queue is known
     if (m_evt_valid && beat == 6 && flowing && fe_slot_now != 7) accept = 1'b0;
     m_evt_ready = accept;
@@ -562,6 +579,9 @@ module tb_ifm;
     end
     events_seen++;
     if (beats[0][9]) lost_seen++;
+    if (beats[3][15:0] != 0) left_out_seen++;
+    if (beats[0][23:16] >= 8'h50 && beats[0][23:16] <= 8'h53 && beats[0][31:24] <= 8'd2)
+      codes_seen[beats[0][17:16]][beats[0][25:24]]++;
     for (int w = 0; w < 8; w++) begin
       longint want;
       want = ifmm_event_word(0, w);
@@ -578,7 +598,7 @@ module tb_ifm;
     logic [STATUS_W-1:0] status_words;
     stepped = 1'b1;
     if (debug)
-      $display("tb_ifm: cycle %0d step index %0d in %0d,%0d bus %0d %0d,%0d idx %0d expected %0d %0d,%0d idx %0d",
+      $display("tb_ifm: cycle %0d step index %0d in %0d,%0d model %0d %0d,%0d idx %0d unit %0d %0d,%0d idx %0d",
                cycle, index_period, sample_period_i, sample_period_q, expected_bus.valid,
                expected_bus.sample_i, expected_bus.sample_q, expected_bus.index, sample_valid,
                signed6(sample_i), signed6(sample_q), sample_index);
@@ -589,10 +609,6 @@ module tb_ifm;
                status[`DM_IFM_STATUS_FREQ2], $signed(status[`DM_IFM_STATUS_RATIO2]), status[`DM_IFM_STATUS_DETECT2]);
     if (debug)
       $display("tb_ifm:   bus blanked %0d ovl %0d count %0d armed %0d", ifmm_probe(24), ifmm_probe(25), ifmm_probe(26), epoch_armed);
-    if (debug)
-      $display("tb_ifm:   s2 g %0d delta %0d shift %0d x %0d,%0d y %0d,%0d v %0d,%0d", ifmm_probe(30), ifmm_probe(31),
-               ifmm_probe(32), ifmm_probe(33), ifmm_probe(34), ifmm_probe(35), ifmm_probe(36), ifmm_probe(37),
-               ifmm_probe(38));
     ifmm_fe_window(int'(window_period), agc_window_period);
     ifmm_fe_state(latch_gain, latch_count, latch_dc_i, latch_dc_q);
     ifmm_epoch(longint'(epoch_index), int'(epoch_armed));
@@ -615,6 +631,20 @@ module tb_ifm;
         for (int w = 2; w < 8; w++) words[64*(w-2)+:64] = ifmm_record_word(0, w);
         record_flags_expected = 7'(ifmm_record_flags(0));
         record_words_expected = words;
+        // fields that held a non-zero count: overload starts, ends, blanked, windows,
+        // detections and clears of both sections, inserts of both, saturations
+        if (words[55:48] != 0) record_fields_seen[0]++;
+        if (words[63:56] != 0) record_fields_seen[1]++;
+        if (words[95:64] != 0) record_fields_seen[2]++;
+        if (words[127:96] != 0) record_fields_seen[3]++;
+        if (words[175:160] != 0) record_fields_seen[4]++;
+        if (words[191:176] != 0) record_fields_seen[5]++;
+        if (words[239:224] != 0) record_fields_seen[6]++;
+        if (words[255:240] != 0) record_fields_seen[7]++;
+        if (words[287:256] != 0) record_fields_seen[8]++;
+        if (words[319:288] != 0) record_fields_seen[9]++;
+        if (words[383:352] != 0) record_fields_seen[10]++;
+        if (words[55:48] == 8'hff) record_fields_seen[11]++;
         record_ready = 1'b1;
         records_seen++;
         ifmm_record_pop();
@@ -937,6 +967,13 @@ module tb_ifm;
              cycle, checks, samples_in, bus_samples);
     $display("tb_ifm: %0d events, %0d lost flags, %0d records, %0d sets taken, %0d restarts, %0d realigns, %0d resets",
              events_seen, lost_seen, records_seen, taken_seen, restarts, realigns, resets);
+    $display("tb_ifm: %0d events with transitions left out, codes 0x50 %0d %0d, 0x51 %0d %0d, 0x52 %0d, 0x53 %0d",
+             left_out_seen, codes_seen[0][1], codes_seen[0][2], codes_seen[1][1], codes_seen[1][2],
+             codes_seen[2][0], codes_seen[3][0]);
+    $display("tb_ifm: records with counts: %0d %0d overload, %0d %0d blanking, %0d %0d %0d %0d tones, %0d %0d inserted, %0d saturated",
+             record_fields_seen[0], record_fields_seen[1], record_fields_seen[2], record_fields_seen[3],
+             record_fields_seen[4], record_fields_seen[5], record_fields_seen[6], record_fields_seen[7],
+             record_fields_seen[8], record_fields_seen[9], record_fields_seen[10]);
     $display("tb_ifm: %0d periods with overload, %0d with a detection, errors %0d", overload_seen, detect_seen,
              errors);
     if (errors == 0) $display("TEST PASSED");
@@ -966,11 +1003,16 @@ module tb_ifm;
     s.record = 1;
     s.events = 1;
     s.notch_hold = 1;
+    s.pole_acq = 3;
+    s.step_acq = 7;
     return s;
   endfunction
 
   // scenarios
   task automatic test_bypass();
+    // the index runs across the carry into its upper half
+    first_index = 64'h00000000_ffffff00;
+    next_index = first_index;
     ifms_range(-32, 31);
     ifms_noise(9.0, 1, -2);
     ifms_tone(0, 12.0, 0.137, 0.0, 0.0);
@@ -998,6 +1040,9 @@ module tb_ifm;
       if (pick(0, 2) == 0) ifms_pulses(real'(pick(50, 300)) / 10.0, pick(1, 60), pick(100, 2000));
       ready_percent = pick(5, 100);
       ready_mode = pick(0, 4) == 0 ? READY_STALL : READY_RANDOM;
+      if (pick(0, 3) == 0) agc_window_setting = pick(0, 12);
+      if (pick(0, 4) == 0) ifms_range(-32, 31);
+      else ifms_range(-30, 30);
       if (!running && pick(0, 1) == 0) start_epochs(pick(1100, 4000), pick(2, 2500));
       if (running && pick(0, 4) == 0) stop_epochs();
       apply_settings(s);
@@ -1017,9 +1062,32 @@ module tb_ifm;
     require(detect_seen > 0 && overload_seen > 0, "detections or overloads");
   endtask
 
+  // every ordered pair of values of a two-bit field, as a de Bruijn sequence
+  localparam int PAIRS[17] = '{0, 0, 1, 0, 2, 0, 3, 1, 1, 2, 1, 3, 2, 2, 3, 3, 0};
+  bit mode_pair[3][4][4];
+
+  task automatic mode_set(int blank_mode, int notch_mode, int gain_mode, int samples);
+    settings_t s;
+    s = tame_settings();
+    mode_pair[0][current.blank_mode][blank_mode] = 1'b1;
+    mode_pair[1][current.notch_mode][notch_mode] = 1'b1;
+    mode_pair[2][current.gain_mode][gain_mode] = 1'b1;
+    s.blank_mode = blank_mode;
+    s.notch_mode = notch_mode;
+    s.gain_mode = gain_mode;
+    s.threshold = pick(300, 900);
+    s.gain_window = pick(4, 6);
+    s.gain_target = pick(2, 20);
+    s.gain_hyst = pick(0, 3);
+    s.record = 1;
+    s.events = 1;
+    apply_and_wait(s);
+    run_samples(samples);
+  endtask
+
   task automatic test_modes();
     int order[64];
-    settings_t s;
+    int pairs_seen;
     for (int c = 0; c < 64; c++) order[c] = c;
     for (int c = 63; c > 0; c--) begin
       int j, t;
@@ -1033,28 +1101,25 @@ module tb_ifm;
     ifms_tone(1, 6.0, -0.33, 0.0, 0.0);
     ifms_pulses(25.0, 12, 900);
     ready_mode = READY_RANDOM;
+    // every combination, the first half changed at epochs and the second at once
+    start_epochs(1100 + pick(0, 200), 1500);
     for (int c = 0; c < 64; c++) begin
-      s = tame_settings();
-      s.blank_mode = order[c] & 3;
-      s.notch_mode = (order[c] >> 2) & 3;
-      s.gain_mode = (order[c] >> 4) & 3;
-      s.threshold = pick(300, 900);
-      s.gain_window = pick(4, 6);
-      s.gain_target = pick(2, 20);
-      s.gain_hyst = pick(0, 3);
-      s.record = 1;
-      s.events = 1;
-      // half of the changes at epochs, half at once
       if (c == 32) begin
         stop_epochs();
         run_samples(2);
       end
-      if (c == 0) start_epochs(1100 + pick(0, 200), 1500);
-      apply_and_wait(s);
-      run_samples(c < 32 ? 1200 : 500);
+      mode_set(order[c] & 3, (order[c] >> 2) & 3, (order[c] >> 4) & 3, c < 32 ? 1200 : 500);
     end
+    // every change of each field, the other two fields at random
+    start_epochs(1100 + pick(0, 200), 1500);
+    for (int f = 0; f < 3; f++)
+      for (int c = 0; c < 17; c++)
+        mode_set(f == 0 ? PAIRS[c] : pick(0, 3), f == 1 ? PAIRS[c] : pick(0, 3), f == 2 ? PAIRS[c] : pick(0, 3), 600);
     drain();
-    require(taken_seen >= 64 && records_seen > 20, "mode changes or records");
+    pairs_seen = 0;
+    foreach (mode_pair[f, a, b]) pairs_seen += mode_pair[f][a][b];
+    require(pairs_seen == 48, $sformatf("mode changes, %0d of 48 ordered pairs", pairs_seen));
+    require(taken_seen >= 115 && records_seen > 20, "sets taken or records");
   endtask
 
   task automatic test_gaps();
@@ -1139,8 +1204,9 @@ module tb_ifm;
       s = tame_settings();
       s.events = 1;
       s.pole = 8;
+      s.pole_acq = 3;
       s.avg = 10;
-      s.step_acq = 11;
+      s.step_acq = 7;
       s.step_trk = 15;
       s.notch_set = 170;
       s.notch_clear = 85;
@@ -1189,8 +1255,15 @@ module tb_ifm;
     // epochs limit the events to one per kind
     start_epochs(1100, 1500);
     run_samples(25000);
+    // an overload that starts and ends every 64 samples saturates the count of starts
+    stop_epochs();
+    run_samples(2);
+    ifms_pulses(30.0, 6, 64);
+    start_epochs(20000, 1500);
+    run_samples(43000);
     drain();
     require(lost_seen > 0 && events_seen > 50, "lost records under a stall");
+    require(record_fields_seen[11] > 0, "a saturated count of overload starts");
   endtask
 
   // detection and overload exactly at their thresholds, found by a run of the model alone
@@ -1286,6 +1359,133 @@ module tb_ifm;
     drain();
   endtask
 
+  // a hot sample closer to the alignment than PRE still blanks itself and its post-window
+  task automatic test_blank_start();
+    settings_t s;
+    ifms_noise(3.0, 0, 0);
+    s = reset_settings();
+    s.blank_mode = 1;
+    s.threshold = 400;
+    s.pre = 50;
+    s.post = 5;
+    s.record = 1;
+    s.ovl_set = 0;
+    apply_settings(s);
+    for (int r = 0; r < 4; r++) begin
+      spike_at = 10 + 12 * r;
+      run_samples(LATENCY + 200);
+      if (r % 2 == 0) realign_now();
+      else reset_dut(2, 1'b1);
+    end
+    run_samples(LATENCY + 200);
+    drain();
+    require(realigns >= 2 && resets >= 2, "realigns and resets");
+  endtask
+
+  // every bus sample of an interval is made with one setting, section 2 included
+  task automatic test_section2_cfg();
+    settings_t s;
+    ifms_noise(4.0, 0, 0);
+    ifms_tone(0, 10.0, 0.13, 0.0, 0.0);
+    ifms_tone(1, 8.0, -0.21, 0.0, 0.0);
+    start_epochs(1500, 1500);
+    for (int r = 0; r < 8; r++) begin
+      s = notch_settings(2);
+      s.pole = r % 2 == 0 ? 6 : 10;
+      s.pole_acq = r % 2 == 0 ? 2 : 4;
+      s.step_acq = r % 2 == 0 ? 6 : 8;
+      s.step_trk = r % 2 == 0 ? 12 : 16;
+      s.avg = r % 2 == 0 ? 8 : 11;
+      apply_and_wait(s);
+      run_samples(200);
+    end
+    run_samples(3000);
+    drain();
+    require(taken_seen >= 8 && records_seen >= 6, "sets taken at epochs");
+  endtask
+
+  // the model's register map, which the top-level model uses, against the settings
+  // encoding of this bench and the reset values of the register table
+  function automatic int reg_mask(int address);
+    case (address)
+      'h10100: return 'h000000ff;
+      'h10104: return 'hfff00fff;
+      'h10108: return 'h03ff03ff;
+      'h1010c: return 'h00ffffff;
+      'h10110: return 'hff1fffff;
+      'h10114: return 'hffffffff;
+      'h10120: return 'h1f3f0fff;
+      'h10124, 'h10128: return 'h003fffff;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int reg_reset(int address);
+    case (address)
+      'h10104: return 'hca000200;
+      'h1010c: return 'h00042040;
+      'h10110: return 'h370f67a8;
+      'h10114: return 'h005500aa;
+      'h10120: return 'h0c0c0100;
+      'h10124: return 'h00000100;
+      'h10128: return 'h00000020;
+      'h10144: return 'h00000100;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic write_settings(settings_t s);
+    int words[9];
+    int addresses[9] = '{'h10100, 'h10104, 'h10108, 'h1010c, 'h10110, 'h10114, 'h10120, 'h10124, 'h10128};
+    words[0] = s.blank_mode | (s.notch_mode << 2) | (s.gain_mode << 4) | (s.record << 6) | (s.events << 7);
+    words[1] = s.threshold | (s.mult << 20) | (s.mean_shift << 28);
+    words[2] = s.pre | (s.post << 16);
+    words[3] = s.ovl_set | (s.ovl_clear << 8) | (s.ovl_hold << 16);
+    words[4] = s.pole | (s.avg << 4) | (s.step_acq << 8) | (s.pole_acq << 13) | (s.step_trk << 16) |
+               (s.notch_hold << 24);
+    words[5] = (s.notch_set & 'hffff) | (s.notch_clear << 16);
+    words[6] = s.gain_manual | (s.gain_threshold << 16) | (s.gain_window << 24);
+    words[7] = s.gain_target;
+    words[8] = s.gain_hyst;
+    for (int r = 0; r < 9; r++) begin
+      int data;
+      // a write in two halves, with junk in the bytes not written
+      expect_value("register write response", ifmm_reg_write(addresses[r], words[r] | 'h0000ffff, 'hc, 0), 0);
+      expect_value("register write response", ifmm_reg_write(addresses[r], words[r] | 'hffff0000, 'h3, 0), 0);
+      void'(ifmm_reg_read(addresses[r], data));
+      expect_value($sformatf("register 0x%05x read back", addresses[r]), data, words[r] & reg_mask(addresses[r]));
+    end
+  endtask
+
+  task automatic test_registers();
+    int data;
+    settings_t s;
+    logic [CFG_W-1:0] want;
+    ifmm_use_registers(1);
+    ifmm_reset();
+    for (int address = 'h10100; address < 'h10180; address += 4) begin
+      expect_value($sformatf("read response 0x%05x", address), ifmm_reg_read(address, data), 0);
+      expect_value($sformatf("reset value 0x%05x", address), data, reg_reset(address));
+    end
+    expect_value("write outside the block", ifmm_reg_write('h10180, 1, 'hf, 0), 1);
+    expect_value("read outside the block", ifmm_reg_read('h100fc, data), 1);
+    for (int r = 0; r < 200; r++) begin
+      s = r == 0 ? reset_settings() : random_settings();
+      s.notch_spare = 0;
+      write_settings(s);
+      // the first sample makes the next APPLY wait for the apply rule
+      if (r == 1) void'(ifmm_step(0, 0, 0, 0, 0));
+      void'(ifmm_reg_write('h10130, 1, 'h1, 0));
+      want = encode(s);
+      for (int w = 0; w < CFG_WORDS; w++)
+        expect_value($sformatf("pending set word %0d", w), longint'({32'd0, ifmm_pending_get(w)}), want[32*w+:32]);
+      void'(ifmm_reg_read('h10130, data));
+      expect_value("IFM_CTRL PENDING", data, r == 0 ? 0 : 'h100);
+    end
+    ifmm_use_registers(0);
+    ifmm_reset();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1327,6 +1527,9 @@ module tb_ifm;
       "realign": test_realign();
       "full": test_full();
       "thresholds": test_thresholds();
+      "blank_start": test_blank_start();
+      "section2_cfg": test_section2_cfg();
+      "registers": test_registers();
       default: error($sformatf("unknown test %s", test));
     endcase
     finish_test();
