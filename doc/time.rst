@@ -109,7 +109,9 @@ epoch sample (``ifm.rst``, "Settings"). ``dm_time`` gives it three signals:
   keeps its value while epochs are stopped.
 * ``latch_epoch`` is high in cycle *D* + 1 of every epoch, the cycle of
   ``meas_epoch`` and slot 0 of the epoch sample. ``dm_ifm`` latches the
-  fields of the front-end record and starts its next interval there.
+  fields of the front-end record and starts its next interval there. A
+  dropped epoch gets no front-end record, so the counts of the interval that
+  ends at it are not reported.
 
 *E(k+1)* is known one period ahead, and a period of at least 562,500 samples
 is far longer than *L*, so every epoch after the first is shown long before
@@ -161,8 +163,8 @@ follows the last channel record. A beat is held until ready. ``m_rec_last``
 marks beat 7 of every record.
 
 The writer timing decides which epochs find a bank free. If the last latch
-record of a bank comes in cycle *L* and the writer is idle, beat 0 of channel
-0 is shown in cycle *L* + 6. Within a record each beat follows in the cycle
+record of a bank comes in cycle *b* and the writer is idle, beat 0 of channel
+0 is shown in cycle *b* + 6. Within a record each beat follows in the cycle
 after the previous one is accepted. Beat 0 of the next record is shown three
 cycles after beat 7 of the record before it was shown, or in the cycle after
 beat 7 is accepted, whichever is later. With ready always high a record

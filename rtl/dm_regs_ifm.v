@@ -13,10 +13,10 @@ module dm_regs_ifm (
     output reg [31:0] reg_rd_data,
     output reg        reg_rd_hit,
 
-    output [`DM_IFM_CFG_W-1:0] cfg_pending,
-    output                     cfg_pending_valid,
-    input                      cfg_taken,
-    output [              1:0] notch_restart,
+    output [   `DM_IFM_CFG_W-1:0] cfg_pending,
+    output                        cfg_pending_valid,
+    input                         cfg_taken,
+    output [                 1:0] notch_restart,
     input  [`DM_IFM_STATUS_W-1:0] ifm_status
 );
 
@@ -51,28 +51,15 @@ module dm_regs_ifm (
   localparam NOTCH_HALF = `DM_IFM_NOTCH_CFG_W / 2;
   localparam NOTCH_FIRST = CFG_W - `DM_IFM_NOTCH_CFG_W;
 
-  // IFM_NOTCH_A fields: POLE, AVG, STEP_ACQ, STEP_TRK, HOLD
-  localparam [31:0] NOTCH_A_MASK = 32'hff1f_1fff;
+  // IFM_NOTCH_A fields: POLE, AVG, STEP_ACQ, POLE_ACQ, STEP_TRK, HOLD
+  localparam [31:0] NOTCH_A_MASK = 32'hff1f_ffff;
 
   wire [4:0] wr_offset = reg_wr_addr[4:0];
   wire [4:0] rd_offset = reg_rd_addr[4:0];
 
-  function mapped;
-    input [9:0] tag;
-    input [4:0] offset;
-    begin
-      case (offset)
-        OFF_MODE, OFF_BLANK, OFF_BLANK_WINDOW, OFF_OVERLOAD, OFF_NOTCH_A, OFF_NOTCH_B,
-        OFF_GAIN, OFF_GAIN_TARGET, OFF_GAIN_HYST, OFF_CTRL, OFF_STATUS, OFF_GAIN_NOW,
-        OFF_FREQ, OFF_RATIO, OFF_BLANKED, OFF_SATURATED, OFF_EVENTS_LOST:
-        mapped = (tag == BLOCK_TAG);
-        default: mapped = 1'b0;
-      endcase
-    end
-  endfunction
-
-  wire wr_mapped = mapped(reg_wr_addr[14:5], wr_offset);
-  wire rd_mapped = mapped(reg_rd_addr[14:5], rd_offset);
+  // every address of the block answers OKAY, and the unlisted ones read 0
+  wire wr_mapped = (reg_wr_addr[14:5] == BLOCK_TAG);
+  wire rd_mapped = (reg_rd_addr[14:5] == BLOCK_TAG);
 
   assign reg_wr_hit = wr_mapped;
 
@@ -103,9 +90,9 @@ module dm_regs_ifm (
           shadow_reg[`DM_IFM_CFG_POST] <= reg_wr_data[25:16];
         end
         OFF_OVERLOAD: begin
-          shadow_reg[`DM_IFM_CFG_OVL_SET] <= reg_wr_data[7:0];
+          shadow_reg[`DM_IFM_CFG_OVL_SET]   <= reg_wr_data[7:0];
           shadow_reg[`DM_IFM_CFG_OVL_CLEAR] <= reg_wr_data[15:8];
-          shadow_reg[`DM_IFM_CFG_OVL_HOLD] <= reg_wr_data[23:16];
+          shadow_reg[`DM_IFM_CFG_OVL_HOLD]  <= reg_wr_data[23:16];
         end
         OFF_NOTCH_A: shadow_reg[NOTCH_FIRST+:NOTCH_HALF] <= reg_wr_data & NOTCH_A_MASK;
         OFF_NOTCH_B: shadow_reg[NOTCH_FIRST+NOTCH_HALF+:NOTCH_HALF] <= reg_wr_data;
@@ -182,9 +169,9 @@ module dm_regs_ifm (
       OFF_STATUS: begin
         data[4:0] = ifm_status[`DM_IFM_STATUS_INSERT2:`DM_IFM_STATUS_OVERLOAD];
         data[9:8] = ifm_status[`DM_IFM_STATUS_SOURCE];
-        data[16] = ifm_status[`DM_IFM_STATUS_RECORD];
-        data[17] = ifm_status[`DM_IFM_STATUS_EVENTS];
-        data[24] = ifm_status[`DM_IFM_STATUS_IN_FLIGHT];
+        data[16]  = ifm_status[`DM_IFM_STATUS_RECORD];
+        data[17]  = ifm_status[`DM_IFM_STATUS_EVENTS];
+        data[24]  = ifm_status[`DM_IFM_STATUS_IN_FLIGHT];
       end
       OFF_GAIN_NOW: data[11:0] = ifm_status[`DM_IFM_STATUS_GAIN];
       OFF_FREQ: data = {ifm_status[`DM_IFM_STATUS_FREQ2], ifm_status[`DM_IFM_STATUS_FREQ1]};
