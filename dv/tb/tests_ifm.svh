@@ -82,7 +82,8 @@
   function automatic void ifm_active(input bit record, input bit events, output ifm_settings_t settings);
     ifm_reset_values(settings);
     settings[0] = ifm_mode(IFM_BLANK_RELATIVE, IFM_NOTCH_AUTO, IFM_GAIN_AUTO, record, events);
-    settings[1] = 32'(urandom_range_int(120, 200)) | (32'(urandom_range_int(64, 112)) << 20) | (32'd10 << 28);
+    // a relative threshold of 10 to 14 times the mean, so pulses are hot and a tone's samples are not
+    settings[1] = 32'(urandom_range_int(150, 250)) | (32'(urandom_range_int(160, 224)) << 20) | (32'd10 << 28);
     settings[2] = 32'(urandom_range_int(2, 12)) | (32'(urandom_range_int(4, 40)) << 16);
     settings[3] = 32'h0004_2040;
     settings[4] = notch_a(8, 10, 11, 15, urandom_range_int(20, 55));
