@@ -97,6 +97,7 @@ package dm_tb_pkg;
   import "DPI-C" function longint model_fe_bus_input_cycle(input longint n);
   import "DPI-C" function int model_fe_faults();
   import "DPI-C" function void model_fe_plain_bus(input int on);
+  import "DPI-C" function void ifmm_options(input int options);
   import "DPI-C" function string model_fe_fault_reason();
   import "DPI-C" function int model_fe_aligned();
   import "DPI-C" function int model_word_ok(input int ring, input int record, input int word, input longint value);

@@ -296,6 +296,9 @@ module tb_top;
     max_cycles = longint'(plusarg_int("max_cycles", 3000000));
     cases_dir = plusarg_string("cases", "dv/tests/cases");
 
+    // a run that lets the mitigation model follow the unit's known deviations from its specification
+    ifmm_options(plusarg_int("ifm_deviations", 0));
+
     void'(fe_init(longint'(seed)));
     if (fe_load_codes({cases_dir, "/standin_codes.hex"}) < 0) fail("stand-in codes not loaded");
     if (fe_load_secondary({cases_dir, "/standin_secondary.hex"}) < 0) fail("secondary codes not loaded");

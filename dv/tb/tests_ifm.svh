@@ -60,7 +60,7 @@
   typedef logic [31:0] ifm_settings_t[IFM_SETTINGS];
 
   function automatic void ifm_reset_values(output ifm_settings_t settings);
-    settings = '{32'h0, 32'hCA00_0200, 32'h0, 32'h0004_2040, 32'h370F_0BA8, 32'h0055_00AA, 32'h0C0C_0100, 32'h100, 32'h20};
+    settings = '{32'h0, 32'hCA00_0200, 32'h0, 32'h0004_2040, 32'h370F_67A8, 32'h0055_00AA, 32'h0C0C_0100, 32'h100, 32'h20};
   endfunction
 
   function automatic logic [31:0] ifm_mode(input int blank, input int notch, input int gain, input bit record,
@@ -68,12 +68,7 @@
     return 32'(blank) | (32'(notch) << 2) | (32'(gain) << 4) | (32'(record) << 6) | (32'(events) << 7);
   endfunction
 
-  // notch settings: pole radius, average, acquisition and tracking steps, clear hold, detect and clear levels
-  function automatic logic [31:0] notch_a(input int pole, input int average, input int step_acquire,
-                                          input int step_track, input int hold);
-    return 32'(pole) | (32'(average) << 4) | (32'(step_acquire) << 8) | (32'(step_track) << 16) | (32'(hold) << 24);
-  endfunction
-
+  // notch detect and clear levels
   function automatic logic [31:0] notch_b(input int set_level, input int clear_level);
     return {16'(clear_level), 16'(set_level)};
   endfunction
@@ -86,7 +81,7 @@
     settings[1] = 32'(urandom_range_int(150, 250)) | (32'(urandom_range_int(160, 224)) << 20) | (32'd10 << 28);
     settings[2] = 32'(urandom_range_int(2, 12)) | (32'(urandom_range_int(4, 40)) << 16);
     settings[3] = 32'h0004_2040;
-    settings[4] = notch_a(8, 10, 11, 15, urandom_range_int(20, 55));
+    settings[4] = {8'(urandom_range_int(20, 55)), 24'h0F_67A8};
     settings[5] = notch_b(170, 85);
     settings[6] = 32'h0C00_0100 | (32'd4 << 16);
     settings[7] = 32'd1024;
