@@ -451,7 +451,7 @@ checks.
      - *ifm_top_bypass* (every stage off with random thresholds, against a delay line of the model's own that does not use the mitigation model) and every top-level test above
      - none
    * - Blanking, notch sections and gain on the top-level bus, front-end records and mitigation events
-     - *ifm_top_active* (tone, drifting tone and pulses on four tracking channels, every record against the model), *ifm_top_record* (a flapping DETECT, an overload and its end, at most one event of a kind and section per epoch, IRQ_STATUS.IFM), and *ifm_top_active_dev*, *ifm_top_record_dev*, *ifm_top_apply_dev*, *ifm_top_ring_full_dev*, the same runs with the model following the unit's known deviations from its specification
+     - *ifm_top_active* (tone, drifting tone and pulses on four tracking channels, every record against the model), *ifm_top_record* (a flapping DETECT, an overload and its end, at most one event of a kind and section per epoch, IRQ_STATUS.IFM)
      - none
    * - The front-end record follows its epoch's channel records and is dropped, counted and flagged on a full ring
      - *ifm_top_ring_full*
