@@ -32,14 +32,15 @@ Address map
    * - 0x11000 to 0x11FFF
      - channel pages, channel *c* at 0x11000 + 0x80 *c*
 
-Every address that no table below lists is unmapped. This includes code
-memory words 13,824 to 16,383 (0x0D800 to 0x0FFFC), the offsets 0x78 to 0x7C
-of every channel page, the offsets 0x30 to 0x3C of every ring and the gaps
+Every address that no table below lists is unmapped, except the two kinds
+named at the end of this paragraph. Unmapped addresses include code memory
+words 13,824 to 16,383 (0x0D800 to 0x0FFFC), the offsets 0x78 to 0x7C of
+every channel page, the offsets 0x30 to 0x3C of every ring and the gaps
 between the blocks. The pages of channels 8 x ``ENGINES`` to 31 exist in a
 smaller build only as address space. They read as zero, ignore writes, and a
-command to them has no effect. The same holds for the addresses of the
-interference mitigation block (0x10100 to 0x1017F) that its table does not
-list: they read as zero and ignore writes, with OKAY.
+command to them has no effect. The addresses of the interference mitigation
+block (0x10100 to 0x1017F) that its table does not list also read as zero
+and ignore writes, with OKAY.
 
 Access rules
 ~~~~~~~~~~~~
@@ -559,8 +560,7 @@ every stage off.
      - [15:0] event records lost on a full queue since reset, saturating
 
 A write of IFM_CTRL with RESTART1 or RESTART2 set pulses ``notch_restart``
-[0] or [1] two cycles after the handshake cycle. Other addresses of the block
-read as 0.
+[0] or [1] two cycles after the handshake cycle.
 
 Interrupt
 ~~~~~~~~~
