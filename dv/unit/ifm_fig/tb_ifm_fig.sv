@@ -147,17 +147,10 @@ module tb_ifm_fig;
               int'(status[`DM_IFM_STATUS_GAIN]), int'($signed(status[`DM_IFM_STATUS_FREQ1])));
   end
 
-  // The specification recommends no blanker settings, and its reset threshold
-  // lies above nearly every 4-bit sample. Four times the mean stays below the
-  // 196 of a clipped pulse on an axis, and POST 1 keeps every pulse sample
-  // after the first out of the AGC.
+  // recommended settings are the reset values, with the stages turned on
   function automatic logic [`DM_IFM_CFG_W-1:0] recommended();
     logic [`DM_IFM_CFG_W-1:0] cfg = `DM_IFM_CFG_RESET;
     cfg[`DM_IFM_CFG_BLANK_MODE] = `DM_IFM_BLANK_RELATIVE;
-    cfg[`DM_IFM_CFG_THRESHOLD] = 12'd128;
-    cfg[`DM_IFM_CFG_MULT] = 8'd64;
-    cfg[`DM_IFM_CFG_PRE] = 10'd0;
-    cfg[`DM_IFM_CFG_POST] = 10'd1;
     cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_AUTO;
     cfg[`DM_IFM_CFG_GAIN_MODE] = `DM_IFM_GAIN_AUTO_MODE;
     return cfg;
