@@ -316,7 +316,7 @@ def float_model(fe, window, settings):
         x = 0j if b else values[n]
         y1, d1 = first.step(x, b)
         y2, d2 = second.step(y1, b)
-        source = {0: 0, 1: 1, 2: 2}.get(notch_mode, d1 + d2)
+        source = {0: 0, 1: 1, 2: 2}.get(notch_mode, 2 if d2 else d1)
         value = (x, y1, y2)[source]
         if gain_mode == 1:
             gain = float(settings['GAIN_MANUAL'])
