@@ -183,16 +183,13 @@ generator, so a scene without them gives exactly the samples of release 1.0
 Settings
 ~~~~~~~~
 
-Every figure uses one set of settings. The sections take the recommended
-settings of ``ifm_notch.rst`` (the reset values), NOTCH_MODE is automatic
-and GAIN_MODE automatic with the reset gain settings. The specification
-recommends no blanker settings, and its reset threshold (512, or ten times
-the mean) lies above nearly every DC-removed 4-bit sample (at most 512), so
-no pulse would be blanked. The blanker therefore runs in relative mode at
-four times the running mean (MULT 64) with a floor of 128 (THRESHOLD), below
-the power of 196 of a clipped pulse on an axis, with PRE 0 and POST 1, so
-that every pulse sample after the first is left out of the AGC. The
-overload settings are the reset values.
+Every figure uses the recommended settings of the specification, which are
+the reset values of the registers (``ifm.rst``, Recommended blanker settings,
+and ``ifm_notch.rst``, Recommended settings). The bench only turns the stages
+on: BLANK_MODE 2 (relative), NOTCH_MODE 3 (automatic) and GAIN_MODE 2
+(automatic, with the reset gain settings). Only the forced-section figure
+names its own setting, NOTCH_MODE 0 in its reference scene and 1 in its
+measured scene. No setting is chosen for a single case.
 
 Figures
 ~~~~~~~
