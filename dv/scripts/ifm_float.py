@@ -185,6 +185,8 @@ class FloatNotch:
         self.hold = settings['NOTCH_HOLD'] * 1024
         self.set_db = settings['NOTCH_SET'] * RATIO_DB
         self.clear_db = settings['NOTCH_CLEAR'] * RATIO_DB
+        self.warm_up = 2 ** (settings['AVG'] + 2)
+        self.taken = 0
         self.theta = [0.0, 0.0, 0.0]
         self.wa = 0j
         self.wb = 0j
@@ -213,8 +215,9 @@ class FloatNotch:
             self.pin += (x.real * x.real + x.imag * x.imag - self.pin) * self.avg
             self.pout += (yb.real * yb.real + yb.imag * yb.imag - self.pout) * self.avg
             ratio = 10.0 * math.log10(self.pin / self.pout) if self.pin > 0.0 and self.pout > 0.0 else 0.0
+            self.taken = min(self.taken + 1, self.warm_up + 1)
             if not self.detect:
-                if ratio >= self.set_db:
+                if ratio >= self.set_db and self.taken > self.warm_up:
                     self.detect = 1
                     self.count = 0
             elif ratio < self.clear_db:
@@ -563,10 +566,10 @@ def synthetic_e1(rng, count, cn0_dbhz, sigma=2.5, doppler=1500.0):
 
 
 RECOMMENDED = {
-    'BLANK_MODE': 2, 'THRESHOLD': 512, 'MULT': 160, 'MEAN_SHIFT': 12, 'PRE': 0, 'POST': 0,
-    'OVL_SET': 64, 'OVL_CLEAR': 32, 'OVL_HOLD': 4, 'NOTCH_MODE': 3, 'GAIN_MODE': 2, 'GAIN_MANUAL': 256,
+    'BLANK_MODE': 2, 'THRESHOLD': 384, 'MULT': 120, 'MEAN_SHIFT': 12, 'PRE': 8, 'POST': 16,
+    'OVL_SET': 96, 'OVL_CLEAR': 80, 'OVL_HOLD': 4, 'NOTCH_MODE': 3, 'GAIN_MODE': 2, 'GAIN_MANUAL': 256,
     'GAIN_THRESHOLD': 12, 'GAIN_WINDOW': 12, 'GAIN_TARGET': 256, 'GAIN_HYST': 32,
-    'POLE': 8, 'AVG': 10, 'STEP_ACQ': 7, 'POLE_ACQ': 3, 'STEP_TRK': 15, 'NOTCH_HOLD': 55, 'NOTCH_SET': 170, 'NOTCH_CLEAR': 85,
+    'POLE': 8, 'AVG': 10, 'STEP_ACQ': 7, 'POLE_ACQ': 3, 'STEP_TRK': 15, 'NOTCH_HOLD': 55, 'NOTCH_SET': 80, 'NOTCH_CLEAR': 40,
 }
 
 
