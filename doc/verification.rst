@@ -199,15 +199,19 @@ Figures
 
    * - Figure
      - Measurement
+     - Tests
    * - detection
      - samples from the tone's onset to the first bus sample whose DETECT1
        (DETECT2 for a second tone) is set
+     - ``ifm_fig_tone_*``, ``ifm_fig_two_tones_*``, ``ifm_fig_drift_*``
+       (make test)
    * - suppression
      - the tone-to-noise ratio of the DC-removed input over that of the bus,
        from 4 ms after the onset to the end of the run; the tone power is the
        power of the component that follows the tone's phasor in blocks of
        16,384 samples, with the noise's share removed, and the noise is the
        rest; a window in which more than half the bus samples are 0 fails
+     - the same
    * - post-correlation SNR
      - one coherent correlation of the window with the true replica (E1-B
        and E1-C with their symbols, true code phase and carrier); the noise
@@ -215,18 +219,24 @@ Figures
        and pilot chips on the same chip boundaries, subcarriers and
        carrier, taken from the chip sums of the residual left after the
        signal is removed
+     - ``ifm_fig_snr`` (make stats), against the scene without the tone and
+       the floating-point model
    * - forced section
      - SNR of the bus with NOTCH_MODE 1 against that of a scene with
        NOTCH_MODE 0 and otherwise the same settings and samples
+     - ``ifm_fig_forced`` (make stats)
    * - pulses
      - SNR of the bus against the same run's DC-removed samples with exactly
        the pulse samples set to 0; and the mean AGC gain word from 2 ms on
        against that of a scene without pulses
+     - ``ifm_fig_pulse_*`` (make test)
    * - tone and pulses
      - the loss of the scene with both against the clean scene, compared
        with the sum of the losses of the tone and the pulses alone
+     - ``ifm_fig_combined`` (make stats)
 
-The SNR estimator was run on 24 synthetic, unquantized 100 ms records at 45
+The measured values are in the results table of ``README.rst``. The SNR
+estimator was run on 24 synthetic, unquantized 100 ms records at 45
 dB-Hz (``ifm_float.py selftest --trials 24 --codes 4096``). Their mean was
 0.04 dB below the true 35.0 dB and their standard deviation 0.12 dB. The
 spread comes from the noise in the signal's own correlation. The noise
@@ -243,9 +253,9 @@ DC-removed samples of a run: the same hot rule, running mean, windows,
 exclusion and overload; both sections with their output and acquisition
 filters sharing a zero of exactly unit magnitude at the adapted angle, the
 same choice of filter for the gradient, the same three-sample delay of the
-update, the leading-one power of two of the input power in the step and the
-exact power ratio in dB; the same source selection; and a
-gain that steps by 1/16 with the same window rule. Its output is not rounded
+update, the leading-one power of two of the input power in the step, the
+exact power ratio in dB and the detection warm-up; the same source
+selection; and a gain that steps by 1/16 with the same window rule. Its output is not rounded
 or saturated. ``ifm_float.py selftest --model`` checks that it removes a
 +10 dB tone by more than 30 dB, and ``ifm_fig_selftest`` runs that check
 with four SNR trials in ``make test``.
