@@ -24,9 +24,6 @@ extern "C" {
 #define SECTION2_STAGE 1027
 #define GAIN_STAGE 1031
 
-/* section 2 restarts with the sample that enters its own input at the step */
-#define SECTION2_RESTART_DELAY 0
-
 typedef struct {
   int blank_mode, notch_mode, gain_mode, record, events;
   int threshold, mult, mean_shift, pre, post;
@@ -121,7 +118,6 @@ typedef struct {
   int window_count;
 
   section_t section[IFMM_SECTIONS];
-  int restart_delayed[3];
 
   /* gain */
   int gain_auto;
@@ -155,8 +151,6 @@ typedef struct {
   int exclude;
   int cfg_taken;
   int irq_pulses;
-
-  int options;
 
   /* registers */
   uint32_t shadow[9];
@@ -323,10 +317,11 @@ static void shadow_to_words(uint32_t *words) {
 
 static void shadow_reset(void) {
   memset(m.shadow, 0, sizeof(m.shadow));
-  m.shadow[REG_BLANK] = 0xCA000200u;
-  m.shadow[REG_OVERLOAD] = 0x00042040u;
+  m.shadow[REG_BLANK] = 0xC7800180u;
+  m.shadow[REG_WINDOW] = 0x00100008u;
+  m.shadow[REG_OVERLOAD] = 0x00045060u;
   m.shadow[REG_NOTCH_A] = 0x370F67A8u;
-  m.shadow[REG_NOTCH_B] = 0x005500AAu;
+  m.shadow[REG_NOTCH_B] = 0x00280050u;
   m.shadow[REG_GAIN] = 0x0C0C0100u;
   m.shadow[REG_TARGET] = 0x100u;
   m.shadow[REG_HYST] = 0x20u;
@@ -484,7 +479,6 @@ static void clear_alignment(void) {
   m.overload = 0;
   m.window_count = 0;
   for (int k = 0; k < IFMM_SECTIONS; k++) section_clear(&m.section[k]);
-  memset(m.restart_delayed, 0, sizeof(m.restart_delayed));
   m.gain_samples = 0;
   m.gain_sum = 0;
   memset(&m.bus, 0, sizeof(m.bus));
@@ -497,10 +491,8 @@ static void clear_alignment(void) {
 void ifmm_reset(void) {
   uint32_t words[CFG_WORDS];
   int registers = m.registers;
-  int options = m.options;
   memset(&m, 0, sizeof(m));
   m.registers = registers;
-  m.options = options;
   shadow_reset();
   shadow_to_words(words);
   m.set_count = 0;
@@ -561,8 +553,6 @@ int ifmm_cfg_width(void) { return CFG_BITS; }
 int ifmm_pending_get(int word) { return (word >= 0 && word < CFG_WORDS) ? (int)m.pending[word] : 0; }
 
 void ifmm_use_registers(int on) { m.registers = on != 0; }
-
-void ifmm_options(int options) { m.options = options; }
 
 /* events */
 
@@ -739,9 +729,8 @@ static void blank_stage(long long position) {
   entry_t *tap = at(position + c->pre);
   int hot_tap = tap->valid && tap->h;
   int blanked;
-  if (m.options & IFMM_OPTION_BLANK_VALID_ONLY) {
-    if (!e->valid) return;
-  }
+
+  /* the window runs before the first valid sample too */
   blanked = hot_tap || m.window_count > 0;
   m.window_count = hot_tap ? c->pre + c->post : (m.window_count > 0 ? m.window_count - 1 : 0);
   if (!e->valid) return;
@@ -766,8 +755,7 @@ static void section2_stage(long long position, int restart) {
   entry_t *e = at(position);
   if (restart) section_restart(s, s->has_last && s->last_position == position - 1 ? at(position - 1) : 0, 1);
   if (!e->valid) return;
-  section_sample(s, cfg_of((m.options & IFMM_OPTION_SECTION2_EARLY_CFG) ? position + 2 : position), e->s1i,
-                 e->s1q, e->blanked, &e->s2i, &e->s2q, &e->d2, &e->f2, &e->r2);
+  section_sample(s, cfg_of(position), e->s1i, e->s1q, e->blanked, &e->s2i, &e->s2q, &e->d2, &e->f2, &e->r2);
   s->last_position = position;
   s->has_last = 1;
 }
@@ -781,7 +769,7 @@ static void select_gain_stage(long long position) {
   case 0: e->src = 0; break;
   case 1: e->src = 1; break;
   case 2: e->src = 2; break;
-  default: e->src = e->d1 + e->d2; break;
+  default: e->src = e->d2 ? 2 : e->d1; break;
   }
   e->ins1 = e->src >= 1;
   e->ins2 = e->src >= 2;
@@ -864,7 +852,6 @@ static void load_bus(long long position, long long fe_index) {
 
 int ifmm_step(long long index, int sample_i, int sample_q, int restart, int latch) {
   long long k = m.step;
-  int restart2;
   m.cfg_taken = 0;
   m.irq_pulses = 0;
   m.seen = 1;
@@ -883,11 +870,7 @@ int ifmm_step(long long index, int sample_i, int sample_q, int restart, int latc
   input_stage(k, index, sample_i, sample_q);
   blank_stage(k - TAP_STAGE);
   section1_stage(k - SECTION1_STAGE, restart & 1);
-  m.restart_delayed[2] = m.restart_delayed[1];
-  m.restart_delayed[1] = m.restart_delayed[0];
-  m.restart_delayed[0] = (restart >> 1) & 1;
-  restart2 = m.restart_delayed[SECTION2_RESTART_DELAY];
-  section2_stage(k - SECTION2_STAGE, restart2);
+  section2_stage(k - SECTION2_STAGE, (restart >> 1) & 1);
   select_gain_stage(k - GAIN_STAGE);
 
   /* the bus sample shown in this period is counted as the step replaces it */

@@ -98,12 +98,6 @@ int ifmm_record_flags(int record);
 long long ifmm_record_word(int record, int word);
 void ifmm_record_pop(void);
 
-/* deviations from the specification that the unit is known to have; the model
-   follows the specification with 0 */
-#define IFMM_OPTION_BLANK_VALID_ONLY 0x1
-#define IFMM_OPTION_SECTION2_EARLY_CFG 0x2
-void ifmm_options(int options);
-
 /* internal state for debugging and coverage, unknown names return 0; the bus
    register after the last step is the sample that the next period shows */
 #define IFMM_PROBE_BUS_VALID 20

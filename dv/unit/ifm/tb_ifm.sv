@@ -111,7 +111,6 @@ module tb_ifm;
     input  int address,
     output int data
   );
-  import "DPI-C" function void ifmm_options(input int options);
   import "DPI-C" function int ifmm_status_width();
 
   logic                clk = 1'b0;
@@ -234,7 +233,6 @@ module tb_ifm;
 
   string test;
   int seed;
-  int model_options;
   bit debug = 1'b0;
   longint cycle = 0;
   longint max_cycles = 20000000;
@@ -1422,10 +1420,11 @@ module tb_ifm;
 
   function automatic int reg_reset(int address);
     case (address)
-      'h10104: return 'hca000200;
-      'h1010c: return 'h00042040;
+      'h10104: return 'hc7800180;
+      'h10108: return 'h00100008;
+      'h1010c: return 'h00045060;
       'h10110: return 'h370f67a8;
-      'h10114: return 'h005500aa;
+      'h10114: return 'h00280050;
       'h10120: return 'h0c0c0100;
       'h10124: return 'h00000100;
       'h10128: return 'h00000020;
@@ -1491,8 +1490,6 @@ module tb_ifm;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000000;
     debug = $test$plusargs("debug");
-    if (!$value$plusargs("options=%d", model_options)) model_options = 0;
-    ifmm_options(model_options);
     if (ifmm_cfg_width() != CFG_W || ifmm_status_width() != STATUS_W) begin
       $display("tb_ifm: FAIL model widths %0d, %0d against %0d, %0d", ifmm_cfg_width(), ifmm_status_width(),
                CFG_W, STATUS_W);
