@@ -147,15 +147,14 @@ static int agc_count_at(long long cycle) {
   return value_at(state.count_cycle, state.count_value, state.count_changes, cycle, 0);
 }
 
-/* one sample of the AGC, 1 when it closes a window; an excluded sample is not seen by the window at all */
+/* one sample of the AGC, 1 when it closes a window; an excluded sample fills the window but adds nothing */
 static int agc_sample(int64_t edge, int x_i, int x_q, int exclude) {
   int window = state.agc_window < 4 ? 4 : (state.agc_window > 20 ? 20 : state.agc_window);
-  int large = (magnitude4(x_i) >= state.agc_threshold) + (magnitude4(x_q) >= state.agc_threshold);
+  int large = exclude ? 0 : (magnitude4(x_i) >= state.agc_threshold) + (magnitude4(x_q) >= state.agc_threshold);
   int gain = model_fe_gain(edge + 3);
   int step = 0;
   int total;
 
-  if (exclude) return 0;
   if (state.agc_samples < ((int64_t)1 << window) - 1) {
     state.agc_count += large;
     state.agc_samples++;

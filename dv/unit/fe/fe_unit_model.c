@@ -82,8 +82,8 @@ static int magnitude(int x) { return x < 0 ? -x : x; }
 
 /*
  * one captured sample, presented at this edge with the configuration of its
- * capture cycle; an excluded sample keeps the DC estimate and is not seen by
- * the AGC window at all
+ * capture cycle; an excluded sample keeps the DC estimate and fills its AGC
+ * window without adding to the count
  */
 static void process_sample(int pins, const sample_config_t *c, int exclude) {
   int k;
@@ -114,11 +114,8 @@ static void process_sample(int pins, const sample_config_t *c, int exclude) {
   m.sample_i = y[0];
   m.sample_q = y[1];
 
-  if (exclude) {
-    excluded_total++;
-    return;
-  }
-  big = (magnitude(x[0]) >= c->threshold) + (magnitude(x[1]) >= c->threshold);
+  if (exclude) excluded_total++;
+  big = exclude ? 0 : (magnitude(x[0]) >= c->threshold) + (magnitude(x[1]) >= c->threshold);
   if (m.window_samples + 1 >= (1LL << window)) {
     long long lower = (long long)c->target - c->hysteresis;
     long long upper = (long long)c->target + c->hysteresis;
