@@ -17,6 +17,7 @@ extern "C" {
 #define EVENT_QUEUE 4
 #define RECORD_LIST 256
 #define KINDS 6
+#define WARM_LIMIT (1 << 17)
 
 /* stages, counted as steps after the one that loads the input register */
 #define TAP_STAGE 1025
@@ -58,6 +59,7 @@ typedef struct {
   uint32_t pin, pout;
   int rho, detect;
   int clear_count;
+  int warm_count;
   /* latest output, for the status */
   int out_freq, out_ratio;
   /* entry of the sample taken last, whose outputs a restart replaces */
@@ -420,7 +422,7 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
     s->pout = (uint32_t)((int64_t)s->pout + floor_shift((int64_t)sy - (int64_t)s->pout, c->avg));
     s->rho = lambda(s->pin) - lambda(s->pout);
     if (!s->detect) {
-      if (s->rho >= c->notch_set) {
+      if (s->rho >= c->notch_set && s->warm_count >= (1 << (c->avg + 2))) {
         s->detect = 1;
         s->clear_count = 0;
       }
@@ -434,6 +436,8 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
     } else {
       s->clear_count = 0;
     }
+    if (s->warm_count < WARM_LIMIT) s->warm_count++;
+
     /* the narrow filter adapts once a tone is detected, the wide one before */
     if (detect_before) {
       g = (int64_t)yaq * pai - (int64_t)yai * paq;
