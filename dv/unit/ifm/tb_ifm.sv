@@ -1224,7 +1224,9 @@ module tb_ifm;
       if (pick(0, 1) == 0) restart_request = pick(1, 3);
       if (pick(0, 1) == 0) start_epochs(pick(1100, 2000), pick(2, 1500));
     end
-    run_samples(3000);
+
+    // long enough for the notch warm-up at AVG 11 and a detection after it
+    run_samples(20000);
     drain();
     require(realigns >= 9 && resets >= 4 && records_seen > 0 && detect_seen > 0, "realigns, resets, records or detections");
   endtask
