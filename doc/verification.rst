@@ -99,12 +99,12 @@ leave a choice, it takes these readings:
    * - bus sample shown when a realign comes
      - not counted, because no step replaces it
 
-The unit follows every reading, and ``ifm.rst`` now states the first three.
-The model's ``options`` bits (bit 0 the blank stage, bit 1 the section 2
-settings) still select the unit's earlier behaviour, and no test sets them.
-The tests that fail while the model still follows the earlier automatic
-source, AGC window and register reset values are listed in
-``dv/known_issues.list`` with the rule that changed.
+The unit follows every reading, and ``ifm.rst`` states the first three. The
+model also follows the later rules of the two documents: the automatic
+source (section 2 whenever it detects), the recommended settings as reset
+values, and the detection warm-up of the notch sections. The front-end
+models of ``tb_fe`` and of the top-level bench let an excluded sample fill
+its AGC window without adding to the count.
 
 .. list-table::
    :header-rows: 1
@@ -132,7 +132,8 @@ source, AGC window and register reset values are listed in
      - 40 restarts of one or both sections at random samples and slots
    * - ``ifm_realign``
      - realigns and resets in mid-traffic, with a set, a restart and a sample
-       in the first cycle after them
+       in the first cycle after them, then 20,000 samples, so a notch warm-up
+       ends and a tone is detected after the last alignment
    * - ``ifm_full``
      - the four-record queue full under stalls, lost records and the rate
        limit with and without epochs, and the count of overload starts
@@ -433,7 +434,7 @@ checks.
      - ``ram_tiles`` (unit)
      - none
    * - Interference mitigation: blanking, overload, notch sections, source selection, gain, settings apply, front-end record, events, realign and reset
-     - ``ifm_bypass``, ``ifm_random`` (known issue), ``ifm_modes`` (known issue), ``ifm_gaps``, ``ifm_tones`` (known issue), ``ifm_thresholds``, ``ifm_restart`` (known issue), ``ifm_realign``, ``ifm_full``, ``ifm_blank_start`` (known issue), ``ifm_section2_cfg`` and ``ifm_registers`` (unit)
+     - ``ifm_bypass``, ``ifm_random``, ``ifm_modes``, ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds``, ``ifm_restart``, ``ifm_realign``, ``ifm_full``, ``ifm_blank_start``, ``ifm_section2_cfg`` and ``ifm_registers`` (unit)
      - none
    * - The front-end driver and the C models' own checks
      - *models* (``tb_models``)
