@@ -60,7 +60,7 @@
   typedef logic [31:0] ifm_settings_t[IFM_SETTINGS];
 
   function automatic void ifm_reset_values(output ifm_settings_t settings);
-    settings = '{32'h0, 32'hCA00_0200, 32'h0, 32'h0004_2040, 32'h370F_67A8, 32'h0055_00AA, 32'h0C0C_0100, 32'h100, 32'h20};
+    settings = '{32'h0, 32'hC780_0180, 32'h0010_0008, 32'h0004_5060, 32'h370F_67A8, 32'h0028_0050, 32'h0C0C_0100, 32'h100, 32'h20};
   endfunction
 
   function automatic logic [31:0] ifm_mode(input int blank, input int notch, input int gain, input bit record,
