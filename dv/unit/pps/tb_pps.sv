@@ -21,6 +21,8 @@ module tb_pps;
   localparam longint WATCHDOG = 400000;
   localparam longint SEARCH_CYCLES = 256;
   localparam longint STEP_CYCLES = 8;
+  localparam longint SEARCH_COUNTED = 191;
+  localparam longint END_CLOSE = 2;
   localparam int SEARCH_EVERY = 16;
   localparam longint RESUME_CYCLES = (SEARCH_EVERY - 1) * STEP_CYCLES + SEARCH_CYCLES;
   localparam int REPORT_NONE = 0;
@@ -149,6 +151,7 @@ module tb_pps;
     logic [31:0] qerr;
     int owner;
     bit series;
+    bit replaced;
     longint unsigned count;
   } edge_t;
 
@@ -165,11 +168,6 @@ module tb_pps;
     longint start;
     logic [66:0] reference;
   } decision_t;
-
-  typedef struct {
-    longint cycle;
-    int amount;
-  } lost_add_t;
 
   typedef struct {
     longint pin_cycle;
@@ -217,7 +215,12 @@ module tb_pps;
   logic [95:0] report_time;
   longint unsigned report_count;
   int report_late = 0;
-  lost_add_t lost_adds[$];
+  int report_owner = 0;
+  longint report_ready = 0;
+  longint report_search_start = -1;
+  longint unsigned report_search_extra = 0;
+  logic [95:0] ended_time;
+  longint unsigned ended_count = 0;
   longint pps_until = 0;
   logic [31:0] width_before = 32'd0;
   bit armed_expected = 0;
@@ -274,7 +277,9 @@ module tb_pps;
   int lost_flagged[SOURCES];
   int reports_given = 0;
   int reports_before_fire = 0;
-  int reports_dropped = 0;
+  int reports_ended = 0;
+  int reports_forced = 0;
+  int forced_lost = 0;
   int reports_joined = 0;
   int reports_reopened = 0;
   int reports_split = 0;
@@ -341,6 +346,7 @@ module tb_pps;
     item.qerr = qerr_of(time_value);
     item.owner = owner;
     item.series = series;
+    item.replaced = 0;
     item.count = 1;
     ahead = item.edge_position - reference - 67'(LEAD);
     late = ahead[66];
@@ -383,7 +389,8 @@ module tb_pps;
       record.words[3][63:32] = item.qerr;
       record.words[4][2:0] = item.edge_position[2:0];
     end else begin
-      record = empty_record(8'h21, item.series ? "series skipped" : "skipped");
+      record = empty_record(8'h21, item.replaced ? "replaced series skipped" :
+                                   item.series ? "series skipped" : "skipped");
       record.words[1] = skip_index;
       record.words[4] = item.count;
     end
@@ -401,10 +408,30 @@ module tb_pps;
       source_queue[source].push_back(record);
     end else begin
       if (record.what == "series skipped") series_reports_lost++;
+      if (record.what == "replaced series skipped") forced_lost++;
       lost_total[source]++;
       lost_flag[source] = 1;
       if (lost_count[source] != LOST_MAX) lost_count[source]++;
     end
+  endtask
+
+  // the skipped record of the closed report, pulsed in the next cycle
+  task automatic give_report(bit replaced);
+    edge_t item;
+    item.kind = KIND_SKIP;
+    item.cycle = cycle + 1;
+    item.due = item.cycle;
+    item.start = cycle;
+    item.time_value = report_time;
+    item.edge_position = edge_of(report_time);
+    item.qerr = qerr_of(report_time);
+    item.owner = report_owner;
+    item.series = 1;
+    item.replaced = replaced;
+    item.count = report_count;
+    edges.push_back(item);
+    report_state = REPORT_NONE;
+    last_report_decision = cycle;
   endtask
 
   // checks of cycle t's outputs, then cycle t's inputs into the model
@@ -439,7 +466,6 @@ module tb_pps;
       decisions.delete();
       report_state = REPORT_NONE;
       report_late = 0;
-      lost_adds.delete();
       if (pps_until > cycle + 1) pps_until = cycle + 1;
       armed_expected = 0;
       qerr_expected = 32'd0;
@@ -597,16 +623,6 @@ module tb_pps;
       for (int s = 0; s < SOURCES; s++) begin
         if (pushed[s]) offer(s, pushed_record[s], size_now[s]);
       end
-      // skip reports dropped with their series count as lost after the cycle's own pulse
-      if (lost_adds.size() != 0 && lost_adds[0].cycle == cycle) begin
-        lost_add_t add;
-        add = lost_adds.pop_front();
-        lost_total[SOURCE_PPS] += add.amount;
-        lost_flag[SOURCE_PPS] = 1;
-        lost_count[SOURCE_PPS] += add.amount;
-        if (lost_count[SOURCE_PPS] > LOST_MAX) lost_count[SOURCE_PPS] = LOST_MAX;
-      end
-
       // inputs of this cycle
       mode_change = (pps_mode != mode_before);
       arm = pps_arm && (pps_mode == MODE_FREE || pps_mode == MODE_STEERED);
@@ -614,36 +630,25 @@ module tb_pps;
       // decisions of series edges: one that is not late closes the open report in its cycle
       if (!arm && !mode_change) begin
         foreach (decisions[k]) begin
-          if (decisions[k].cycle == cycle && !decisions[k].late && report_state == REPORT_OPEN)
+          if (decisions[k].cycle == cycle && !decisions[k].late && report_state == REPORT_OPEN) begin
             report_state = REPORT_CLOSED;
+            report_ready = cycle;
+          end
         end
       end
 
-      // a closed report goes to an empty queue, clear of a firing edge
-      if (report_state == REPORT_CLOSED && size_now[SOURCE_PPS] == 0 && !want_fired &&
-          !want_skipped && !arm && !mode_change) begin
+      // a closed report goes to an empty queue, clear of a firing edge and of a late steered command
+      if (report_state == REPORT_CLOSED && cycle >= report_ready && size_now[SOURCE_PPS] == 0 &&
+          !want_fired && !want_skipped && !arm && !mode_change) begin
         bit due_near;
         due_near = 0;
         foreach (edges[k]) begin
           if (edges[k].kind == KIND_FIRE && (edges[k].due == cycle || edges[k].due == cycle - 1))
             due_near = 1;
+          if (edges[k].kind == KIND_SKIP && !edges[k].series && edges[k].cycle == cycle + 1)
+            due_near = 1;
         end
-        if (!due_near) begin
-          edge_t item;
-          item.kind = KIND_SKIP;
-          item.cycle = cycle + 1;
-          item.due = item.cycle;
-          item.start = cycle;
-          item.time_value = report_time;
-          item.edge_position = edge_of(report_time);
-          item.qerr = qerr_of(report_time);
-          item.owner = owner;
-          item.series = 1;
-          item.count = report_count;
-          edges.push_back(item);
-          report_state = REPORT_NONE;
-          last_report_decision = cycle;
-        end
+        if (!due_near) give_report(0);
       end
 
       // a late decision opens a report, or joins the one still waiting, after the report of this cycle
@@ -654,7 +659,13 @@ module tb_pps;
           if (decisions[k].cycle == cycle && decisions[k].late) begin
             longint unsigned count;
             logic [127:0] advance;
+            // the waiting report of a replaced series goes out now, whatever the queue holds
+            if (report_state == REPORT_CLOSED && report_owner != owner) begin
+              give_report(1);
+              reports_forced++;
+            end
             if (report_state == REPORT_NONE) begin
+              report_owner = owner;
               report_time = decisions[k].time_value;
               report_count = 0;
               report_late = 0;
@@ -669,10 +680,13 @@ module tb_pps;
             if (report_late % SEARCH_EVERY == 0) begin
               count = search_count(decisions[k].reference, decisions[k].time_value, series_period);
               restart_cycle = decisions[k].start + SEARCH_CYCLES;
+              report_search_start = decisions[k].start;
+              report_search_extra = count - 1;
               searches++;
             end else begin
               count = 1;
               restart_cycle = decisions[k].start + STEP_CYCLES;
+              report_search_start = -1;
               steps++;
             end
             report_count += count;
@@ -686,19 +700,22 @@ module tb_pps;
         if (decisions[k].cycle <= cycle) decisions.delete(k);
       end
 
-      // a new command or mode change drops the search, the open or waiting report (one lost record a
-      // cycle later) and every decision still to come, uncounted
+      // a new command or mode change drops the search and every decision still to come, uncounted,
+      // and closes an open report two cycles on; a search counts its m only from 191 cycles after
+      // its start, else its late edge alone
       if (arm || mode_change) begin
         decisions_dropped += decisions.size();
         decisions.delete();
-        if (report_state != REPORT_NONE) begin
-          lost_add_t add;
-          add.cycle = cycle + 1;
-          add.amount = 1;
-          lost_adds.push_back(add);
-          reports_dropped++;
+        if (report_state == REPORT_OPEN) begin
+          if (report_search_start >= 0 && cycle < report_search_start + SEARCH_COUNTED)
+            report_count -= report_search_extra;
+          report_state = REPORT_CLOSED;
+          report_ready = cycle + END_CLOSE;
+          reports_ended++;
+          ended_time = report_time;
+          ended_count = report_count;
         end
-        report_state = REPORT_NONE;
+        report_search_start = -1;
       end
       if (mode_change) begin
         edges.delete();
@@ -1216,23 +1233,37 @@ module tb_pps;
 
   // a new command or a mode change at a chosen cycle after the arm of a series far behind:
   // in the late decision of its first edge, just after it, in the steps, in the search, at
-  // the restart, in the decision of the resumed edge, and in the cycle of the report's pulse
+  // the restart, in the decision of the resumed edge, and in the cycle of the report's pulse.
+  // The series' one skipped record must carry edge 0 and the edges decided late before the
+  // drop, the whole search once the drop comes 191 cycles after the search's start, and no
+  // edge of the series may fire.
   task automatic search_dropped(bit by_mode, int offset);
     longint arm_cycle;
-    int dropped_before;
+    longint unsigned behind;
+    longint unsigned expected;
+    longint unsigned fired;
+    longint unsigned skipped;
+    logic [95:0] first;
+    logic [95:0] step;
+    int runs;
+    int from_record;
+    int ended_before;
     int given_before;
     int decisions_before;
-    dropped_before = reports_dropped;
+    ended_before = reports_ended;
     given_before = reports_given;
     decisions_before = decisions_dropped;
     set_mode(MODE_FREE);
     pps_period = 32'($urandom_range(16, 40));
     pps_period_frac = $urandom;
+    step = period_of(pps_period, pps_period_frac);
     wait_cycles(8);
+    from_record = port_log.size();
     next_cycle();
     arm_cycle = cycle;
-    pps_time = behind_time({sample_index, slot}, 64'd1 << $urandom_range(5, 40),
-                           period_of(pps_period, pps_period_frac), $urandom_range(0, 40));
+    behind = 64'd1 << $urandom_range(5, 40);
+    first = behind_time({sample_index, slot}, behind, step, $urandom_range(0, 40));
+    pps_time = first;
     pps_arm = 1'b1;
     next_cycle();
     pps_arm = 1'b0;
@@ -1247,23 +1278,36 @@ module tb_pps;
     wait_cycles(300);
     set_mode(MODE_STEERED);
     drain();
-    $display("tb_pps: %s %0d cycles after the arm: %0d reports dropped, %0d given, %0d decisions dropped",
-             by_mode ? "mode change" : "new command", offset, reports_dropped - dropped_before,
-             reports_given - given_before, decisions_dropped - decisions_before);
-    if (offset == 4 && (reports_dropped != dropped_before || reports_given != given_before))
-      fail("a new command in the late decision cycle left a report");
-    if (offset > 4 && offset <= int'(RESUME_CYCLES) + 4 && reports_dropped != dropped_before + 1)
-      fail($sformatf("a new command %0d cycles after the arm dropped %0d reports", offset,
-                     reports_dropped - dropped_before));
-    if (offset == int'(RESUME_CYCLES) + 5 && reports_given != given_before + 1)
-      fail("the report given in the cycle of the new command was not written");
+
+    // late decisions come 4, 12, ..., 124 cycles after the arm, the last one searching
+    if (offset <= 4) expected = 0;
+    else if (offset >= int'(STEP_CYCLES) * (SEARCH_EVERY - 1) + int'(SEARCH_COUNTED)) expected = behind;
+    else if (offset > int'(STEP_CYCLES) * (SEARCH_EVERY - 1) + 4) expected = SEARCH_EVERY;
+    else expected = 64'((offset - 5) / int'(STEP_CYCLES) + 1);
+    account_series($sformatf("series dropped %0d cycles after its arm", offset), first, step,
+                   from_record, 0, fired, skipped, runs);
+    $display("tb_pps: %s %0d cycles after the arm: %0d closed, %0d given of %0d edges, %0d decisions dropped",
+             by_mode ? "mode change" : "new command", offset, reports_ended - ended_before,
+             reports_given - given_before, skipped, decisions_dropped - decisions_before);
+    // the resumed edge fires from about 390 cycles after the arm, so a later drop can follow it
+    if (fired > (offset > int'(RESUME_CYCLES) + 4 ? 1 : 0) || skipped != expected ||
+        runs != (expected != 0 ? 1 : 0))
+      fail($sformatf("%s %0d cycles after the arm: %0d edges in %0d skipped records and %0d fired, expected %0d in %0d",
+                     by_mode ? "mode change" : "new command", offset, skipped, runs, fired, expected,
+                     expected != 0 ? 1 : 0));
+    if (reports_given != given_before + (expected != 0 ? 1 : 0))
+      fail($sformatf("the model gave %0d reports", reports_given - given_before));
+    if (offset > 4 && offset <= int'(RESUME_CYCLES) + 4 && reports_ended != ended_before + 1)
+      fail($sformatf("testbench: the model closed %0d reports at the drop", reports_ended - ended_before));
   endtask
 
   task automatic skip_verdict();
     $display("tb_pps: %0d fired, %0d skipped pulses, %0d records checked, %0d bus jumps",
              fired_count, skipped_count, records_checked, bus_jumps);
-    $display("tb_pps: %0d steps, %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
-             steps, searches, reports_given, skipped_edges, longest_run, reports_dropped);
+    $display("tb_pps: %0d steps, %0d searches, %0d series reports of %0d edges (longest %0d), %0d closed by a drop",
+             steps, searches, reports_given, skipped_edges, longest_run, reports_ended);
+    $display("tb_pps: %0d waiting reports given at a late decision of a new series, %0d of them lost",
+             reports_forced, forced_lost);
     $display("tb_pps: late edges in open reports %0d, reopened %0d, split %0d; %0d decisions dropped",
              reports_joined, reports_reopened, reports_split, decisions_dropped);
     if (series_reports_lost != 0) fail($sformatf("%0d series reports lost", series_reports_lost));
@@ -1302,11 +1346,11 @@ module tb_pps;
         series_jump(64'($urandom_range(3, 500)), 1, 0);
       end
       "rearm", "mode": begin
-        int offsets[$] = '{3, 4, 5, 6, 8, 12, 13, 100, 123, 124, 125, 200, 375, 376, 377, 379,
-                           380, 381, 382, 420};
+        int offsets[$] = '{3, 4, 5, 6, 8, 12, 13, 100, 123, 124, 125, 200, 310, 311, 312, 375, 376,
+                           377, 379, 380, 381, 382, 420};
         foreach (offsets[k]) search_dropped(mode == "mode", offsets[k]);
         for (int k = 0; k < 8; k++) search_dropped(mode == "mode", $urandom_range(5, 382));
-        if (reports_dropped < 10) fail("too few dropped reports");
+        if (reports_ended < 10) fail("too few reports closed by a drop");
       end
       "held": begin
         series_jump(64'($urandom_range(3, 500)), 0, 1);
@@ -1586,35 +1630,74 @@ module tb_pps;
     wait_cycles(40);
     drain();
 
-    // a new command and a mode change drop a search with its open report, and a closed report
-    // that waits behind a held port, each as one lost record
-    for (int round = 0; round < 4; round++) begin
+    // a new command and a mode change close a search with its open report, and leave a closed
+    // report that waits behind a held port waiting; each is written once, and nothing is lost.
+    // In rounds 4 and 5 a new series far behind replaces the one whose report waits, and its
+    // first late decision gives that report at once, into a queue of one record and then into a
+    // full queue, where it is lost and flagged by the next record.
+    for (int round = 0; round < 6; round++) begin
       int flagged_before;
-      int dropped_before;
+      int given_before;
+      int lost_before;
+      int forced_before;
+      int forced_lost_before;
+      logic [95:0] series_first;
       flagged_before = lost_flagged[SOURCE_PPS];
-      dropped_before = reports_dropped;
+      given_before = reports_given;
+      lost_before = lost_total[SOURCE_PPS];
+      forced_before = reports_forced;
+      forced_lost_before = forced_lost;
       m_evt_ready = 1'b0;
       if (round >= 2) begin
         set_mode(MODE_STEERED);
         wait_cycles(4);
         arm_time(past_time());
         wait_cycles(10);
+        if (round == 5) begin
+          arm_time(past_time());
+          wait_cycles(10);
+        end
       end
       set_mode(MODE_FREE);
       pps_period = 32'd16;
       wait_cycles(4);
-      arm_time(far_past_time());
-      wait_cycles(round >= 2 ? 450 : 100);
+      series_first = far_past_time();
+      arm_time(series_first);
+      // in round 4 the replacement comes before the resumed edge fires into the queue
+      if (round == 4) begin
+        wait_cycles(300);
+        while (report_state != REPORT_CLOSED) next_cycle();
+      end else begin
+        wait_cycles(round >= 2 ? 450 : 100);
+      end
       if (round >= 2 && report_state != REPORT_CLOSED) fail("testbench: no closed report waits");
       if (round < 2 && report_state != REPORT_OPEN) fail("testbench: no search runs");
-      if (round % 2 == 0) arm_at_lead(200, random_fraction());
+      if (round >= 4) arm_time(far_past_time());
+      else if (round % 2 == 0) arm_at_lead(200, random_fraction());
       else set_mode(MODE_STEERED);
       wait_cycles(5);
+      if (round >= 4 && reports_forced != forced_before + 1)
+        fail("testbench: the late decision of the new series gave no waiting report");
+      if (round < 4 && report_state != REPORT_CLOSED && reports_given == given_before)
+        fail("the report closed by a new command or mode change is neither waiting nor given");
+      if (round >= 4) wait_cycles(450);
       m_evt_ready = 1'b1;
-      if (round % 2 == 1) arm_at_lead(100, random_fraction());
+      if (round % 2 == 1 && round < 4) arm_at_lead(100, random_fraction());
       wait_cycles(300);
-      if (reports_dropped != dropped_before + 1 || lost_flagged[SOURCE_PPS] == flagged_before)
-        fail("a dropped skip report was not counted and flagged");
+      if (round < 4 && (reports_given != given_before + 1 || lost_total[SOURCE_PPS] != lost_before))
+        fail($sformatf("round %0d: %0d reports given and %0d records lost after a %s", round,
+                       reports_given - given_before, lost_total[SOURCE_PPS] - lost_before,
+                       round % 2 == 0 ? "new command" : "mode change"));
+      if (round == 4 && (reports_given != given_before + 2 || forced_lost != forced_lost_before))
+        fail("the report given at the late decision of a new series was not written");
+      if (round == 5 && (forced_lost != forced_lost_before + 1 ||
+                         lost_total[SOURCE_PPS] != lost_before + 1 ||
+                         lost_flagged[SOURCE_PPS] == flagged_before))
+        fail("the report given into a full queue was not counted and flagged as lost");
+      if (round < 2 && ended_time !== series_first)
+        fail("the closed report does not carry the time of the first skipped edge");
+      set_mode(MODE_STEERED);
+      wait_cycles(40);
     end
     set_mode(MODE_STEERED);
     wait_cycles(40);
@@ -1779,8 +1862,10 @@ module tb_pps;
              records_of[SOURCE_PPS], records_of[SOURCE_MARK], records_of[SOURCE_DROP],
              lost_total[SOURCE_PPS], lost_total[SOURCE_MARK], lost_total[SOURCE_DROP],
              lost_flagged[SOURCE_PPS], lost_flagged[SOURCE_MARK], lost_flagged[SOURCE_DROP]);
-    $display("tb_pps: %0d steps, %0d searches, %0d series reports of %0d edges (longest %0d), %0d dropped",
-             steps, searches, reports_given, skipped_edges, longest_run, reports_dropped);
+    $display("tb_pps: %0d steps, %0d searches, %0d series reports of %0d edges (longest %0d), %0d closed by a drop",
+             steps, searches, reports_given, skipped_edges, longest_run, reports_ended);
+    $display("tb_pps: %0d waiting reports given at a late decision of a new series, %0d of them lost",
+             reports_forced, forced_lost);
     $display("tb_pps: late edges in open reports %0d, reopened %0d, split %0d; %0d decisions dropped",
              reports_joined, reports_reopened, reports_split, decisions_dropped);
 
