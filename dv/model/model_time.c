@@ -338,7 +338,6 @@ const char *model_time_fault_reason(void) { return fault_reason; }
 typedef struct {
   int source;
   long long cycle;
-  int lost_count;
   record_t record;
 } pulse_t;
 
@@ -397,12 +396,6 @@ static void writer_offer(int source, long long cycle, int code, uint64_t index, 
   for (k = 0; k < 5; k++) pulse->record.word[2 + k] = words[k];
 }
 
-/* records dropped without a pulse, counted as lost at the end of a cycle */
-static void writer_lose(int source, long long cycle, int count) {
-  pulse_t *pulse = new_pulse(source, cycle);
-  pulse->lost_count = count;
-}
-
 static void purge(int source, long long cycle) {
   int k = 0;
   while (k < writer.count[source]) {
@@ -457,12 +450,6 @@ static void choose(long long cycle) {
 static void take_pulse(const pulse_t *pulse) {
   int source = pulse->source;
   record_t record;
-  if (pulse->lost_count > 0) {
-    uint32_t total = writer.lost[source] + (uint32_t)pulse->lost_count;
-    writer.lost[source] = total > LOST_MAX ? LOST_MAX : total;
-    writer.lost_since[source] = 1;
-    return;
-  }
   if (occupancy(source, pulse->cycle) >= QUEUE_DEPTH) {
     if (writer.lost[source] < LOST_MAX) writer.lost[source]++;
     writer.lost_since[source] = 1;
@@ -478,7 +465,7 @@ static void take_pulse(const pulse_t *pulse) {
   model_emit_event_record(&record);
 }
 
-/* decide every pulse and choice before a cycle; a loss count goes after the pulses of its cycle */
+/* decide every pulse and choice before a cycle */
 static void writer_run(long long until) {
   for (;;) {
     long long choice = next_choice();
@@ -486,8 +473,7 @@ static void writer_run(long long until) {
     int k;
     for (k = 0; k < writer.pulse_count; k++) {
       const pulse_t *pulse = &writer.pulses[k];
-      if (first < 0 || pulse->cycle < writer.pulses[first].cycle ||
-          (pulse->cycle == writer.pulses[first].cycle && writer.pulses[first].lost_count > 0 && pulse->lost_count == 0)) {
+      if (first < 0 || pulse->cycle < writer.pulses[first].cycle) {
         first = k;
       }
     }
@@ -534,6 +520,8 @@ int model_evt_lost(int source) {
 #define PPS_SEARCH_CYCLES 256
 #define PPS_STEP_CYCLES 8
 #define PPS_SEARCH_EVERY 16
+#define PPS_SEARCH_COUNTED 191
+#define PPS_END_CLOSE 2
 #define PPS_POSITION_BITS 67
 #define REPORT_NONE 0
 #define REPORT_OPEN 1
@@ -547,14 +535,18 @@ typedef unsigned __int128 time96_t;
 /*
  * The skip report of a series: opened by a late edge, counting its late
  * edges and the edges of its searches, closed in the decision cycle of the
- * edge that resumes the series, and given once the PPS queue is empty.
+ * edge that resumes the series or two cycles after a new command or mode
+ * change, and given once the PPS queue is empty.
  */
 typedef struct {
   int state;
+  int series;
   time96_t time;
   uint64_t count;
   int late;
   long long close;
+  long long search_start;
+  uint64_t search_extra;
 } pps_report_t;
 
 typedef struct {
@@ -589,6 +581,9 @@ typedef struct {
   time96_t period;
 
   pps_report_t report;
+  int series;
+  int reports_ended;
+  int reports_forced;
   long long report_check;
   long long last_pulse;
   long long last_report;
@@ -698,10 +693,23 @@ static void remove_edge(int index) {
   pps.edge_count--;
 }
 
-/* a new command or mode change in cycle t drops an open or waiting report, one lost record at the end of t + 1 */
-static void report_drop(long long cycle) {
-  if (pps.report.state != REPORT_NONE) writer_lose(SOURCE_PPS, cycle + 1, 1);
-  pps.report.state = REPORT_NONE;
+/*
+ * A new command or mode change in cycle t closes an open report in t + 2 with
+ * the edges decided late before t. A search counts its edges only when t is
+ * 191 cycles or more after its start, else its late edge alone. A report that
+ * already waits keeps waiting, and the next series is counted apart.
+ */
+static void report_end(long long cycle) {
+  if (pps.report.state == REPORT_OPEN) {
+    if (pps.report.search_start >= 0 && cycle < pps.report.search_start + PPS_SEARCH_COUNTED) {
+      pps.report.count -= pps.report.search_extra;
+    }
+    pps.report.state = REPORT_CLOSED;
+    pps.report.close = cycle + PPS_END_CLOSE;
+    pps.reports_ended++;
+  }
+  pps.report.search_start = -1;
+  pps.series++;
 }
 
 static void pps_fire(const pps_edge_t *edge) {
@@ -740,7 +748,7 @@ static void pps_skip(time96_t time, uint64_t count, long long cycle) {
 static void pps_drop_all(long long cycle) {
   pps.edge_count = 0;
   update_armed();
-  report_drop(cycle);
+  report_end(cycle);
   if (pps.pulse_end > cycle + 1) pps.pulse_end = cycle + 1;
 }
 
@@ -755,6 +763,7 @@ static int edge_due_near(long long cycle) {
     const pps_edge_t *edge = &pps.edges[k];
     if (!edge->late && edge->fire >= cycle && edge->fire <= cycle + 2) return 1;
     if (edge->late && !edge->series && edge->start + PPS_DECISION_CYCLES == cycle) return 1;
+    if (edge->late && !edge->series && edge->start + PPS_CHECK_CYCLES == cycle) return 1;
   }
   return 0;
 }
@@ -798,7 +807,20 @@ static long long next_report_check(void) {
 static void series_late(const pps_edge_t *edge) {
   uint64_t count = 1;
   long long next = edge->start + PPS_STEP_CYCLES;
+  long long decision = edge->start + PPS_BACKLOG_CYCLES;
+
+  /* the waiting report of a replaced series goes out in the next cycle, whatever the queue holds */
+  if (pps.report.state != REPORT_NONE && pps.report.series != pps.series) {
+    if (pps.report.state != REPORT_CLOSED || pps.report.close > decision) {
+      time_fault("a late decision of a new series met a report that was not closed");
+    }
+    pps_skip(pps.report.time, pps.report.count, decision + 1);
+    pps.last_report = decision + 1;
+    pps.report.state = REPORT_NONE;
+    pps.reports_forced++;
+  }
   if (pps.report.state == REPORT_NONE) {
+    pps.report.series = pps.series;
     pps.report.time = edge->time;
     pps.report.count = 0;
     pps.report.late = 0;
@@ -809,6 +831,10 @@ static void series_late(const pps_edge_t *edge) {
     count = pps_search_count(edge->start, edge->time);
     next = edge->start + PPS_SEARCH_CYCLES;
     pps.searches++;
+    pps.report.search_start = edge->start;
+    pps.report.search_extra = count - 1;
+  } else {
+    pps.report.search_start = -1;
   }
   pps.report.count += count;
   pps.report.close = PPS_NEVER;
@@ -909,7 +935,7 @@ static void pps_global_taken(uint64_t epoch, int at_once) {
 /*
  * The write of PPS_TIME_HI in its handshake cycle; pps_arm follows two
  * cycles later. The new command drops every edge still in its check, every
- * armed edge not yet due and a search, and an open or waiting skip report.
+ * armed edge not yet due and a search, and closes an open skip report.
  */
 void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long handshake) {
   time96_t time = ((time96_t)time_hi << 64) | ((time96_t)time_lo << 32) | time_frac;
@@ -932,7 +958,7 @@ void pps_arm(uint64_t time_hi, uint32_t time_lo, uint32_t time_frac, long long h
       edge->steered = 0;
     }
   }
-  report_drop(arm);
+  report_end(arm);
   if (mode == PPS_MODE_FREE) {
     uint32_t whole = regs_value(0x10230);
     pps.period = ((time96_t)whole << 32) | regs_value(0x10250);
@@ -1018,6 +1044,8 @@ int model_pps_skipped(void) { return pps.skipped; }
 int model_pps_rises(void) { return pps.rises; }
 int model_pps_report(void) { return pps.report.state; }
 int model_pps_searches(void) { return pps.searches; }
+int model_pps_reports_ended(void) { return pps.reports_ended; }
+int model_pps_reports_forced(void) { return pps.reports_forced; }
 int model_pps_mode(long long cycle) {
   pps_advance(cycle);
   return pps_mode_at(cycle);

@@ -5,6 +5,7 @@
   import "DPI-C" function int model_pps_quiet(input longint first, input longint last);
   import "DPI-C" function int model_pps_report();
   import "DPI-C" function int model_pps_searches();
+  import "DPI-C" function int model_pps_reports_ended();
   import "DPI-C" function void model_meas_hold(input longint first, input longint last);
   import "DPI-C" function int model_meas_flag_episodes();
   import "DPI-C" function int model_time_faults();
@@ -976,6 +977,7 @@
   localparam longint PPS_MIN_CHECK = 14;
   localparam longint PPS_RESUME_LEAD = PPS_SEARCH + PPS_MIN_CHECK;
   localparam longint PPS_FIRST_SEARCH = (PPS_SEARCH_EVERY - 1) * PPS_STEP;
+  localparam longint PPS_SEARCH_COUNTED = 191;
 
   // the count of the search after a late edge checked from cycle start: the least m >= 1 whose edge fires at least
   // 270 cycles after the start, 14 after the start of its own check 256 cycles on
@@ -1109,22 +1111,33 @@
 
   // A series far behind is replaced by a new command, or dropped by a mode change, a chosen number of cycles after
   // its arm: just after its first edge's late decision, during its steps and its search, in the check of the edge it
-  // resumes with, in the cycle of the report's pulse and after it. A dropped report is one lost record, which the next PPS record
-  // flags. The model hears of a write only after its handshake, when it may have decided the cycles up to then, so
-  // the command never lands in the cycle of a late decision, of the resumed edge's decision or of a report's
-  // decision, and those cycles are left to the unit test. Two register writes cannot land closer than five cycles
-  // apart, and the mode changes four cycles after the APPLY write.
+  // resumes with, in the cycle of the report's pulse and after it. Its report is closed and written as one skipped
+  // record with the time of edge 0 and the edges decided late before the drop, the whole search once the drop comes
+  // 191 cycles after the search's start, and it sets PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED. No edge of the
+  // series fires, but for the resumed edge when the drop comes after its decision. The model hears of a write only
+  // after its handshake, when it may have decided the cycles up to then, so the command never lands in the cycle of a
+  // late decision, of the resumed edge's decision or of a report's decision, and those cycles are left to the unit
+  // test. Two register writes cannot land closer than five cycles apart, and the mode changes four cycles after the
+  // APPLY write.
   task automatic pps_skip_drop(input bit by_mode, input int offset);
     logic [95:0] period;
     logic [95:0] first;
     longint planned;
-    int lost = model_evt_lost(SOURCE_PPS);
+    longint unsigned behind;
+    longint unsigned expected;
+    int fired = 0;
+    int ended = model_pps_reports_ended();
     int skipped = model_pps_skipped();
     longint edge_cycle;
+    axil_access_t access;
+    pps_clear_status();
     pps_series_period(32'(urandom_range_int(16, 40)), 1, period);
     planned = arming_cycle_after(longint'(cycle) + 60);
-    first = pps_behind_time(planned, 64'd1 << urandom_range_int(5, 40), period, urandom_range_int(0, 40));
+    behind = 64'd1 << urandom_range_int(5, 40);
+    first = pps_behind_time(planned, behind, period, urandom_range_int(0, 40));
     if (by_mode) pps_reg_write(ADDR_PPS_MODE, PPS_STEERED);
+    series_records.delete();
+    series_scanned = ring_checked[3];
     pps_command(first, planned);
 
     // the second write lands offset cycles after the arm, which follows its handshake by two cycles
@@ -1135,12 +1148,34 @@
     end
     repeat (400) @(posedge clk);
     void'(model_pps_level(longint'(cycle)));
-    $display("pps_skip_drop: %s %0d cycles after the arm: %0d lost, %0d skipped records", by_mode ? "mode change" :
-             "new command", offset, model_evt_lost(SOURCE_PPS) - lost, model_pps_skipped() - skipped);
-    if (offset > 4 && offset <= PPS_FIRST_SEARCH + PPS_SEARCH + 4 && model_evt_lost(SOURCE_PPS) != lost + 1)
-      fail($sformatf("testbench: the model did not lose the report dropped %0d cycles after the arm", offset));
-    if (offset > PPS_FIRST_SEARCH + PPS_SEARCH + 4 && model_pps_skipped() != skipped + 1)
-      fail($sformatf("testbench: the model did not write the report given by %0d cycles after the arm", offset));
+    pps_series_scan();
+
+    // late decisions come 4, 12, ..., 124 cycles after the arm, the last one searching
+    if (offset <= 4) expected = 0;
+    else if (longint'(offset) >= PPS_FIRST_SEARCH + PPS_SEARCH_COUNTED) expected = behind;
+    else if (longint'(offset) > PPS_FIRST_SEARCH + 4) expected = 64'(PPS_SEARCH_EVERY);
+    else expected = 64'((offset - 5) / int'(PPS_STEP) + 1);
+    series_check($sformatf("series dropped %0d cycles after its arm", offset), first, period, expected, 0);
+    foreach (series_records[k]) begin
+      logic [95:0] from_first = series_records[k].series_time - first;
+      if (series_records[k].code == EVT_PPS_FIRED && from_first % period == 96'd0) fired++;
+    end
+    if (fired > (longint'(offset) > PPS_FIRST_SEARCH + PPS_SEARCH + 4 ? 1 : 0))
+      fail($sformatf("series dropped %0d cycles after its arm fired %0d edges", offset, fired));
+    host.read(17'(ADDR_PPS_STATUS), access);
+    if (access.data[9] !== (expected != 0))
+      fail($sformatf("PPS_STATUS %h after a drop %0d cycles after the arm, %0d edges skipped", access.data, offset,
+                     expected));
+    host.read(17'(ADDR_IRQ_STATUS), access);
+    if (access.data[14] !== (expected != 0))
+      fail($sformatf("IRQ_STATUS %h after a drop %0d cycles after the arm, %0d edges skipped", access.data, offset,
+                     expected));
+    $display("pps_skip_drop: %s %0d cycles after the arm: %0d of %0d edges in the skipped record, %0d fired, %0d closed",
+             by_mode ? "mode change" : "new command", offset, expected, behind, fired, model_pps_reports_ended() - ended);
+    if (offset > 4 && longint'(offset) <= PPS_FIRST_SEARCH + PPS_SEARCH + 4 && model_pps_reports_ended() != ended + 1)
+      fail($sformatf("testbench: the model closed no report at the drop %0d cycles after the arm", offset));
+    if (model_pps_skipped() != skipped + (expected != 0 ? 1 : 0))
+      fail($sformatf("testbench: the model gave %0d skipped records", model_pps_skipped() - skipped));
 
     // a steered edge whose record carries the count
     if (!by_mode) begin
@@ -1156,8 +1191,8 @@
   endtask
 
   task automatic test_pps_skip_drop(input bit by_mode);
-    int offsets[$] = by_mode ? '{7, 14, 102, 125, 126, 200, 375, 376, 377, 381, 382, 420} :
-                               '{5, 6, 14, 102, 125, 126, 200, 375, 376, 377, 381, 382, 420};
+    int offsets[$] = by_mode ? '{7, 14, 102, 125, 126, 200, 310, 311, 312, 375, 376, 377, 381, 382, 420} :
+                               '{5, 6, 14, 102, 125, 126, 200, 310, 311, 312, 375, 376, 377, 381, 382, 420};
     for (int k = 0; k < 3; k++) offsets.push_back(urandom_range_int(130, 370));
     pps_bring_up_ring(10);
     memory.configure(100, 100, 1, 20);
@@ -1169,7 +1204,7 @@
 
   // free-running series whose times lie far in the past: every edge before the series catches up is in its one
   // skipped record, and every later edge fires on its nearest cycle; a new command and a mode change during the
-  // search lose the report, and the next PPS record flags it
+  // search close the report, which is still written
   task automatic test_pps_past();
     logic [95:0] first;
     logic [95:0] period;
@@ -1177,6 +1212,7 @@
     longint lag;
     int width;
     int lost;
+    int ended;
     longint unsigned skipped;
 
     pps_bring_up_ring(12);
@@ -1206,26 +1242,30 @@
                lag, period, skipped, model_pps_fired());
     end
 
-    // a new command during the search: the report is lost and the next PPS record carries the count
+    // a new command during the search closes the report, which is written and nothing is lost
     lost = model_evt_lost(SOURCE_PPS);
+    ended = model_pps_reports_ended();
     planned = arming_cycle_after(longint'(cycle) + 60);
     pps_command(time_at_edge(planned - 8 * (sample_now() / 2), random_error()), planned);
     planned = planned + 2 + longint'(urandom_range_int(40, 200));
     pps_command(time_at_edge(planned + longint'(urandom_range_int(400, 800)), random_error()), planned);
     repeat (200) @(posedge clk);
-    if (model_evt_lost(SOURCE_PPS) != lost + 1) fail("testbench: the replacement lost no report in the model");
+    if (model_evt_lost(SOURCE_PPS) != lost || model_pps_reports_ended() != ended + 1)
+      fail("testbench: the replacement closed no report in the model");
     pps_series_run(4, longint'(cycle) + 400000);
     pps_expect_status("after a series replaced during its search");
     pps_clear_status();
 
-    // a mode change during the search loses the report too
+    // a mode change during the search closes the report too
     lost = model_evt_lost(SOURCE_PPS);
+    ended = model_pps_reports_ended();
     planned = arming_cycle_after(longint'(cycle) + 60);
     pps_command(time_at_edge(planned - 8 * (sample_now() / 2), random_error()), planned);
     pps_reg_write(ADDR_PPS_MODE, PPS_STEERED);
     timed_write_planned(ADDR_MEAS_CTRL, MEAS_APPLY, planned + longint'(urandom_range_int(40, 200)));
     repeat (300) @(posedge clk);
-    if (model_evt_lost(SOURCE_PPS) != lost + 1) fail("testbench: the mode change lost no report in the model");
+    if (model_evt_lost(SOURCE_PPS) != lost || model_pps_reports_ended() != ended + 1)
+      fail("testbench: the mode change closed no report in the model");
     pps_command_lead(urandom_range_int(100, 400), random_error(), planned);
     wait_cycle(planned + 200);
     pps_series_scan();
