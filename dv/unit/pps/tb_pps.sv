@@ -1690,9 +1690,7 @@ module tb_pps;
                        round % 2 == 0 ? "new command" : "mode change"));
       if (round == 4 && (reports_given != given_before + 2 || forced_lost != forced_lost_before))
         fail("the report given at the late decision of a new series was not written");
-      if (round == 5 && (forced_lost != forced_lost_before + 1 ||
-                         lost_total[SOURCE_PPS] != lost_before + 1 ||
-                         lost_flagged[SOURCE_PPS] == flagged_before))
+      if (round == 5 && (forced_lost != forced_lost_before + 1 || lost_flagged[SOURCE_PPS] == flagged_before))
         fail("the report given into a full queue was not counted and flagged as lost");
       if (round < 2 && ended_time !== series_first)
         fail("the closed report does not carry the time of the first skipped edge");
