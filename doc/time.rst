@@ -692,9 +692,15 @@ epochs. Twelve series start 2 to 13 periods in the past, with the event port
 held, or randomly ready, until their first fired edge. Each must skip at
 least as many edges as it started periods behind, give its one skip report
 ahead of its first fired edge, which fires in its cycle, and lose no record.
-A new command and a mode change then drop a search with its open report,
-and a closed report that waits behind a held port, and each drop must be
-counted as one lost record and flagged in the next PPS record. A
+A new command and a mode change then close a search with its open report,
+which must be written once with the time of its first skipped edge, and
+leave a closed report that waits behind a held port waiting until the port
+is ready. No record may be lost in these rounds. In two more rounds a series
+far behind replaces one whose closed report waits behind the held port, with
+one record in the PPS queue and then with the queue full. The first late
+decision of the new series must give the waiting report at once, into the
+queue in the first round, and lost, counted and flagged by the next PPS
+record in the second. A
 free-running series about 16 million samples in the past catches up while
 epochs are dropped, and falls behind again at each jump of the bus towards
 the next epoch, which the bench makes only while no edge is in its check or
@@ -731,12 +737,14 @@ two.
        that a later edge is late and adds to the open report
    * - ``rearm``, ``mode``
      - a new command or a mode change 3, 4, 5, 6, 8, 12, 13, 100, 123, 124,
-       125, 200, 375, 376, 377, 379, 380, 381, 382 and 420 cycles after the
-       arm of a series at least 32 edges behind, and at eight random
-       offsets: in the first late decision's cycle nothing is counted, from
-       the cycle after it to the decision of the edge that resumes the
-       series (cycle 380) the open report is one lost record, and a report
-       given in the command's cycle is written
+       125, 200, 310, 311, 312, 375, 376, 377, 379, 380, 381, 382 and 420
+       cycles after the arm of a series at least 32 edges behind, and at
+       eight random offsets. The series must write one skipped record with
+       edge 0 and the edges decided late before the drop (none when the drop
+       is in the first late decision's cycle), where the search counts all
+       its edges from cycle 311 on and only its late edge before. No edge of
+       the series may fire, except the resumed edge after its decision in
+       cycle 380, and a report given in the command's cycle is written
    * - ``held``
      - the ``jump`` cases with the event port held, so that the closed
        report waits while fired records are lost, a late edge that joins a

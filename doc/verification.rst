@@ -220,7 +220,7 @@ checks.
      - ``pps_time_mark`` and ``time_unit``, ``pps_unit`` (unit)
      - ``dm_time_checker.c_time_mark``, ``dm_time_checker.c_mark_missed``
    * - Event queues of ``dm_time``: the loss count, the LOST flag and dropped epochs
-     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *pps_past* (series far in the past, their reports lost to a new command and a mode change during the search), *pps_skip_rearm*, *pps_skip_mode* (a new command or mode change from 5 or 7 to 420 cycles after the arm of a series behind) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit``, *pps_skip_unit_rearm*, *pps_skip_unit_mode* (the same from 3 cycles on), *pps_skip_unit_held* (a skip report behind a held event port) (unit)
+     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *pps_past* (series far in the past, their reports closed by a new command and a mode change during the search and written), *pps_skip_rearm*, *pps_skip_mode* (a new command or mode change from 5 or 7 to 420 cycles after the arm of a series behind, whose closed report must be written with its count and set SKIPPED and PPS_SKIPPED) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit``, *pps_skip_unit_rearm*, *pps_skip_unit_mode* (the same from 3 cycles on), *pps_skip_unit_held* (a skip report behind a held event port) (unit)
      - ``dm_time_checker.c_event_lost``, ``dm_time_checker.c_epoch_dropped``
    * - DMA: eight bursts outstanding, backpressure, error responses and halted rings
      - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall``, ``dma_smooth`` (no record dropped under moderate backpressure) (unit)
@@ -519,7 +519,9 @@ The top level cannot reach a series that falls behind while it runs, a late
 edge that joins a waiting skip report, or a skip report behind a held event
 port, because the front end's sample bus never jumps and ``dm_dma`` keeps
 the event port ready. These cases run in ``pps_skip_unit_jump`` and
-``pps_skip_unit_held`` only. A late decision in the very cycle in which a
+``pps_skip_unit_held`` only, and the waiting report of a replaced series
+that the new series' first late decision gives at once runs in ``pps_unit``
+only. A late decision in the very cycle in which a
 waiting report is given (P5) is reached by no test, and by reasoning it
 cannot happen: such a decision comes seven cycles after a fired edge, whose
 record is then still in the PPS queue or was lost to a queue too full to
