@@ -1186,7 +1186,8 @@ module tb_pps;
     end
     wait_cycles(2 * RESUME_CYCLES + 40 + 4 * 8 * int'(pps_period));
     m_evt_ready = 1'b1;
-    wait_cycles(100);
+    // with the port held most fired records are lost, so give the series five more edges
+    wait_cycles(100 + (hold ? 5 * 8 * int'(pps_period) : 0));
     set_mode(MODE_STEERED);
     drain();
     account_series($sformatf("series jumping %0d edges", jump_edges), first, step, from_record,
