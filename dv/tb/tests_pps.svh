@@ -1144,7 +1144,8 @@
     if (by_mode) begin
       timed_write_planned(ADDR_MEAS_CTRL, MEAS_APPLY, planned + longint'(offset) - 2);
     end else begin
-      timed_write_planned(ADDR_PPS_TIME_HI, first[95:64] + 32'd1, planned + longint'(offset));
+      // about 2^32 samples ahead of the bus, so the new series is never late
+      timed_write_planned(ADDR_PPS_TIME_HI, 32'(sample_now() >> 32) + 32'd1, planned + longint'(offset));
     end
     repeat (400) @(posedge clk);
     void'(model_pps_level(longint'(cycle)));
