@@ -266,7 +266,7 @@ Run tags and PPS series review
 ------------------------------
 
 A later review of the run tags, the refused START and the free-running PPS
-series against the requirements found the cases below. P1 to P5 concern the
+series against the requirements found the cases below. P1 to P6 concern the
 series rules of ``time.rst``.
 
 .. list-table::
@@ -378,8 +378,10 @@ series rules of ``time.rst``.
        whose decision would fall in *t*, uncounted, and drops a report that
        is open or waits, counted as one lost record. A report whose pulse is
        in *t* is written (``time.rst``, Skip reports).
-     - ``pps_skip_unit_rearm``, ``pps_skip_unit_mode``, and from 5 and 7
-       cycles after the arm ``pps_skip_rearm``, ``pps_skip_mode``
+     - ``pps_skip_unit_rearm``, ``pps_skip_unit_mode`` (from 3 cycles after
+       the arm, the late decisions' cycles and the report's pulse included),
+       and from 5 and 7 cycles after the arm ``pps_skip_rearm``,
+       ``pps_skip_mode``; the lost record of the Fix is replaced by P6
    * - P5
      - A late decision in the cycle after the last backlog report: whether
        the edge finds the backlog empty and is reported directly, or joins
@@ -389,8 +391,27 @@ series rules of ``time.rst``.
        closed report waits joins it, and one in the cycle in which the report
        is given opens a new report. Both need a bus that jumps
        (``time.rst``, Skip reports).
-     - the first case in ``pps_skip_unit_held``; the second is reached by
-       no test (``verification.rst``, Not covered)
+     - the first case in ``pps_skip_unit_held`` (a late edge after a jump
+       of the bus that joins a closed report waiting behind a held port); the second is
+       reached by no test (``verification.rst``, Not covered)
+   * - P6
+     - A series that is skipping is replaced by a new command or a mode
+       change while its skip report is open or waits. The report was
+       dropped and counted as one lost record, so the skipped edges were in
+       no record and PPS_STATUS.SKIPPED stayed clear.
+     - low
+     - The command closes an open report two cycles later with the edges
+       decided late before it, and the report is given as any closed report,
+       with PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED. A replaced
+       series' report that still waits is given at once at the new series'
+       first late decision, and is lost only if the PPS queue is then full
+       (``time.rst``, Skip reports; ``interface.rst``).
+     - ``pps_skip_unit_rearm``, ``pps_skip_unit_mode`` (edge 0 and the count
+       of the closed report at every drop offset, no edge fired);
+       ``pps_unit`` (a closed report behind a held port, and a replaced
+       series' waiting report given into a queue with room and into a full
+       one); ``pps_skip_rearm``, ``pps_skip_mode``, ``pps_past`` (the report
+       written with SKIPPED and PPS_SKIPPED at the top level)
 
 Sign-change hypotheses
 ----------------------

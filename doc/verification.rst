@@ -400,6 +400,10 @@ cover them.
      - a late decision while a closed report waits, or in the cycle in which it is given
      - the first case in *pps_skip_unit_held* (unit); the second is not reached (see below)
      - none
+   * - P6
+     - a skip report open or waiting at a new command or mode change
+     - *pps_skip_rearm*, *pps_skip_mode*, *pps_past* and *pps_skip_unit_rearm*, *pps_skip_unit_mode*, ``pps_unit`` (unit), the last alone with a replaced series' waiting report given at the new series' first late decision
+     - none
    * - H1
      - the accuracy target measured with FLIP
      - *acq_accuracy*, *acq_accuracy_flip* (unit, make stats)
