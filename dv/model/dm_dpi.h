@@ -91,7 +91,6 @@ long long model_pps_origin(void);
 int model_pps_report(void);
 int model_pps_searches(void);
 int model_pps_reports_ended(void);
-int model_pps_reports_forced(void);
 int model_run_tag_check(int channel, long long index);
 int model_run_refusals(int channel);
 int model_engine_faults(void);

@@ -583,7 +583,6 @@ typedef struct {
   pps_report_t report;
   int series;
   int reports_ended;
-  int reports_forced;
   long long report_check;
   long long last_pulse;
   long long last_report;
@@ -817,7 +816,6 @@ static void series_late(const pps_edge_t *edge) {
     pps_skip(pps.report.time, pps.report.count, decision + 1);
     pps.last_report = decision + 1;
     pps.report.state = REPORT_NONE;
-    pps.reports_forced++;
   }
   if (pps.report.state == REPORT_NONE) {
     pps.report.series = pps.series;
@@ -1045,7 +1043,6 @@ int model_pps_rises(void) { return pps.rises; }
 int model_pps_report(void) { return pps.report.state; }
 int model_pps_searches(void) { return pps.searches; }
 int model_pps_reports_ended(void) { return pps.reports_ended; }
-int model_pps_reports_forced(void) { return pps.reports_forced; }
 int model_pps_mode(long long cycle) {
   pps_advance(cycle);
   return pps_mode_at(cycle);

@@ -220,7 +220,6 @@ module tb_pps;
   longint report_search_start = -1;
   longint unsigned report_search_extra = 0;
   logic [95:0] ended_time;
-  longint unsigned ended_count = 0;
   longint pps_until = 0;
   logic [31:0] width_before = 32'd0;
   bit armed_expected = 0;
@@ -713,7 +712,6 @@ module tb_pps;
           report_ready = cycle + END_CLOSE;
           reports_ended++;
           ended_time = report_time;
-          ended_count = report_count;
         end
         report_search_start = -1;
       end
