@@ -392,8 +392,8 @@ series rules of ``time.rst``.
        is given opens a new report. Both need a bus that jumps
        (``time.rst``, Skip reports).
      - the first case in ``pps_skip_unit_held`` (a late edge after a jump
-       of the bus that joins a closed report waiting behind a held port); the second is
-       reached by no test (``verification.rst``, Not covered)
+       of the bus that joins a closed report waiting behind a held port);
+       the second is reached by no test (``verification.rst``, Not covered)
    * - P6
      - A series that is skipping is replaced by a new command or a mode
        change while its skip report is open or waits. The report was
