@@ -375,13 +375,13 @@ series rules of ``time.rst``.
        edge or report is counted as lost is not stated.
      - low
      - Stated. An arm or mode change in cycle *t* drops the check of an edge
-       whose decision would fall in *t*, uncounted, and drops a report that
-       is open or waits, counted as one lost record. A report whose pulse is
+       whose decision would fall in *t*, uncounted, and closes a report that
+       is open, which is then written as P6 states. A report whose pulse is
        in *t* is written (``time.rst``, Skip reports).
      - ``pps_skip_unit_rearm``, ``pps_skip_unit_mode`` (from 3 cycles after
        the arm, the late decisions' cycles and the report's pulse included),
        and from 5 and 7 cycles after the arm ``pps_skip_rearm``,
-       ``pps_skip_mode``; the lost record of the Fix is replaced by P6
+       ``pps_skip_mode``
    * - P5
      - A late decision in the cycle after the last backlog report: whether
        the edge finds the backlog empty and is reported directly, or joins
@@ -394,24 +394,6 @@ series rules of ``time.rst``.
      - the first case in ``pps_skip_unit_held`` (a late edge after a jump
        of the bus that joins a closed report waiting behind a held port);
        the second is reached by no test (``verification.rst``, Not covered)
-   * - P6
-     - A series that is skipping is replaced by a new command or a mode
-       change while its skip report is open or waits. The report was
-       dropped and counted as one lost record, so the skipped edges were in
-       no record and PPS_STATUS.SKIPPED stayed clear.
-     - low
-     - The command closes an open report two cycles later with the edges
-       decided late before it, and the report is given as any closed report,
-       with PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED. A replaced
-       series' report that still waits is given at once at the new series'
-       first late decision, and is lost only if the PPS queue is then full
-       (``time.rst``, Skip reports; ``interface.rst``).
-     - ``pps_skip_unit_rearm``, ``pps_skip_unit_mode`` (edge 0 and the count
-       of the closed report at every drop offset, no edge fired);
-       ``pps_unit`` (a closed report behind a held port, and a replaced
-       series' waiting report given into a queue with room and into a full
-       one); ``pps_skip_rearm``, ``pps_skip_mode``, ``pps_past`` (the report
-       written with SKIPPED and PPS_SKIPPED at the top level)
 
 Sign-change hypotheses
 ----------------------
@@ -673,15 +655,17 @@ Interference mitigation review
 
 The mitigation unit (``ifm.rst``, ``ifm_notch.rst``), the two timelines of
 ``interface.rst`` and the mitigation registers were reviewed against the
-requirements before they were built, by working cases through the text. The
+requirements by working cases through the text, while their first RTL was
+being written. The
 stage count, the cycle plan of a section (two multipliers, one 16 x 16
 product per stage, recursions that close from cycles 4 and 5 and from cycles
 6 and 7 of the sample before), the CORDIC range and accuracy, the widths of
 the powers and the angle step, and the rounding of the gain stage were
 recomputed and hold. Rows I1 to I5 are the faults of the plan that the
-specification sets out to fix. The fixes of I2 and I4 hold in the cases
-worked. I1 is fixed in ``interface.rst`` but not in ``time.rst`` (I6), and
-the fixes of I3 and I5 leave the cases of I7, I9 and I10. The notch figures
+specification sets out to fix. The fixes of I2 and I4 held in the cases
+worked. At the time of the review I1 was fixed in ``interface.rst`` but not
+yet in ``time.rst`` (I6), and the fixes of I3 and I5 left the cases of I7, I9
+and I10. The Fix column gives what was changed afterwards. The notch figures
 in I8 and I9 come from a short calculation of the section arithmetic of
 ``ifm_notch.rst`` with the recommended settings, tones in Gaussian noise at
 the bus and no blanking. It is not a script of the project and was not
@@ -709,7 +693,11 @@ with the warm-up added, not a script of the project either.
        index use the bus timeline. Only the PPS compare, its lead and the
        time-mark stamp use the capture timeline (``interface.rst``, Sample
        time).
-     - open
+     - ``ifm_top_slew_sync`` (make stats: a firmware SLEW and a sync slew of
+       one channel in adjacent samples, both orders, against the model);
+       ``ifm_top_pps_leads`` (PPS leads of K - 1, K and K + 1 from the
+       capture timeline); the whole top-level suite with the latency in the
+       model
    * - I2
      - A blanked sample enters a notch as zero, so the section gives minus
        its prediction and writes the tone back into the gap at full
@@ -718,7 +706,8 @@ with the warm-up added, not a script of the project either.
      - On a blanked sample each filter takes its own prediction as input and
        gives zero, and the adaptation, averages and detection are held
        (``ifm_notch.rst``, Sample arithmetic).
-     - open
+     - ``ifm_gaps`` (blanked gaps under a tone, bus and section state against
+       the model); ``ifm_fig_combined`` (make stats)
    * - I3
      - The blanker decides at the blank stage, over 1,000 samples after
        ``dm_fe`` has put the same samples into its AGC count and DC
@@ -728,7 +717,10 @@ with the warm-up added, not a script of the project either.
        already open when it is taken, and ``dm_fe`` leaves that sample out
        of the AGC count and the DC update. The hot sample and its
        pre-window stay counted (``ifm.rst``, Input stage and exclusion).
-     - open
+     - ``fe_unit``, ``fe_carry`` (exclusion in the AGC count and DC update
+       against the unit model); ``ifm_thresholds``, ``ifm_random``
+       (``fe_exclude`` against the model); ``agc_dc``, ``ifm_top_active``
+       (top level); ``ifm_fig_pulse_*`` (AGC word within one step)
    * - I4
      - A tone whose ratio sits at SET, or an overload that changes state at
        every AGC window, gives one event record per transition and floods
@@ -737,14 +729,17 @@ with the warm-up added, not a script of the project either.
      - At most one event of each kind per section per measurement epoch.
        Later transitions are counted in the kind's next record, and every
        transition is counted in the front-end record (``ifm.rst``, Events).
-     - open
+     - ``ifm_top_record`` (a flapping DETECT and an overload, at most one
+       event of a kind and section per epoch, the transition counts,
+       IRQ_STATUS.IFM); ``ifm_thresholds``
    * - I5
      - With both sections on the same input, both converge on the same tone
        of two, and the other tone is never removed.
      - high
      - Section 2 always takes section 1's output (``ifm.rst``, Section
        interface).
-     - open
+     - ``ifm_tones`` (two tones starting together and apart, every mode);
+       ``ifm_fig_two_tones_10db``, ``ifm_fig_two_tones_20_0db``
    * - I6
      - ``time.rst`` of this specification still gives ``dm_time`` one sample
        bus, "from ``dm_fe``", and takes both the epochs and the PPS
@@ -759,8 +754,13 @@ with the warm-up added, not a script of the project either.
        PPS skipped record (``sample_index`` in the cycle of the pulse) is
        not stated either.
      - high
-     - open
-     - open
+     - ``time.rst`` gives the PPS compare, its lead and the time-mark stamp
+       the capture bus (``fe_sample_*``) and every other part of ``dm_time``
+       the sample bus, with ``epoch_index``, ``epoch_armed`` and
+       ``latch_epoch`` for ``dm_ifm`` (Measurement epochs, PPS steering).
+     - ``ifm_top_pps_leads``; ``pps_steered``, ``pps_free``,
+       ``pps_time_mark``, ``meas_epochs`` against the model with both
+       timelines
    * - I7
      - ``ifm.rst`` does not say whether an excluded sample fills the AGC
        window of ``dm_fe``. Take the reading in which a window holds 2^*W*
@@ -779,8 +779,13 @@ with the warm-up added, not a script of the project either.
        of its large components, and the AGC raises the gain while the
        blanker is busy.
      - high
-     - open
-     - open
+     - Every AGC window spans exactly 2^W samples. An excluded sample fills
+       the window and can close it but adds nothing to the count (``fe.rst``,
+       AGC; ``ifm.rst``, Input stage and exclusion), so a tone hot in every
+       sample closes windows and overload starts after one window.
+     - ``fe_unit``, ``fe_carry``; ``ifm_fig_tone_20db_*``,
+       ``ifm_fig_drift_20db`` (a +20 dB tone through ``dm_fe`` and
+       ``dm_ifm``: detected within 0.17 ms, not blanked)
    * - I8
      - Two tones at J/N 0 dB each, anywhere in the band. Section 1's input
        power is 3 *N*, and its acquisition filter removes at most one tone,
@@ -792,8 +797,10 @@ with the warm-up added, not a script of the project either.
        targets ask for detection within 1 ms and 30 dB of suppression for
        two tones at J/N 0 to +20 dB.
      - high
-     - open
-     - open
+     - Recommended and reset SET 80 and CLEAR 40 (``ifm_notch.rst``,
+       Recommended settings), with a detection warm-up after every start
+       (I17).
+     - ``ifm_fig_two_tones_*``, ``ifm_fig_tone_0db_*`` (make test)
    * - I9
      - Two tones start together, for example at +5 MHz (J/N +10 dB) and -12
        MHz (+6 dB). Both sections start from the same angle with the same
@@ -807,8 +814,12 @@ with the warm-up added, not a script of the project either.
        the onset. Four of five two-tone cases in the calculation did this,
        at 1.05 to 1.10 ms, and the fifth found its second tone in 80 us.
      - medium
-     - open
-     - open
+     - None. Section 2 can hold DETECT on section 1's tone for its clear hold
+       after two tones start together, so the second tone can be found later
+       than 1 ms. Two tones are each suppressed by 30 dB in the figure runs,
+       and the 1 ms detection target is stated for one tone.
+     - ``ifm_fig_two_tones_10db``, ``ifm_fig_two_tones_20_0db`` (both found
+       within 0.12 ms); the case above is not in a test
    * - I10
      - With excluded samples outside the 2^*W* of a window, as in I7, *B* is
        compared with the samples that were not excluded while not
@@ -823,8 +834,10 @@ with the warm-up added, not a script of the project either.
        later. Blanking turns on and off every few windows for as long as
        the train lasts, at a duty below SET.
      - medium
-     - open
-     - open
+     - As I7. The would-be-blanked count B is taken over 2^W samples in both
+       states (``ifm.rst``, Overload).
+     - ``ifm_thresholds``, ``ifm_random`` (overload against the model);
+       ``ifm_fig_pulse_20us_10pct_*``
    * - I11
      - Automatic mode inserts section 1 when only section 2 detects, and
        section 1's output has no notch on section 2's tone. Tones A and B,
@@ -835,8 +848,9 @@ with the warm-up added, not a script of the project either.
        in section 1, as in I8), the source stays 1 and that tone is never
        removed.
      - low
-     - open
-     - open
+     - In automatic mode the source is section 2 whenever section 2 detects,
+       section 1 when only section 1 does (``ifm.rst``, Source selection).
+     - ``ifm_modes``, ``ifm_tones``, ``ifm_random``, ``ifm_restart``
    * - I12
      - The blank stage reads *h(n* + *P)* with *P* = PRE of sample *n*.
        PRE goes from 0 to 100 at an apply with first sample *E*. Sample
@@ -845,8 +859,10 @@ with the warm-up added, not a script of the project either.
        *E* + 20 to *E* + 75 opens no window and reaches the bus at full
        power, although ``dm_fe`` has excluded the samples after it.
      - low
-     - open
-     - open
+     - Stated (``ifm.rst``, Blanking): raising PRE at an apply leaves the hot
+       flags of the samples between the old and the new window unread, so
+       firmware raises PRE with the blanker off.
+     - none (stated behaviour)
    * - I13
      - Both latch banks are full at epoch *k*, so the epoch is dropped with
        its front-end record. Nothing says that ``latch_epoch`` skips a
@@ -855,23 +871,28 @@ with the warm-up added, not a script of the project either.
        appear in no record. The plan asks for a front-end record that waits
        rather than drops.
      - low
-     - open
-     - open
+     - Stated (``ifm.rst``, Front-end record; ``time.rst``): a dropped epoch
+       loses its front-end record with its channel records, the counts
+       restart there, and the next record carries EPOCH_DROPPED.
+     - ``epoch_dropped`` (top level, with the record off); not with the
+       record on
    * - I14
      - The Coefficient section gives *X0* as the CORDIC gain of 16
        iterations times 2^18. That product is 431,688. *X0* = 159,188 is
        2^18 divided by the gain (159,187.7), which is the value that gives
        a coefficient of magnitude 1.
      - low
-     - open
-     - open
+     - Text corrected (``ifm_notch.rst``, Coefficient).
+     - text only
    * - I15
      - The correlator bound in ``ifm.rst`` and ``engine.rst`` gives a sum of
        262,143 products of 7,936 as at most 2,080,367,424. The product is
        2,080,366,848. The bound still holds.
      - low
-     - open
-     - open
+     - Text corrected to 2,080,366,848 (``ifm.rst``, ``engine.rst``,
+       ``design.rst``). The checker's bound stays at 2,080,367,424, which
+       still holds.
+     - text only
    * - I16
      - ``ifm.rst`` places word *w* of the front-end record at ``rec_words``
        [64 *w* - 129 : 64 *w* - 192]. For word 2 that is bits -1 to -64,
@@ -880,8 +901,8 @@ with the warm-up added, not a script of the project either.
        formula as written place every field one word off. Bits
        [64 *w* - 65 : 64 *w* - 128] fit the port.
      - low
-     - open
-     - open
+     - Text corrected (``ifm.rst``, Front-end record).
+     - ``ifm_full``, ``ifm_random`` (record fields against the model)
    * - I17
      - *Pin* and *Pout* start from 0 after a reset, a realign or a restart,
        and the ratio of the two short averages reaches SET on noise alone in
@@ -940,5 +961,15 @@ no F row.
        status (``interface.rst``, PPS and time mark), and every skipped
        edge is to be counted once.
      - low
-     - open
-     - open
+     - The command closes an open report two cycles later with the edges
+       decided late before it, and the report is given as any closed report,
+       with PPS_STATUS.SKIPPED and IRQ_STATUS.PPS_SKIPPED. A replaced
+       series' report that still waits is given at once at the new series'
+       first late decision, and is lost only if the PPS queue is then full
+       (``time.rst``, Skip reports; ``interface.rst``).
+     - ``pps_skip_unit_rearm``, ``pps_skip_unit_mode`` (edge 0 and the count
+       of the closed report at every drop offset, no edge fired);
+       ``pps_unit`` (a closed report behind a held port, and a replaced
+       series' waiting report given into a queue with room and into a full
+       one); ``pps_skip_rearm``, ``pps_skip_mode``, ``pps_past`` (the report
+       written with SKIPPED and PPS_SKIPPED at the top level)
