@@ -566,7 +566,7 @@ def synthetic_e1(rng, count, cn0_dbhz, sigma=2.5, doppler=1500.0):
 
 
 RECOMMENDED = {
-    'BLANK_MODE': 2, 'THRESHOLD': 384, 'MULT': 120, 'MEAN_SHIFT': 12, 'PRE': 8, 'POST': 16,
+    'BLANK_MODE': 1, 'THRESHOLD': 384, 'MULT': 120, 'MEAN_SHIFT': 12, 'PRE': 8, 'POST': 16,
     'OVL_SET': 96, 'OVL_CLEAR': 80, 'OVL_HOLD': 4, 'NOTCH_MODE': 3, 'GAIN_MODE': 2, 'GAIN_MANUAL': 256,
     'GAIN_THRESHOLD': 12, 'GAIN_WINDOW': 12, 'GAIN_TARGET': 256, 'GAIN_HYST': 32,
     'POLE': 8, 'AVG': 10, 'STEP_ACQ': 7, 'POLE_ACQ': 3, 'STEP_TRK': 15, 'NOTCH_HOLD': 55, 'NOTCH_SET': 80, 'NOTCH_CLEAR': 40,

@@ -150,7 +150,7 @@ module tb_ifm_fig;
   // recommended settings are the reset values, with the stages turned on
   function automatic logic [`DM_IFM_CFG_W-1:0] recommended();
     logic [`DM_IFM_CFG_W-1:0] cfg = `DM_IFM_CFG_RESET;
-    cfg[`DM_IFM_CFG_BLANK_MODE] = `DM_IFM_BLANK_RELATIVE;
+    cfg[`DM_IFM_CFG_BLANK_MODE] = `DM_IFM_BLANK_DIRECT;
     cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_AUTO;
     cfg[`DM_IFM_CFG_GAIN_MODE] = `DM_IFM_GAIN_AUTO_MODE;
     return cfg;
