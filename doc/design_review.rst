@@ -878,6 +878,23 @@ with the warm-up added, not a script of the project either.
      - the checker's ``a_warm_detect`` in every mitigation test, and
        ``ifm_realign`` (events on, realigns and resets) once the model has
        the warm-up
+   * - I18
+     - E1 at 45 dB-Hz, a +15 dB CW tone at 1.023 MHz from 1 ms and 10 us
+       pulses at 5 % duty and +30 dB, 110 ms, with BLANK_MODE 2. The tone
+       raises the running mean of *p* to about 100, so the relative
+       threshold (MULT 120, about 750) lies above 512, the largest *p* of a
+       4-bit sample. No pulse sample is hot from 0.06 ms after the onset,
+       and the scene loses 11.26 dB against 1.58 dB for the tone and
+       0.37 dB for the pulses alone, 9.31 dB above the sum against 1 dB.
+     - medium
+     - The recommended blanker mode is BLANK_MODE 1 with THRESHOLD 384
+       (``ifm.rst``, Recommended blanker settings). The blanker comes before
+       the notch, so a relative threshold follows the tone, while the AGC
+       holds tone and noise at its target and clipped pulse samples still
+       reach about 512. The same scene then loses 2.28 dB against 1.57 dB
+       and 0.26 dB, 0.44 dB above the sum, and every other mitigation
+       figure is met.
+     - ``ifm_fig_combined`` (make stats)
 
 PPS skip and run-tag review
 ---------------------------

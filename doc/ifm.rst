@@ -219,14 +219,14 @@ values of the registers, except BLANK_MODE, which is 0 after reset.
      - Value
      - Effect
    * - BLANK_MODE
-     - 2
-     - threshold relative to the running mean
+     - 1
+     - direct threshold
    * - THRESHOLD
      - 384
-     - floor of the threshold, 7.6 times the noise mean at the AGC target
+     - the threshold, 7.6 times the noise mean at the AGC target
    * - MULT
      - 120
-     - 7.5 times the running mean
+     - not used in mode 1 (7.5 times the running mean in mode 2)
    * - MEAN_SHIFT
      - 12
      - mean over about 4,096 samples
@@ -243,17 +243,25 @@ values of the registers, except BLANK_MODE, which is 0 after reset.
      - 4
      - four windows below CLEAR end the overload
 
+The direct threshold is recommended because the blanker comes before the
+notch, so a relative threshold follows a tone's power. A +15 dB tone raises
+the mean of *p* to about 100, and 7.5 times that lies above 512, the largest
+*p* of a 4-bit sample, so in mode 2 no pulse sample under the tone is hot.
+
 With the AGC at its target the noise spans about 2.5 input steps rms, so the
-mean of *p* is about 50 and a clipped sample reaches at most 450. Both
-limits then give the same hot set, *p* >= 394, which needs one component at
+mean of *p* is about 50 and a clipped sample reaches at most 450. The hot set
+is then *p* >= 394 in both modes, which needs one component at
 the clip level and the other within one step of it. Noise reaches that in
 about 1.4 x 10^-4 of the samples, so about 0.35 % of noise samples are
 blanked. A sample of a pulse 20 dB over the noise is hot unless its phase is
 within about 10 degrees of an axis, and PRE and POST bridge the samples of a
-pulse that miss. The relative limit takes over when the mean rises above the
-floor, as with a tone that the AGC holds at the target, so a tone is not
-blanked once the mean has followed it. A tone that is hot in most samples
-fills more than SET of a window and goes into overload after one window.
+pulse that miss. The AGC holds the total level of a tone and the noise at
+its target, so under a tone the noise is lower, the tone's own samples stay
+far below 384, and a pulse still drives its samples to the clip level. A
+tone that the AGC does not bring down to the target is hot in part of its
+samples in mode 1, and the gaps spread the tone's power past the notch. A
+tone that is hot in most samples fills more than SET of a window and goes
+into overload after one window.
 
 SET must stay above the largest would-be-blanked fraction of a pulse train
 that is to be blanked. A 20 us pulse at 10 % duty is 1,125 samples, and with

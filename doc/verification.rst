@@ -186,7 +186,7 @@ Settings
 Every figure uses the recommended settings of the specification, which are
 the reset values of the registers (``ifm.rst``, Recommended blanker settings,
 and ``ifm_notch.rst``, Recommended settings). The bench only turns the stages
-on: BLANK_MODE 2 (relative), NOTCH_MODE 3 (automatic) and GAIN_MODE 2
+on: BLANK_MODE 1 (direct), NOTCH_MODE 3 (automatic) and GAIN_MODE 2
 (automatic, with the reset gain settings). Only the forced-section figure
 names its own setting, NOTCH_MODE 0 in its reference scene and 1 in its
 measured scene. No setting is chosen for a single case.
@@ -257,8 +257,13 @@ update, the leading-one power of two of the input power in the step, the
 exact power ratio in dB and the detection warm-up; the same source
 selection; and a gain that steps by 1/16 with the same window rule. Its output is not rounded
 or saturated. ``ifm_float.py selftest --model`` checks that it removes a
-+10 dB tone by more than 30 dB, and ``ifm_fig_selftest`` runs that check
-with four SNR trials in ``make test``.
++10 dB tone by more than 30 dB at the recommended settings, and
+``ifm_fig_selftest`` runs that check with four SNR trials in ``make test``.
+The check's scene has no AGC and holds the tone at a fixed level, where the
+mean of *p* is about 260. With BLANK_MODE 1 about 11% of its samples are
+hot there, and the model removes the tone by 29.7 dB (52.3 dB with
+BLANK_MODE 2), so ``ifm_fig_selftest`` fails and is listed in
+``dv/known_issues.list``.
 
 Coverage
 --------
