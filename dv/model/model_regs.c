@@ -349,7 +349,10 @@ int model_reg_write(int address, int data, int strb) {
     model_code_write((int)(a >> 2), data);
     return RESP_OKAY;
   }
-  if (in_ifm_block(a)) return ifmm_reg_write((int)a, data, strb, access_index) ? RESP_SLVERR : RESP_OKAY;
+  if (in_ifm_block(a)) {
+    if (strb != 0xf) return RESP_SLVERR;
+    return ifmm_reg_write((int)a, data, strb, access_index) ? RESP_SLVERR : RESP_OKAY;
+  }
   r = find(a);
   if (!r || strb != 0xf) return RESP_SLVERR;
   if ((r->flags & REG_COMMAND) && __builtin_popcount((unsigned)data & command_bits(a)) > 1) return RESP_SLVERR;

@@ -75,6 +75,14 @@
     return 32'hffff_ffff;
   endfunction
 
+  // the notch sections adapt to the noise from the first sample, so their detection, frequency and ratio are
+  // left out; every other word of the mitigation block is checked whole
+  function automatic logic [31:0] ifm_read_mask(input int address);
+    if (address == 'h10140) return 32'hffff_fff5;
+    if (address == 'h10148 || address == 'h1014C) return 32'h0;
+    return 32'hffff_ffff;
+  endfunction
+
   // every test draws its own AW, W and B backpressure from the seed
   int aw_ready_percent;
   int w_ready_percent;
@@ -153,6 +161,12 @@
       expect_write(unmapped[k], $urandom, 4'hf, RESP_SLVERR);
     end
     expect_read(CODE_WORDS * 4, RESP_SLVERR, 32'd0, 32'hffff_ffff);
+
+    // mitigation block, listed and unlisted words
+    for (int ifm_address = 'h10100; ifm_address < 'h10180; ifm_address += 4) begin
+      model_read(ifm_address, ifm_read_mask(ifm_address));
+      checked++;
+    end
     $display("test_reg_reset: %0d registers (%0d writable) and %0d unmapped addresses checked", checked, writable,
              unmapped.size());
   endtask
@@ -182,6 +196,19 @@
         model_write(address, $urandom, 4'(urandom_range_int(0, 14)));
         model_read(address, read_mask(address));
       end
+      written++;
+    end
+
+    // mitigation block; APPLY stays clear so that the random shadow never reaches the bus
+    for (int ifm_address = 'h10100; ifm_address < 'h10180; ifm_address += 4) begin
+      logic [31:0] data = $urandom;
+      if (ifm_address == 'h10130) data[0] = 1'b0;
+      model_write(ifm_address, data, 4'hf);
+      model_read(ifm_address, ifm_read_mask(ifm_address));
+      data = $urandom;
+      if (ifm_address == 'h10130) data[0] = 1'b0;
+      model_write(ifm_address, data, 4'(urandom_range_int(0, 14)));
+      model_read(ifm_address, ifm_read_mask(ifm_address));
       written++;
     end
 
