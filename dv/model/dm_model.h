@@ -113,6 +113,8 @@ int engine_command(int op, int channel, uint64_t index, uint64_t start_index, co
 void engine_sample(uint64_t index, int sample_i, int sample_q, int latch_now);
 void engine_update(const update_t *update);
 int engine_running(int channel);
+int engine_slew_pending(int channel);
+uint32_t engine_run_issued(int channel);
 void engine_channel_state(int channel, code_phase_t *phase, uint64_t *carrier, uint32_t *code_rate,
                           int32_t *carr_rate);
 
@@ -180,6 +182,7 @@ int sync_open_symbols(int channel);
 uint32_t sync_next_number(int channel);
 uint32_t sync_status(int channel);
 int sync_slews_sent(void);
+void sync_slew_arrival(uint64_t index);
 int chan_secondary_select(int channel);
 void chan_set_step(int channel, int dir);
 int chan_fault_count(void);

@@ -681,8 +681,21 @@ void engine_update(const update_t *update) {
   ch->update_valid = 1;
 }
 
+extern void sync_slew_sample(uint64_t index) __attribute__((weak));
+
+int engine_slew_pending(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return channels[channel].slew.valid;
+}
+
+uint32_t engine_run_issued(int channel) {
+  if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
+  return channels[channel].issued;
+}
+
 void engine_sample(uint64_t index, int sample_i, int sample_q, int latch_now) {
   int channel;
+  if (sync_slew_sample) sync_slew_sample(index);
   for (channel = 0; channel < MODEL_CHANNELS; channel++) channel_sample(channel, index, sample_i, sample_q, latch_now);
   next_index = index + 1;
 }

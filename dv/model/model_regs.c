@@ -6,6 +6,9 @@
 #include "dm_model.h"
 #include "model_ifm.h"
 
+
+extern void sync_firmware_command(int channel, int op, uint64_t index) __attribute__((weak));
+
 #define RESP_OKAY 0
 #define RESP_SLVERR 2
 
@@ -528,6 +531,7 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
     default:
       return;
   }
+  if (sync_firmware_command) sync_firmware_command(channel, op, index);
   accepted = engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
                             (int32_t)value_at(base + 0x58), mode, slew);
 

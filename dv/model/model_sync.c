@@ -14,9 +14,12 @@
 #define SYMBOL_LOSS (1ull << 10)
 #define CHECK_SHORT 65536u
 
-/* a sync slew reaches the command bus a few samples after the dump's end; any
-   point before SLEW_LEAD expires gives the same boundary */
+/* a sync slew reaches dm_regs a few samples after the dump's end; any point
+   before SLEW_LEAD expires gives the same boundary, unless firmware commands
+   meet it there, and then the testbench gives the sample of its arrival */
 #define SLEW_DELAY 16
+#define NO_SAMPLE UINT64_MAX
+#define EXAMINE_LAG 32
 
 #define EVT_SYNC_GAINED 0x40
 #define EVT_SYNC_LOST 0x41
@@ -75,14 +78,90 @@ typedef struct {
   int polarity;
 } match_t;
 
+/* the one request register between dm_sync and dm_regs */
+typedef struct {
+  int valid;
+  int channel;
+  int32_t chips;
+  uint32_t run;
+  uint64_t arrival;
+  uint64_t next;
+} slew_request_t;
+
 static sync_channel_t state[MODEL_CHANNELS];
 static int slews_sent;
 static int queued;
+static slew_request_t request;
+static int arrival_given;
+static uint64_t command_sample;
+static uint64_t firmware_slew_sample[MODEL_CHANNELS];
+static int sync_slew_in_engine[MODEL_CHANNELS];
 
 void sync_reset(void) {
+  int channel;
   memset(state, 0, sizeof(state));
   slews_sent = 0;
   queued = 0;
+  memset(&request, 0, sizeof(request));
+  arrival_given = 0;
+  command_sample = NO_SAMPLE;
+  for (channel = 0; channel < MODEL_CHANNELS; channel++) firmware_slew_sample[channel] = NO_SAMPLE;
+  memset(sync_slew_in_engine, 0, sizeof(sync_slew_in_engine));
+}
+
+/* from now on every request waits for the sample of its arrival from the testbench */
+void sync_slew_arrival(uint64_t index) {
+  arrival_given = 1;
+  if (request.valid && request.arrival == NO_SAMPLE) request.arrival = index;
+}
+
+/*
+ * The request is examined sample by sample. A void request is dropped in any
+ * sample, a free one is sent in a sample without a firmware command, and a
+ * request whose channel has a firmware SLEW that has not applied waits for it.
+ * Firmware writes reach the model after their response, so a sample is
+ * examined EXAMINE_LAG samples late, or at once when a later command arrives.
+ */
+static int examine(uint64_t c) {
+  int channel = request.channel;
+  int firmware_pending;
+  code_phase_t none;
+  if (engine_run_issued(channel) != request.run) {
+    request.valid = 0;
+    return 1;
+  }
+  firmware_pending = (engine_slew_pending(channel) && !sync_slew_in_engine[channel]) ||
+                     (firmware_slew_sample[channel] != NO_SAMPLE && firmware_slew_sample[channel] + 1 == c);
+  if (firmware_pending || command_sample == c) return 0;
+  memset(&none, 0, sizeof(none));
+  engine_command(OP_SLEW, channel, c, 0, none, 0, 0, 0, 0, (int64_t)request.chips * ((int64_t)1 << 32));
+  sync_slew_in_engine[channel] = 1;
+  state[channel].slew_sent = 1;
+  slews_sent++;
+  request.valid = 0;
+  return 1;
+}
+
+static void examine_until(uint64_t last) {
+  uint64_t c;
+  if (!request.valid || request.arrival == NO_SAMPLE) return;
+  for (c = request.next > request.arrival ? request.next : request.arrival; c <= last; c++) {
+    if (examine(c)) return;
+    request.next = c + 1;
+  }
+}
+
+/* a CH_CMD write that sends a command, before the engine takes it */
+void sync_firmware_command(int channel, int op, uint64_t index) {
+  if (index > 0) examine_until(index - 1);
+  command_sample = index;
+  if (channel < 0 || channel >= MODEL_CHANNELS) return;
+  if (op == OP_SLEW) firmware_slew_sample[channel] = index;
+  if (op == OP_SLEW || op == OP_START || op == OP_STOP) sync_slew_in_engine[channel] = 0;
+}
+
+void sync_slew_sample(uint64_t index) {
+  if (index >= EXAMINE_LAG) examine_until(index - EXAMINE_LAG);
 }
 
 /*
@@ -248,16 +327,18 @@ static void request_step(int channel, int dir, int back, uint64_t index) {
   ch->steps = (ch->steps + 1) & 7;
 }
 
+/* the request is loaded only into a free register; one of this channel that is still held counts as loaded */
 static void send_slew(int channel, const dump_t *dump) {
   sync_channel_t *ch = &state[channel];
   int periods = ch->offset <= 12 ? ch->offset : ch->offset - SECONDARY_CHIPS;
-  code_phase_t none;
-  memset(&none, 0, sizeof(none));
   ch->slew_chips = periods * E1_CHIPS;
-  engine_command(OP_SLEW, channel, dump->first_index + dump->length + SLEW_DELAY, 0, none, 0, 0, 0, 0,
-                 (int64_t)ch->slew_chips * ((int64_t)1 << 32));
-  ch->slew_sent = 1;
-  slews_sent++;
+  if (request.valid) return;
+  request.valid = 1;
+  request.channel = channel;
+  request.chips = ch->slew_chips;
+  request.run = engine_run_issued(channel);
+  request.arrival = arrival_given ? NO_SAMPLE : dump->first_index + dump->length + SLEW_DELAY;
+  request.next = 0;
 }
 
 void sync_feed(const dump_t *dump, uint32_t trk_word) {
