@@ -1712,7 +1712,7 @@
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past", "pps_skip_behind", "pps_skip_rearm", "pps_skip_mode": run_pps_ring_test(name);
       "ifm_top_bypass", "ifm_top_active", "ifm_top_record", "ifm_top_ring_full", "ifm_top_pps_leads", "ifm_top_apply",
-          "ifm_top_reset", "ifm_lock_tone": run_ifm_test(name);
+          "ifm_top_reset", "ifm_lock_tone", "ifm_top_slew_sync": run_ifm_test(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
     scoreboard_verdict();

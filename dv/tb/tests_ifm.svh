@@ -744,6 +744,172 @@
     chan_finish(60000);
   endtask
 
+  // sync slew requests as dm_regs sees them: the sample of each arrival, its channel, and the handshakes
+  longint slew_arrival_sample[$];
+  int slew_arrival_channel[$];
+  longint slew_taken_sample[$];
+  int slew_taken_channel[$];
+  longint feed_sample[32];
+
+  // A request is examined in the cycle after the eight of its sample, so one that rises in cycle t is first
+  // examined for the sample that cycle t - 9 lies in, plus one.
+  task automatic watch_sync_slews();
+    fork
+      forever begin
+        bit valid_before = 0;
+        bit ready_before = 0;
+        forever begin
+          @(negedge clk);
+          if (dut.feed_valid) feed_sample[dut.feed_channel] = sample_now();
+          if (dut.sync_slew_valid && (!valid_before || ready_before)) begin
+            longint arrival = model_fe_index_at(longint'(cycle) - 9) + 1;
+            slew_arrival_sample.push_back(arrival);
+            slew_arrival_channel.push_back(int'(dut.sync_slew_channel));
+            model_sync_slew_arrival(arrival);
+          end
+          if (dut.sync_slew_valid && dut.sync_slew_ready) begin
+            slew_taken_sample.push_back(model_fe_index_at(longint'(cycle) - 9));
+            slew_taken_channel.push_back(int'(dut.sync_slew_channel));
+          end
+          valid_before = dut.sync_slew_valid;
+          ready_before = dut.sync_slew_ready;
+        end
+      end
+    join_none
+  endtask
+
+  function automatic longint first_arrival(input int channel);
+    foreach (slew_arrival_channel[k]) if (slew_arrival_channel[k] == channel) return slew_arrival_sample[k];
+    return -1;
+  endfunction
+
+  function automatic longint first_taken(input int channel);
+    foreach (slew_taken_channel[k]) if (slew_taken_channel[k] == channel) return slew_taken_sample[k];
+    return -1;
+  endfunction
+
+  function automatic int slewed_dumps_from(input int channel, input longint index);
+    int count = 0;
+    foreach (chan_dumps[k]) begin
+      if (chan_dumps[k].channel == channel && chan_dumps[k].first >= index &&
+          (chan_dumps[k].header & 64'(DUMP_SLEWED)) != 0) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Design review row I1 at the sync slew: channel a gets a firmware SLEW in the sample after its sync request
+  // arrives, so the firmware one replaces the sync slew in the engine. Channel b gets a zero SLEW in the sample
+  // before each expected arrival, so its request waits until that SLEW has applied and lands one boundary
+  // later. Both check dumps then miss their code count and the channels return to SEARCH.
+  task automatic test_ifm_top_slew_sync();
+    int channel_a = urandom_range_int(0, 31);
+    int channel_b = (channel_a + urandom_range_int(1, 31)) % 32;
+    int channels[2] = '{channel_a, channel_b};
+    int sats[2];
+    longint boundary_b;
+    longint written_b = -1;
+    longint written_a = -1;
+    longint arrival_a;
+    longint arrival_b;
+    longint taken_a;
+    longint taken_b;
+    longint index;
+    longint latency_b = 4;
+    longint planned_b = -1;
+    longint next_drain;
+    longint limit;
+    int handshakes;
+
+    chan_bring_up(10);
+    host.set_delays(0, 0);
+    reg_write(ADDR_SYNC_CFG, 32'h0000_0104);
+    model_sync_slew_arrival(0);
+    watch_sync_slews();
+    index = sample_now() + 6000;
+    for (int k = 0; k < 2; k++) begin
+      real doppler = real'(urandom_range_int(-2000, 2000));
+      int pilot_slot = urandom_range_int(0, 99);
+      int data_slot = (pilot_slot + urandom_range_int(1, 99)) % 100;
+      logic [31:0] words[10];
+      sats[k] = add_e1_before_epoch(data_slot, pilot_slot, 48.0, doppler, index, 40.0 + 2046.0 * real'(k));
+      chan_loop(0, 0, doppler, words);
+      chan_shadow(channels[k], chan_mode(REPLICA_CBOC_MINUS, REPLICA_CBOC_PLUS, pilot_slot, data_slot, 0), SPACING_BJ,
+                  32'd0, words);
+      channel_write(channels[k], CH_SLEW_FRAC, 32'd0);
+      channel_write(channels[k], CH_SLEW_CHIPS, 32'd0);
+      chan_start(channels[k], sats[k], 0, real'(urandom_range_int(1, 24) * E1_CHIPS), doppler, index);
+    end
+
+    // a reacts to its arrival; b, once in CONFIRM, has a SLEW pending before each beat until its own arrival
+    limit = index + longint'(90.0 * EPOCH_SAMPLES);
+    next_drain = sample_now() + 20000;
+    boundary_b = -1;
+    while ((written_a < 0 || first_arrival(channel_b) < 0) && sample_now() < limit) begin
+      if (written_a < 0 && first_arrival(channel_a) >= 0) begin
+        arrival_a = first_arrival(channel_a);
+        written_a = sample_now() + 1 > arrival_a + 1 ? sample_now() + 1 : arrival_a + 1;
+        chan_command_in_sample(channel_a, CMD_SLEW, written_a);
+      end
+      if (boundary_b < 0 || sample_now() > boundary_b + 64) begin
+        if (boundary_b > 0 && feed_sample[channel_b] > boundary_b) latency_b = feed_sample[channel_b] - boundary_b + 2;
+        boundary_b = model_next_boundary(channel_b);
+        planned_b = boundary_b + latency_b - 1;
+      end
+      if (first_arrival(channel_b) < 0 && boundary_b > 0 && planned_b > written_b && model_sync_status(channel_b) % 8 == 1 &&
+          sample_now() + 2 >= planned_b) begin
+        written_b = sample_now() + 2 > planned_b ? sample_now() + 2 : planned_b;
+        chan_command_in_sample(channel_b, CMD_SLEW, written_b);
+      end
+      @(negedge clk);
+      if (sample_now() >= next_drain) begin
+        drain_all();
+        next_drain = sample_now() + 20000;
+      end
+    end
+    if (written_a < 0 || first_arrival(channel_b) < 0) begin
+      foreach (channels[k]) chan_print_dumps(channels[k]);
+      fail($sformatf("sync slews of channels %0d and %0d not both requested within 90 dumps", channel_a, channel_b));
+    end
+    arrival_b = first_arrival(channel_b);
+    chan_run_until(sample_now() + longint'(3.0 * EPOCH_SAMPLES));
+
+    // both requests are counted, a's is taken at once and b's after its firmware SLEW applied
+    handshakes = slew_taken_sample.size();
+    if (handshakes != model_sync_slews()) fail($sformatf("%0d sync slew handshakes, model %0d", handshakes, model_sync_slews()));
+    taken_a = first_taken(channel_a);
+    taken_b = first_taken(channel_b);
+    if (taken_a != arrival_a) fail($sformatf("channel %0d request arrived for sample %0d, taken in %0d", channel_a,
+                                             arrival_a, taken_a));
+    if (written_b >= arrival_b) fail($sformatf("testbench: the SLEW of channel %0d landed in %0d, after its arrival %0d",
+                                               channel_b, written_b, arrival_b));
+    if (taken_b < 0 || taken_b < written_b + 64) fail($sformatf("channel %0d request taken in %0d with a SLEW from %0d pending",
+                                                          channel_b, taken_b, written_b));
+    if (slewed_dumps_from(channel_a, arrival_a) != 1) fail($sformatf("%0d slewed dumps of channel %0d after its arrival, expected 1",
+                                                                    slewed_dumps_from(channel_a, arrival_a), channel_a));
+    if (slewed_dumps_from(channel_b, arrival_b) != 2) fail($sformatf("%0d slewed dumps of channel %0d after its arrival, expected 2",
+                                                                    slewed_dumps_from(channel_b, arrival_b), channel_b));
+    foreach (channels[k]) begin
+      logic [31:0] status;
+      wait_sample(model_next_boundary(channels[k]) - longint'(EPOCH_SAMPLES / 2.0));
+      host.read32(17'(channel_register(channels[k], CH_SYNC_STATUS)), status);
+      if (status[15:0] !== 16'(model_sync_status(channels[k]))) begin
+        fail($sformatf("channel %0d CH_SYNC_STATUS %h, model %h", channels[k], status[15:0],
+                       16'(model_sync_status(channels[k]))));
+      end
+      if (model_sync_status(channels[k]) % 8 != 0 || chan_event_index(channels[k], EVT_SYNC_GAINED) >= 0) begin
+        fail($sformatf("channel %0d gained sync, or the model is not in SEARCH (%h)", channels[k],
+                       16'(model_sync_status(channels[k]))));
+      end
+    end
+    chan_finish(300000);
+    $display("test_ifm_top_slew_sync: channel %0d arrival %0d, firmware SLEW %0d, taken %0d", channel_a, arrival_a,
+             written_a, taken_a);
+    $display("test_ifm_top_slew_sync: channel %0d firmware SLEW %0d, arrival %0d, taken %0d, %0d handshakes", channel_b,
+             written_b, arrival_b, taken_b, handshakes);
+  endtask
+
   task automatic run_ifm_test(input string name);
     case (name)
       "ifm_top_bypass": test_ifm_top_bypass();
@@ -754,6 +920,7 @@
       "ifm_top_apply": test_ifm_top_apply();
       "ifm_top_reset": test_ifm_top_reset();
       "ifm_lock_tone": test_ifm_lock_tone();
+      "ifm_top_slew_sync": test_ifm_top_slew_sync();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
