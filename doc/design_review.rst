@@ -688,7 +688,8 @@ with the warm-up added, not a script of the project either.
        index use the bus timeline. Only the PPS compare, its lead and the
        time-mark stamp use the capture timeline (``interface.rst``, Sample
        time).
-     - open
+     - *ifm_top_slew_sync* (``make stats``) and the top-level tests of
+       ``verification.rst``
    * - I2
      - A blanked sample enters a notch as zero, so the section gives minus
        its prediction and writes the tone back into the gap at full

@@ -424,7 +424,7 @@ checks.
      - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall``, ``dma_smooth`` (no record dropped under moderate backpressure) (unit)
      - ``dm_dma_checker.c_outstanding_full``, ``dm_dma_checker.c_aw_stall``, ``dm_dma_checker.c_w_stall``, ``dm_dma_checker.c_slverr``, ``dm_dma_checker.c_ring_halted``
    * - Registers: reset values, access types, SLVERR on unmapped addresses and interrupts
-     - ``reg_reset``, ``reg_access``, *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold``, ``regs_ifm`` (the mitigation registers and IRQ bit 21) (unit)
+     - ``reg_reset``, ``reg_access`` (every word of the mitigation block, less the sections' DETECT, FREQ and RATIO, with APPLY left clear), *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold``, ``regs_ifm`` (the mitigation registers and IRQ bit 21) (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
    * - Run tags, refused STARTs, restarts and the order of a channel's commands
      - *chan_late_start* (a locked channel tracks on through a refused START), *chan_run_tags* (two storms of 22 START and STOP commands on one channel, each in one integration, with 32 channels dumping and the memory stalling: 15 taken, the rest refused for the run tag or as late, then restarts with carrier rates of their own, and a SLEW pending at the end of each stormed run), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample) (unit)
@@ -461,6 +461,9 @@ checks.
      - none
    * - A tracking channel keeps lock through a tone's onset with the notch automatic and loses it with the notch off
      - *ifm_lock_tone* (``make stats``)
+     - none
+   * - A firmware SLEW and a sync slew of one channel in adjacent samples, with the bus *L* behind the capture
+     - *ifm_top_slew_sync* (``make stats``): one channel gets a SLEW in the sample after its sync request arrives, so the SLEW replaces the sync slew in the engine, and another has a zero SLEW written in the sample before each expected arrival, so its request waits until that SLEW has applied; the handshakes, slew counts, dumps, sync records and CH_SYNC_STATUS are checked against the model's request register
      - none
 
 Design review cases
