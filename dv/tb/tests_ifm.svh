@@ -817,6 +817,7 @@
     longint taken_b;
     longint index;
     longint latency_b = 4;
+    longint applied_b = -1;
     longint planned_b = -1;
     longint next_drain;
     longint limit;
@@ -861,6 +862,7 @@
           sample_now() + 2 >= planned_b) begin
         written_b = sample_now() + 2 > planned_b ? sample_now() + 2 : planned_b;
         chan_command_in_sample(channel_b, CMD_SLEW, written_b);
+        applied_b = model_next_boundary(channel_b);
       end
       @(negedge clk);
       if (sample_now() >= next_drain) begin
@@ -873,19 +875,24 @@
       fail($sformatf("sync slews of channels %0d and %0d not both requested within 90 dumps", channel_a, channel_b));
     end
     arrival_b = first_arrival(channel_b);
-    chan_run_until(sample_now() + longint'(3.0 * EPOCH_SAMPLES));
+    chan_run_until(sample_now() + longint'(4.0 * EPOCH_SAMPLES));
 
     // both requests are counted, a's is taken at once and b's after its firmware SLEW applied
     handshakes = slew_taken_sample.size();
     if (handshakes != model_sync_slews()) fail($sformatf("%0d sync slew handshakes, model %0d", handshakes, model_sync_slews()));
     taken_a = first_taken(channel_a);
     taken_b = first_taken(channel_b);
+    $display("ifm_top_slew_sync: channel %0d arrival %0d, firmware SLEW %0d, taken %0d", channel_a, arrival_a, written_a,
+             taken_a);
+    $display("ifm_top_slew_sync: channel %0d firmware SLEW %0d due at the boundary %0d, arrival %0d, taken %0d",
+             channel_b, written_b, applied_b, arrival_b, taken_b);
+    foreach (channels[k]) chan_print_dumps(channels[k]);
     if (taken_a != arrival_a) fail($sformatf("channel %0d request arrived for sample %0d, taken in %0d", channel_a,
                                              arrival_a, taken_a));
     if (written_b >= arrival_b) fail($sformatf("testbench: the SLEW of channel %0d landed in %0d, after its arrival %0d",
                                                channel_b, written_b, arrival_b));
-    if (taken_b < 0 || taken_b < written_b + 64) fail($sformatf("channel %0d request taken in %0d with a SLEW from %0d pending",
-                                                          channel_b, taken_b, written_b));
+    if (taken_b <= applied_b) fail($sformatf("channel %0d request taken in %0d with a SLEW from %0d pending until %0d",
+                                           channel_b, taken_b, written_b, applied_b));
     if (slewed_dumps_from(channel_a, arrival_a) != 1) fail($sformatf("%0d slewed dumps of channel %0d after its arrival, expected 1",
                                                                     slewed_dumps_from(channel_a, arrival_a), channel_a));
     if (slewed_dumps_from(channel_b, arrival_b) != 2) fail($sformatf("%0d slewed dumps of channel %0d after its arrival, expected 2",
