@@ -464,7 +464,7 @@ checks.
      - *ifm_lock_tone* (``make stats``)
      - none
    * - A firmware SLEW and a sync slew of one channel in adjacent samples, with the bus *L* behind the capture
-     - *ifm_top_slew_sync* (``make stats``): one channel gets a SLEW in the sample after its sync request arrives, so the SLEW replaces the sync slew in the engine, and another has a zero SLEW written in the sample before each expected arrival, so its request waits until that SLEW has applied; the handshakes, slew counts, dumps, sync records and CH_SYNC_STATUS are checked against the model's request register
+     - *ifm_top_slew_sync* (``make stats``, known issue): one channel gets a SLEW in the sample after its sync request arrives, so the SLEW replaces the sync slew in the engine, and another has a zero SLEW written in the sample before each expected arrival, so its request waits until that SLEW has applied; the handshakes, slew counts, dumps, sync records and CH_SYNC_STATUS are checked against the model's request register
      - none
 
 Design review cases
