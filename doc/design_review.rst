@@ -693,11 +693,12 @@ with the warm-up added, not a script of the project either.
        index use the bus timeline. Only the PPS compare, its lead and the
        time-mark stamp use the capture timeline (``interface.rst``, Sample
        time).
-     - ``ifm_top_slew_sync`` (make stats: a firmware SLEW and a sync slew of
-       one channel in adjacent samples, both orders, against the model);
-       ``ifm_top_pps_leads`` (PPS leads of K - 1, K and K + 1 from the
-       capture timeline); the whole top-level suite with the latency in the
-       model
+     - ``ifm_top_slew_sync`` (make stats: a firmware SLEW in the sample
+       after one channel's sync request and just before another's, every
+       dump and slew against the model; a known issue, see
+       ``dv/known_issues.list``); ``ifm_top_pps_leads`` (PPS leads of K - 1,
+       K and K + 1 from the capture timeline); the whole top-level suite with
+       the latency in the model
    * - I2
      - A blanked sample enters a notch as zero, so the section gives minus
        its prediction and writes the tone back into the gap at full
