@@ -44,6 +44,27 @@ EOF
   exit 1
 fi
 
+# A row with a yosys script of its own under dv/mutants/equiv/ is proved by
+# the equivalence passes of yosys: the unchanged and the mutated module are
+# matched signal by signal by name, and every match is proved at once or by
+# induction over all the others, which suits a change that keeps every
+# register's value, such as a different form of the same comparison.
+if [ -f "dv/mutants/equiv/$id.ys" ]; then
+  proof=$work/proof
+  mkdir -p "$proof"
+  cp rtl/*.v rtl/*.vh "dv/mutants/equiv/$id.ys" "$proof/"
+  sed "s/^module $module\b/module ${module}_gate/" "$work/$file" > "$proof/gate.v"
+  status=0
+  (cd "$proof" && timeout "$timeout" yosys -q -s "$id.ys" > yosys.log 2>&1) || status=$?
+  if [ "$status" -eq 0 ]; then
+    echo "proved equivalent: $id ($module, the equivalence passes of yosys, every signal matched by name)"
+    exit 0
+  fi
+  tail -3 "$proof/yosys.log"
+  echo "not proved: $id (yosys status $status)"
+  exit 1
+fi
+
 # A row with a miter of its own under dv/mutants/equiv/ carries invariants
 # that a partitioned proof cannot find, such as an arithmetic relation
 # between two registers. The miter compares the unchanged module with the
