@@ -16,11 +16,23 @@ extern "C" {
 #define LENGTH_MAX 262143
 #define CODE_WORDS 13824
 #define QUEUE 4096
+#define HISTORY 8
 
 typedef unsigned __int128 u128;
 typedef __int128 s128;
 
 enum { OP_START = 1, OP_STOP = 2, OP_SLEW = 3, OP_MODE = 4 };
+/* decision bits of model_command, above the four bits of the tag */
+enum {
+  DECIDE_ACCEPTED = 0x10,
+  DECIDE_LATE = 0x20,
+  DECIDE_REFUSED = 0x40,
+  DECIDE_RUNNING = 0x80,
+  DECIDE_PENDING = 0x100,
+  DECIDE_WAITING = 0x200,
+  DECIDE_ENTRY = 0x400,
+  DECIDE_AMBIGUOUS = 0x800
+};
 enum { F_PARTIAL = 1, F_START = 2, F_MODE = 4, F_LATE = 8, F_JUMPED = 16, F_SLEWED = 32, F_GPS = 64 };
 
 struct mode {
@@ -86,13 +98,24 @@ struct run_record {
   int channel, tag;
 };
 
+/* what ch_state and the tags show of a channel, before and after its decisions of a sample */
+struct snapshot {
+  int64_t index;
+  int running, holding, pending, run_tag, start_tag;
+};
+
 static uint32_t code_memory[CODE_WORDS];
 static struct channel ch[CHANNELS];
 static struct dump_record dumps[QUEUE];
 static struct latch_record latches[QUEUE];
 static struct event_record events[QUEUE];
 static struct run_record runs[QUEUE];
+static int late_pulses[QUEUE];
 static int dump_head, dump_tail, latch_head, latch_tail, event_head, event_tail, run_head, run_tail;
+static int late_head, late_tail;
+static struct snapshot before[HISTORY][CHANNELS], after[HISTORY][CHANNELS];
+static const struct snapshot reset_state = {0, 0, 0, 0, 0, 0};
+static int64_t first_sample;
 
 
 static int code_length(int long_code) { return long_code ? 1023 : 4092; }
@@ -248,9 +271,82 @@ static void integrate(int s, struct channel *c, int64_t index, int sample_i, int
 }
 
 void model_reset(void) {
+  int k, s;
   memset(ch, 0, sizeof ch);
   dump_head = dump_tail = latch_head = latch_tail = event_head = event_tail = 0;
   run_head = run_tail = 0;
+  late_head = late_tail = 0;
+  for (k = 0; k < HISTORY; k++) {
+    for (s = 0; s < CHANNELS; s++) before[k][s].index = after[k][s].index = -1;
+  }
+  first_sample = -1;
+}
+
+static void take_snapshots(struct snapshot *row, int64_t n) {
+  int s;
+  for (s = 0; s < CHANNELS; s++) {
+    const struct channel *c = &ch[s];
+    row[s].index = n;
+    row[s].running = c->running;
+    row[s].holding = c->start_pend || c->waiting;
+    row[s].pending = c->start_pend;
+    row[s].run_tag = c->run_tag;
+    row[s].start_tag = c->start_tag;
+  }
+}
+
+static const struct snapshot *find_snapshot(struct snapshot table[HISTORY][CHANNELS], int s,
+                                            int64_t n) {
+  const struct snapshot *p;
+  /* before the first sample out of reset every channel shows its reset state */
+  if (first_sample < 0 || n < first_sample) return &reset_state;
+  p = &table[n % HISTORY][s];
+  return p->index == n ? p : 0;
+}
+
+/* Live tags, from the channel's state in the samples around the command. A command of sample
+ * c arrives in cycles t0(c) + 2 to t0(c) + 9, where ch_state shows the state before or after
+ * the channel's decisions of sample c. Its 32 cycles of running look back into sample c - 4,
+ * and they cover samples c - 2 to c for every arrival cycle. A rule is decided only when
+ * every state that the arrival cycle can show agrees, else the command is ambiguous. */
+static int rule_running(int s, int64_t c, int tag, int *ambiguous) {
+  int64_t n;
+  int sure = 0, any = 0, unknown = 0;
+  for (n = c - 4; n <= c; n++) {
+    const struct snapshot *p[2];
+    int k;
+    p[0] = find_snapshot(before, s, n);
+    p[1] = find_snapshot(after, s, n);
+    for (k = 0; k < 2; k++) {
+      int live, certain = n >= c - 2 && !(n == c && k == 1);
+      if (!p[k]) {
+        if (certain || (n == c && k == 1)) unknown = 1;
+        continue;
+      }
+      live = p[k]->running && p[k]->run_tag == tag;
+      any |= live;
+      if (live && certain) sure = 1;
+    }
+  }
+  if (sure) return 1;
+  if (any || (unknown && ch[s].run_tag == tag)) *ambiguous = 1;
+  return 0;
+}
+
+static int rule_holding(int s, int64_t c, int tag, int *ambiguous, int *pending) {
+  const struct snapshot *p = find_snapshot(before, s, c);
+  const struct snapshot *q = find_snapshot(after, s, c);
+  int live_p = p && p->holding && p->start_tag == tag;
+  int live_q = q && q->holding && q->start_tag == tag;
+  *pending = live_p && p->pending;
+  if (p && q && live_p == live_q) return live_p;
+  if (live_p || live_q || ch[s].start_tag == tag) *ambiguous = 1;
+  return 0;
+}
+
+static int rule_entry(int entries, int tag) {
+  int occupied0 = (entries >> 4) & 1, occupied1 = (entries >> 9) & 1;
+  return (occupied0 && (entries & 15) == tag) || (occupied1 && ((entries >> 5) & 15) == tag);
 }
 
 void model_code(int address, int word) {
@@ -258,18 +354,36 @@ void model_code(int address, int word) {
 }
 
 /* Called after model_sample(index), so a command changes the pending state from sample
- * index + 1 on for every channel. */
-void model_command(int op, int channel, int64_t index, int64_t start_index, int second, int epoch,
-                   int chip, int frac, int carr, int code_rate, int carr_rate, int64_t slew,
-                   int64_t mode_word) {
+ * index + 1 on for every channel. entries is the channel's {occupied, tag} pair of both
+ * dm_trk entries as trk_slot_tags shows it in the arrival cycle. The result holds the tag N
+ * that a START or STOP would take and the DECIDE_* bits. */
+int model_command(int op, int channel, int64_t index, int64_t start_index, int second, int epoch,
+                  int chip, int frac, int carr, int code_rate, int carr_rate, int64_t slew,
+                  int64_t mode_word, int entries) {
   struct channel *c = &ch[channel & 7];
   struct mode m = decode_mode((uint64_t)mode_word);
+  int decision = 0;
+  if (op == OP_START || op == OP_STOP) {
+    int tag = (c->issue + 1) & 15, ambiguous = 0, pending = 0;
+    int running = rule_running(channel & 7, index, tag, &ambiguous);
+    int holding = rule_holding(channel & 7, index, tag, &ambiguous, &pending);
+    int entry = rule_entry(entries, tag);
+    decision = tag | (running ? DECIDE_RUNNING : 0) | (pending ? DECIDE_PENDING : 0) |
+               (holding && !pending ? DECIDE_WAITING : 0) | (entry ? DECIDE_ENTRY : 0);
+    if (op == OP_START && start_index < index + START_LEAD) {
+      push_event(channel, 0x14, index);
+      late_pulses[late_tail++ % QUEUE] = channel;
+      return decision | DECIDE_LATE;
+    }
+    if (running || holding || entry) {
+      push_event(channel, 0x16, index);
+      return decision | DECIDE_REFUSED;
+    }
+    if (ambiguous) decision |= DECIDE_AMBIGUOUS;
+    decision |= DECIDE_ACCEPTED;
+  }
   switch (op) {
     case OP_START:
-      if (start_index < index + START_LEAD) {
-        push_event(channel, 0x14, index);
-        return;
-      }
       c->start_tag = issue_tag(channel, c);
       c->start_pend = 1;
       c->waiting = 0;
@@ -314,6 +428,7 @@ void model_command(int op, int channel, int64_t index, int64_t start_index, int 
       break;
     default: break;
   }
+  return decision;
 }
 
 void model_update(int channel, int code_rate, int carr_rate, int jump, int64_t not_before,
@@ -329,6 +444,8 @@ void model_update(int channel, int code_rate, int carr_rate, int jump, int64_t n
 
 void model_sample(int64_t n, int sample_i, int sample_q, int latch) {
   int s;
+  if (first_sample < 0) first_sample = n;
+  take_snapshots(before[n % HISTORY], n);
   for (s = 0; s < CHANNELS; s++) {
     struct channel *c = &ch[s];
     int effect = 0, stop_live, boundary = 0, cap_only = 0, start_go = 0, restart = 0;
@@ -489,6 +606,7 @@ void model_sample(int64_t n, int sample_i, int sample_q, int latch) {
     }
     integrate(s, c, n, sample_i, sample_q, latch, restart);
   }
+  take_snapshots(after[n % HISTORY], n);
 }
 
 int model_dump(int *channel, int64_t *first, int *length, int64_t *phase, int *epoch, int *second,
@@ -543,6 +661,17 @@ int model_run(int *channel, int *tag) {
 }
 
 int model_late_count(int channel) { return ch[channel & 7].late_count; }
+
+/* a START refused as late pulses start_late_valid */
+int model_late_pulse(int *channel) {
+  if (late_head == late_tail) return 0;
+  *channel = late_pulses[late_head++ % QUEUE];
+  return 1;
+}
+
+/* stimulus aids: the issue count and the run tag of a channel */
+int model_issue(int channel) { return ch[channel & 7].issue; }
+int model_run_tag(int channel) { return ch[channel & 7].run_tag; }
 
 /* the status bits of a channel: MODE pending, SLEW pending, START pending or waiting, running */
 int model_status(int channel) {

@@ -5,7 +5,7 @@ module tb_engine;
     input int address,
     input int word
   );
-  import "DPI-C" function void model_command(
+  import "DPI-C" function int model_command(
     input int op,
     input int channel,
     input longint index,
@@ -18,7 +18,8 @@ module tb_engine;
     input int code_rate,
     input int carr_rate,
     input longint slew,
-    input longint mode
+    input longint mode,
+    input int entries
   );
   import "DPI-C" function void model_update(
     input int channel,
@@ -64,6 +65,9 @@ module tb_engine;
     output longint index
   );
   import "DPI-C" function int model_late_count(input int channel);
+  import "DPI-C" function int model_late_pulse(output int channel);
+  import "DPI-C" function int model_issue(input int channel);
+  import "DPI-C" function int model_run_tag(input int channel);
   import "DPI-C" function int model_status(input int channel);
   import "DPI-C" function int model_next_boundary(
     input int channel,
@@ -83,6 +87,17 @@ module tb_engine;
   localparam GPS_EPOCH = 32736;
   localparam E1_EPOCH = 130944;
   localparam FETCH_BOUND = 70;
+
+  // decision bits of model_command, above the four bits of the tag
+  localparam DECIDE_ACCEPTED = 'h10;
+  localparam DECIDE_LATE = 'h20;
+  localparam DECIDE_REFUSED = 'h40;
+  localparam DECIDE_RUNNING = 'h80;
+  localparam DECIDE_PENDING = 'h100;
+  localparam DECIDE_WAITING = 'h200;
+  localparam DECIDE_ENTRY = 'h400;
+  localparam DECIDE_AMBIGUOUS = 'h800;
+  localparam DECIDE_LIVE = DECIDE_RUNNING | DECIDE_PENDING | DECIDE_WAITING | DECIDE_ENTRY;
 
   logic clk;
   logic rst_n;
@@ -145,6 +160,7 @@ module tb_engine;
   logic run_valid;
   logic [4:0] run_channel;
   logic [3:0] run_tag;
+  logic [79:0] trk_slot_tags;
 
   always #1 clk = ~clk;
 
@@ -176,6 +192,7 @@ module tb_engine;
       .upd_carr_rate       (upd_carr_rate),
       .upd_jump            (upd_jump),
       .upd_not_before      (upd_not_before),
+      .trk_slot_tags       (trk_slot_tags),
       .m_code_valid        (m_code_valid),
       .m_code_ready        (m_code_ready),
       .m_code_addr         (m_code_addr),
@@ -447,6 +464,14 @@ module tb_engine;
                        ENGINE * 8 + channel, run));
       end
     end
+    if (rst_n && start_late_valid) begin
+      if (!model_late_pulse(channel)) begin
+        fail("unexpected start_late_valid pulse");
+      end else if (start_late_channel != 5'(ENGINE * 8 + channel)) begin
+        fail($sformatf("start_late_valid pulse: seen channel %0d expected %0d", start_late_channel,
+                       ENGINE * 8 + channel));
+      end
+    end
     if (rst_n && ev_valid) begin
       events_seen++;
       if (!model_event(channel, code, index)) begin
@@ -491,6 +516,158 @@ module tb_engine;
       pending_not_before[s] <= draw >= 90 ? dump_first_index : dump_first_index + dump_length + 64;
     end
   end
+
+
+  // dm_trk stand-in: two dump entries per channel. A dump seen in cycle d is written in cycle
+  // d + 1 and its entry is valid from d + 2, a read in cycle r frees the entry from r + 1, and
+  // trk_slot_tags shows the entry state one cycle late. The stand-in's own reads are chosen
+  // READ_LEAD cycles ahead, so when a command is planned the port value of its arrival cycle
+  // is already fixed. Entry times are in values of the cycle counter.
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+  localparam READ_LEAD = 4;
+  localparam READ_SPACING = 16;
+  localparam HOLD_LIMIT = 13248;
+
+  typedef struct {
+    longint from;
+    longint to;
+    longint due;
+    int tag;
+    logic start;
+  } entry_t;
+  entry_t entries[8][2][$];
+  logic entry_hold[8];
+  int entry_pick[8];
+  longint last_read;
+  int read_pointer;
+  int entry_writes;
+  int entry_reads;
+  int entry_overruns;
+  int entry_used[2];
+
+  function automatic int entry_at(int s, int e, longint at);
+    for (int k = 0; k < entries[s][e].size(); k++) begin
+      if (entries[s][e][k].from <= at && at <= entries[s][e][k].to) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [9:0] slot_tags_at(int s, longint at);
+    logic [9:0] value = '0;
+    for (int e = 0; e < 2; e++) begin
+      int k = entry_at(s, e, at);
+      if (k >= 0) value[5*e+:5] = {1'b1, 4'(entries[s][e][k].tag)};
+    end
+    return value;
+  endfunction
+
+  // the older entry that no read has been planned for yet
+  function automatic int open_entry(int s, longint at, output int index);
+    int pick = -1;
+    index = -1;
+    for (int e = 0; e < 2; e++) begin
+      int k = entry_at(s, e, at);
+      if (k >= 0 && entries[s][e][k].to == NEVER &&
+          (pick < 0 || entries[s][e][k].from < entries[s][pick][index].from)) begin
+        pick  = e;
+        index = k;
+      end
+    end
+    return pick;
+  endfunction
+
+  task automatic trk_write(input longint d, input int s, input int tag, input logic start);
+    int free_entries[$];
+    entry_t fresh;
+    int e;
+    fresh.from = d + 2;
+    fresh.to = NEVER;
+    fresh.due = d + 2 + $urandom_range(16, 400);
+    fresh.tag = tag;
+    fresh.start = start;
+    for (int k = 0; k < 2; k++) begin
+      if (entry_at(s, k, d + 1) < 0) free_entries.push_back(k);
+    end
+    if (free_entries.size() != 0) begin
+      e = free_entries[$urandom_range(0, free_entries.size() - 1)];
+      foreach (free_entries[k]) if (free_entries[k] == entry_pick[s]) e = entry_pick[s];
+      entries[s][e].push_back(fresh);
+      entry_writes++;
+      entry_used[e]++;
+      return;
+    end
+    entry_overruns++;
+    if (!start) return;
+    // a START dump replaces the newer entry that holds no START dump, or the newer one
+    begin
+      int k0 = entry_at(s, 0, d + 1);
+      int k1 = entry_at(s, 1, d + 1);
+      logic newer1 = entries[s][1][k1].from > entries[s][0][k0].from;
+      logic start0 = entries[s][0][k0].start;
+      logic start1 = entries[s][1][k1].start;
+      int k;
+      if (start0 != start1) e = start0 ? 1 : 0;
+      else e = newer1 ? 1 : 0;
+      k = e ? k1 : k0;
+      if (entries[s][e][k].to != NEVER && entries[s][e][k].to > d + 1)
+        fresh.to = entries[s][e][k].to;
+      entries[s][e][k].to = d + 1;
+      entries[s][e].push_back(fresh);
+      entry_writes++;
+    end
+  endtask
+
+  task automatic trk_read(input int s, input longint r);
+    int index;
+    int e = open_entry(s, r, index);
+    if (e < 0) begin
+      fail($sformatf("stand-in: no entry of channel %0d to read at %0d", s, r));
+      return;
+    end
+    if (r - last_read < READ_SPACING && last_read - r < READ_SPACING)
+      fail($sformatf("stand-in: reads at %0d and %0d are closer than %0d cycles", last_read, r,
+                     READ_SPACING));
+    entries[s][e][index].to = r;
+    last_read = r;
+    entry_reads++;
+  endtask
+
+  // one step per cycle, at the edge that ends cycle k
+  task automatic trk_step(input longint k);
+    logic [79:0] value;
+    if (!rst_n) begin
+      for (int s = 0; s < 8; s++) begin
+        for (int e = 0; e < 2; e++) entries[s][e].delete();
+      end
+      trk_slot_tags <= '0;
+      return;
+    end
+    for (int s = 0; s < 8; s++) begin
+      for (int e = 0; e < 2; e++) begin
+        for (int j = 0; j < entries[s][e].size(); j++) begin
+          if (entries[s][e][j].to == NEVER && k - entries[s][e][j].from > HOLD_LIMIT)
+            fail($sformatf("stand-in: dump of channel %0d waited past %0d cycles", s, HOLD_LIMIT));
+        end
+        while (entries[s][e].size() != 0 && entries[s][e][0].to < k - 8)
+          void'(entries[s][e].pop_front());
+      end
+    end
+    if (dump_valid) trk_write(k, int'(dump_channel[2:0]), int'(dump_run), dump_flags[1]);
+    if (k + READ_LEAD - last_read >= READ_SPACING) begin
+      for (int j = 0; j < 8; j++) begin
+        int s = (read_pointer + j) % 8;
+        int index;
+        int e = open_entry(s, k + READ_LEAD, index);
+        if (!entry_hold[s] && e >= 0 && entries[s][e][index].due <= k + READ_LEAD) begin
+          trk_read(s, k + READ_LEAD);
+          read_pointer = (s + 1) % 8;
+          break;
+        end
+      end
+    end
+    for (int s = 0; s < 8; s++) value[10*s+:10] = slot_tags_at(s, k);
+    trk_slot_tags <= value;
+  endtask
 
   // stimulus
   int seed;
@@ -549,11 +726,24 @@ module tb_engine;
     int carr_rate;
     longint slew;
     longint mode;
+    longint arrival;
+    int decision;
+    logic [9:0] entries;
   } bus_command_t;
   bus_command_t bus_queue[$];
+  bus_command_t arrivals[$];
   longint iteration;
   longint last_issue;
   longint strobe_iteration;
+  logic exact_arrival;
+  int read_gap;
+  int decision_last;
+  int arrivals_exact;
+  int arrivals_seen;
+
+  function automatic logic entry_live(logic [9:0] entries, int tag);
+    return entries[4] && entries[3:0] == 4'(tag) || entries[9] && entries[8:5] == 4'(tag);
+  endfunction
 
   task automatic command(input int op, input int channel, input longint start_index,
                          input int second, input int epoch, input int chip, input int frac,
@@ -561,7 +751,7 @@ module tb_engine;
                          input longint slew, input longint mode);
     bus_command_t b;
     b.at = iteration + 2;
-    if (iteration - strobe_iteration <= 6 && $urandom_range(0, 1) == 1) b.at++;
+    if (!exact_arrival && iteration - strobe_iteration <= 6 && $urandom_range(0, 1) == 1) b.at++;
     b.op = op;
     b.channel = channel;
     b.index = current_index;
@@ -572,11 +762,20 @@ module tb_engine;
     b.carr_rate = carr_rate;
     b.slew = slew;
     b.mode = mode;
+
+    // the entries that trk_slot_tags will show in the arrival cycle
+    b.arrival = cycle + (b.at - iteration) + 1;
+    if (read_gap > 0) trk_read(channel, b.arrival - read_gap);
+    b.entries = slot_tags_at(channel, b.arrival - 1);
+
+    decision_last = model_command(op, channel, current_index, start_index, second, epoch, chip,
+                                  frac, carr, code_rate, carr_rate, slew, mode, int'(b.entries));
+    b.decision = decision_last;
     bus_queue.push_back(b);
     last_issue = iteration;
     if (trace)
       $display(
-          "trace: cycle %0d slot %0d command %0d ch %0d index %0d start %0d slew %h mode %h",
+          "trace: cycle %0d slot %0d command %0d ch %0d index %0d start %0d slew %h mode %h decision %h entries %h",
           cycle,
           slot,
           op,
@@ -584,10 +783,29 @@ module tb_engine;
           current_index,
           start_index,
           slew,
-          mode
+          mode,
+          decision_last,
+          b.entries
       );
-    model_command(op, channel, current_index, start_index, second, epoch, chip, frac, carr,
-                  code_rate, carr_rate, slew, mode);
+    if ((decision_last & DECIDE_AMBIGUOUS) != 0)
+      fail($sformatf(
+           "command %0d of channel %0d at %0d: the refusal depends on the arrival cycle (decision %h)",
+           op, channel, current_index, decision_last));
+  endtask
+
+  // the port value that the model was given must be the one the command meets
+  task automatic arrival_check();
+    if (arrivals.size() != 0 && arrivals[0].arrival == cycle) begin
+      bus_command_t b = arrivals.pop_front();
+      logic [9:0] seen = trk_slot_tags[10*b.channel+:10];
+      int tag = b.decision & 15;
+      if (!cmd_valid) fail($sformatf("command of channel %0d not on the bus in cycle %0d", b.channel, cycle));
+      if ((b.op == 1 || b.op == 2) && entry_live(seen, tag) != entry_live(b.entries, tag))
+        fail($sformatf("trk_slot_tags of channel %0d in cycle %0d: planned %h seen %h, tag %0d",
+                       b.channel, cycle, b.entries, seen, tag));
+      if (seen == b.entries) arrivals_exact++;
+      arrivals_seen++;
+    end
   endtask
 
   task automatic update(input int s, input longint n, input int rate, input int jump,
@@ -1387,6 +1605,7 @@ module tb_engine;
     end
   end
 
+
   // planned commands leave one per cycle, in index order, within the cycles of their sample
   task automatic issue_planned();
     int pick = -1;
@@ -1405,6 +1624,7 @@ module tb_engine;
   task automatic drive_bus();
     if (bus_queue.size() != 0 && bus_queue[0].at == iteration) begin
       bus_command_t b = bus_queue.pop_front();
+      arrivals.push_back(b);
       cmd_valid <= 1'b1;
       cmd_channel <= 5'(ENGINE * 8 + b.channel);
       cmd_op <= 3'(b.op);
@@ -1528,6 +1748,24 @@ module tb_engine;
     for (int k = 0; k < 2; k++) order_edge_done[k] = 0;
     order_waiting_slews = 0;
     status_ready = 1'b0;
+    exact_arrival = 1'b0;
+    read_gap = 0;
+    decision_last = 0;
+    arrivals_exact = 0;
+    arrivals_seen = 0;
+    last_read = -1000;
+    read_pointer = 0;
+    entry_writes = 0;
+    entry_reads = 0;
+    entry_overruns = 0;
+    trk_slot_tags = '0;
+    for (int e = 0; e < 2; e++) begin
+      entry_used[e] = 0;
+    end
+    for (int s = 0; s < 8; s++) begin
+      entry_hold[s] = 1'b0;
+      entry_pick[s] = -1;
+    end
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1589,7 +1827,9 @@ module tb_engine;
       cmd_valid <= 1'b0;
       upd_valid <= 1'b0;
       iteration++;
+      arrival_check();
       drive_bus();
+      trk_step(cycle);
 
       // reset in mid-traffic, then a START that reaches the engine in the first cycle out of
       // reset; the model starts again at the first strobe that the engine sees out of reset
@@ -1671,6 +1911,7 @@ module tb_engine;
         fail("expected latch record never came");
       if (model_event(channel, code, index) && index < end_index) fail("expected event never came");
       if (model_run(channel, run)) fail("expected run tag pulse never came");
+      if (model_late_pulse(channel)) fail("expected start_late_valid pulse never came");
     end
     for (int s = 0; s < 8; s++) begin
       if (ch_late_count[s*8+:8] != 8'(model_late_count(s)))
@@ -1681,6 +1922,9 @@ module tb_engine;
         "dumps %0d (full %0d, jumped %0d, slewed %0d, late %0d, mode %0d, cap %0d), latches %0d, events %0d, fetches %0d (%0d past the bound), clusters %0d",
         dumps_seen, full_dumps, jump_dumps, slew_dumps, late_dumps, mode_dumps, cap_dumps,
         latches_seen, events_seen, fetches, fetch_late, clusters);
+    $display("stand-in entries: %0d written (%0d in entry 0, %0d in entry 1), %0d read, %0d overruns, %0d of %0d arrivals met the planned port value",
+             entry_writes, entry_used[0], entry_used[1], entry_reads, entry_overruns, arrivals_exact,
+             arrivals_seen);
     check_traffic();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
@@ -1794,6 +2038,7 @@ module engine_pair #(
     input  [ 31:0] upd_carr_rate,
     input  [  1:0] upd_jump,
     input  [ 63:0] upd_not_before,
+    input  [ 79:0] trk_slot_tags,
     output         m_code_valid,
     input          m_code_ready,
     output [ 13:0] m_code_addr,
@@ -1871,7 +2116,7 @@ module engine_pair #(
       .upd_carr_rate       (upd_carr_rate),
       .upd_jump            (upd_jump),
       .upd_not_before      (upd_not_before),
-      .trk_slot_tags       (80'd0),
+      .trk_slot_tags       (trk_slot_tags),
       .m_code_valid        (m_code_valid),
       .m_code_ready        (m_code_ready),
       .m_code_addr         (m_code_addr),
