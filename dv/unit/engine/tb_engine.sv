@@ -1606,6 +1606,230 @@ module tb_engine;
   end
 
 
+  // Run tags: directed rounds, one channel at a time, each channel in turn. An entry round
+  // runs a channel, stops it and keeps its last dump in a stand-in entry, then brings the
+  // issue count round to that dump's tag with STOP commands. A holding round writes a START
+  // with a far S0 and sixteen more commands before the first STOP after it takes effect, so
+  // the last one meets the START's tag while it is pending or while it waits for its S0.
+  localparam TAGS_ENTRY = 0;
+  localparam TAGS_PENDING = 1;
+  localparam TAGS_WAITING = 2;
+  localparam PROBE_NONE = 0;
+  localparam PROBE_START_A = 1;
+  localparam PROBE_ENTRY = 2;
+  localparam PROBE_READ_1 = 3;
+  localparam PROBE_READ_2 = 4;
+  localparam PROBE_LATE = 5;
+  localparam PROBE_PENDING = 6;
+  localparam PROBE_WAITING = 7;
+  localparam PROBE_RELEASED = 8;
+  localparam PROBE_FOREIGN = 9;
+  localparam PROBES = 10;
+  localparam TAGS_FLOOR = 6;
+
+  typedef struct {
+    int op;
+    int channel;
+    longint start_index;
+    int read_gap;
+    int probe;
+  } burst_t;
+  burst_t burst[$];
+  string tags_kind;
+  int tags_round;
+  int tags_phase;
+  int tags_channel;
+  int tags_other;
+  int tags_variant;
+  longint tags_mark;
+  int tags_held_tag;
+  int tags_start_tag;
+  int tags_reached[PROBES][2];
+  int tags_missed;
+  int tags_held_entry[2];
+
+  function automatic string probe_name(int probe);
+    case (probe)
+      PROBE_START_A: return "START before the storm";
+      PROBE_ENTRY: return "tag of an occupied entry";
+      PROBE_READ_1: return "entry read in the cycle before";
+      PROBE_READ_2: return "entry read two cycles before";
+      PROBE_LATE: return "late START with a live tag";
+      PROBE_PENDING: return "tag of a pending START";
+      PROBE_WAITING: return "tag of a START waiting for S0";
+      PROBE_RELEASED: return "tag released by the cancelled START";
+      PROBE_FOREIGN: return "tag of another channel's entry";
+      default: return "storm";
+    endcase
+  endfunction
+
+  task automatic tags_push(input int op, input int s, input longint start_index,
+                           input int gap, input int probe);
+    burst_t b;
+    b.op = op;
+    b.channel = s;
+    b.start_index = start_index;
+    b.read_gap = gap;
+    b.probe = probe;
+    burst.push_back(b);
+  endtask
+
+  task automatic tags_storm(input int s, input int count);
+    for (int k = 0; k < count; k++) tags_push(2, s, 0, 0, PROBE_NONE);
+  endtask
+
+  function automatic logic tags_idle(int s, longint n);
+    longint boundary;
+    int full;
+    int index;
+    return burst.size() == 0 && model_next_boundary(s, n - 1, boundary, full) == 0 &&
+        open_entry(s, cycle + 8, index) < 0 && slot_tags_at(s, cycle + 8) == '0;
+  endfunction
+
+  task automatic tags_next_round(input longint n);
+    entry_hold[tags_channel] = 1'b0;
+    tags_round++;
+    tags_phase = 0;
+    tags_channel = tags_round % 8;
+    tags_other = (tags_channel + 3 + tags_round / 8) % 8;
+    if (tags_other == tags_channel) tags_other = (tags_other + 1) % 8;
+    tags_variant = (tags_round + tags_round / 8) % 2;
+    tags_mark = n;
+  endtask
+
+  task automatic tags_stimulus(input longint n);
+    int s = tags_channel;
+    int kind = tags_kind == "entry" ? TAGS_ENTRY : (tags_round % 2 == 0 ? TAGS_PENDING : TAGS_WAITING);
+    int first_op = tags_variant ? 1 : 2;
+    int second_op = tags_variant ? 2 : 1;
+    longint boundary;
+    int full;
+    int index;
+    int e;
+    if (kind == TAGS_ENTRY) begin
+      case (tags_phase)
+        0: begin
+          if (!tags_idle(s, n) || n < tags_mark + 8) return;
+          entry_hold[s] = 1'b1;
+          entry_pick[s] = tags_variant;
+          tags_push(1, s, n + START_LEAD + 8 + $urandom_range(0, 20), 0, PROBE_NONE);
+          tags_phase = 1;
+        end
+        1: begin
+          if (model_next_boundary(s, n - 1, boundary, full) != 1) return;
+          tags_push(2, s, 0, 0, PROBE_NONE);
+          tags_mark  = boundary;
+          tags_phase = 2;
+        end
+        2: begin
+          if (n < tags_mark + 6 || model_next_boundary(s, n - 1, boundary, full) != 0) return;
+          e = open_entry(s, cycle, index);
+          if (e < 0) return;
+          tags_held_tag = model_run_tag(s);
+          if (entries[s][e][index].tag != tags_held_tag)
+            fail($sformatf("channel %0d: held entry has tag %0d, the run had %0d", s,
+                           entries[s][e][index].tag, tags_held_tag));
+          tags_held_entry[e]++;
+          tags_storm(s, (tags_held_tag - 1 - model_issue(s)) & 15);
+          tags_push(1, s, n + 20, 0, PROBE_LATE);
+          tags_push(first_op, s, n + 400, 0, PROBE_ENTRY);
+          tags_push(second_op, s, n + 400, 0, PROBE_ENTRY);
+
+          // another channel takes the held tag while the entry still holds it
+          tags_storm(tags_other, (tags_held_tag - 1 - model_issue(tags_other)) & 15);
+          tags_push(second_op, tags_other, n + 400, 0, PROBE_FOREIGN);
+          if (second_op == 1) tags_push(2, tags_other, 0, 0, PROBE_NONE);
+
+          tags_push(first_op, s, n + 400, 1, PROBE_READ_1);
+          tags_push(second_op, s, n + 400, 0, PROBE_READ_2);
+          if (second_op == 1) tags_push(2, s, 0, 0, PROBE_NONE);
+          tags_mark  = n;
+          tags_phase = 3;
+        end
+        default: if (burst.size() == 0 && n >= tags_mark + 40) tags_next_round(n);
+      endcase
+    end else begin
+      case (tags_phase)
+        0: begin
+          if (!tags_idle(s, n) || n < tags_mark + 8) return;
+          tags_push(1, s, n + START_LEAD + 400 + $urandom_range(0, 100), 0, PROBE_START_A);
+          if (kind == TAGS_PENDING) begin
+            tags_storm(s, 15);
+            tags_push(1, s, n + 20, 0, PROBE_LATE);
+            tags_push(first_op, s, n + 400, 0, PROBE_PENDING);
+            tags_phase = 2;
+          end else begin
+            tags_phase = 1;
+          end
+          tags_mark = n;
+        end
+        1: begin
+          if (n < tags_mark + 6) return;
+          tags_storm(s, 15);
+          tags_push(1, s, n + 20, 0, PROBE_LATE);
+          tags_push(first_op, s, n + 400, 0, PROBE_WAITING);
+          tags_mark  = n;
+          tags_phase = 2;
+        end
+        2: begin
+          if (burst.size() != 0 || n < tags_mark + 8) return;
+          tags_push(second_op, s, n + 400, 0, PROBE_RELEASED);
+          if (second_op == 1) tags_push(2, s, 0, 0, PROBE_NONE);
+          tags_mark  = n;
+          tags_phase = 3;
+        end
+        default: if (burst.size() == 0 && n >= tags_mark + 16) tags_next_round(n);
+      endcase
+    end
+  endtask
+
+  // one command per cycle, so that a storm fits in the samples before its first STOP is due
+  task automatic tags_issue();
+    burst_t b;
+    int decision;
+    int live;
+    int tag;
+    logic reached;
+    if (burst.size() == 0) return;
+    b = burst.pop_front();
+    exact_arrival = 1'b1;
+    read_gap = b.read_gap;
+    command(b.op, b.channel, b.start_index, $urandom_range(0, 65535), 19, 1020, $urandom, $urandom,
+            int'(RATE_MAX) - $urandom_range(0, 4095), $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000,
+            0, late_mode(100 + b.channel));
+    read_gap = 0;
+    exact_arrival = 1'b0;
+    decision = decision_last;
+    live = decision & DECIDE_LIVE;
+    tag = decision & 15;
+    case (b.probe)
+      PROBE_START_A: begin
+        reached = (decision & DECIDE_ACCEPTED) != 0;
+        tags_start_tag = tag;
+      end
+      PROBE_ENTRY, PROBE_READ_1:
+      reached = (decision & DECIDE_REFUSED) != 0 && live == DECIDE_ENTRY && tag == tags_held_tag;
+      PROBE_READ_2, PROBE_FOREIGN:
+      reached = (decision & DECIDE_ACCEPTED) != 0 && live == 0 && tag == tags_held_tag &&
+          (b.probe == PROBE_READ_2 || entry_live(slot_tags_at(tags_channel, cycle + 2), tag));
+      PROBE_LATE: reached = (decision & DECIDE_LATE) != 0 && live != 0;
+      PROBE_PENDING:
+      reached = (decision & DECIDE_REFUSED) != 0 && live == DECIDE_PENDING && tag == tags_start_tag;
+      PROBE_WAITING:
+      reached = (decision & DECIDE_REFUSED) != 0 && live == DECIDE_WAITING && tag == tags_start_tag;
+      PROBE_RELEASED:
+      reached = (decision & DECIDE_ACCEPTED) != 0 && live == 0 && tag == tags_start_tag;
+      default: reached = (decision & DECIDE_ACCEPTED) != 0;
+    endcase
+    if (reached) begin
+      tags_reached[b.probe][b.op==2]++;
+    end else begin
+      tags_missed++;
+      $display("note: round %0d channel %0d at %0d: %s not reached by command %0d (decision %h)",
+               tags_round, b.channel, current_index, probe_name(b.probe), b.op, decision);
+    end
+  endtask
+
   // planned commands leave one per cycle, in index order, within the cycles of their sample
   task automatic issue_planned();
     int pick = -1;
@@ -1651,6 +1875,7 @@ module tb_engine;
       "cluster": cluster_stimulus(n);
       "late_stop": late_stop_stimulus(n);
       "order": order_stimulus(n);
+      "tags": tags_stimulus(n);
       default: random_stimulus(n);
     endcase
   endtask
@@ -1761,16 +1986,31 @@ module tb_engine;
     trk_slot_tags = '0;
     for (int e = 0; e < 2; e++) begin
       entry_used[e] = 0;
+      tags_held_entry[e] = 0;
     end
     for (int s = 0; s < 8; s++) begin
       entry_hold[s] = 1'b0;
       entry_pick[s] = -1;
+    end
+    tags_round = 0;
+    tags_phase = 0;
+    tags_channel = 0;
+    tags_other = 3;
+    tags_variant = 0;
+    tags_mark = 0;
+    tags_held_tag = 0;
+    tags_start_tag = 0;
+    tags_missed = 0;
+    for (int k = 0; k < PROBES; k++) begin
+      tags_reached[k][0] = 0;
+      tags_reached[k][1] = 0;
     end
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("mode=%s", test_mode)) test_mode = "random";
+    if (!$value$plusargs("kind=%s", tags_kind)) tags_kind = "entry";
     if (!$value$plusargs("fetch=%s", test_mode_fetch)) test_mode_fetch = "normal";
     slow_fetch = test_mode_fetch == "slow";
     if (!$value$plusargs("jump=%d", r2_jump)) r2_jump = 1;
@@ -1803,6 +2043,10 @@ module tb_engine;
       end
       "order": begin
         end_index   = 1000000;
+        loop_enable = 1'b0;
+      end
+      "tags": begin
+        end_index   = 15000;
         loop_enable = 1'b0;
       end
       default: end_index = 120000;
@@ -1850,7 +2094,8 @@ module tb_engine;
 
       // The status read in cycle t0(n) + 2 holds the decisions of sample n - 1 and the commit
       // of its commands, which is the model's state when sample n is presented.
-      if ((test_mode == "late_stop" || test_mode == "order") && slot == 3'd2 && status_ready) begin
+      if ((test_mode == "late_stop" || test_mode == "order" || test_mode == "tags") && slot == 3'd2 &&
+          status_ready) begin
         for (int s = 0; s < 8; s++) begin
           if (ch_state[s*4+:4] != 4'(expected_status[s]))
             fail($sformatf("status of channel %0d before sample %0d: seen %b expected %b", s,
@@ -1883,8 +2128,11 @@ module tb_engine;
         if (stepping) model_sample(next_index, $signed(i_value), $signed(q_value), latch);
         next_index++;
       end
-      if (iteration > last_issue + 1 && reset_cycles == 0 && next_index <= end_index)
+      if (test_mode == "tags") begin
+        if (reset_cycles == 0 && next_index <= end_index) tags_issue();
+      end else if (iteration > last_issue + 1 && reset_cycles == 0 && next_index <= end_index) begin
         issue_planned();
+      end
     end
     begin
       int channel, length, epoch, second, jumps, slews, code_rate, carr_rate, flags, code, run;
@@ -1986,6 +2234,28 @@ module tb_engine;
         if (order_edge_done[0] < 2 || order_edge_done[1] < 2)
           fail("too few START replacements at A's S0");
         if (order_waiting_slews < 2) fail("too few SLEW commands written while a START waits");
+      end
+      "tags": begin
+        $display("run tag rounds %0d (%s), held dumps in entry 0 and 1: %0d %0d", tags_round,
+                 tags_kind, tags_held_entry[0], tags_held_entry[1]);
+        for (int k = 1; k < PROBES; k++)
+          $display("  %s: START %0d, STOP %0d", probe_name(k), tags_reached[k][0],
+                   tags_reached[k][1]);
+        if (tags_missed != 0) fail($sformatf("%0d commands did not reach their case", tags_missed));
+        if (tags_reached[PROBE_LATE][0] < TAGS_FLOOR) fail("too few late STARTs with a live tag");
+        if (tags_kind == "entry") begin
+          for (int k = PROBE_ENTRY; k <= PROBE_FOREIGN; k++) begin
+            if (k > PROBE_READ_2 && k < PROBE_FOREIGN) continue;
+            if (tags_reached[k][0] < TAGS_FLOOR || tags_reached[k][1] < TAGS_FLOOR)
+              fail($sformatf("too few commands of the case %s", probe_name(k)));
+          end
+          if (tags_held_entry[0] < 2 || tags_held_entry[1] < 2) fail("a held dump in one entry only");
+        end else begin
+          for (int k = PROBE_PENDING; k <= PROBE_RELEASED; k++) begin
+            if (tags_reached[k][0] < TAGS_FLOOR || tags_reached[k][1] < TAGS_FLOOR)
+              fail($sformatf("too few commands of the case %s", probe_name(k)));
+          end
+        end
       end
       default: begin
         if (dumps_seen < 8 + 4 * epochs || full_dumps < 2 * epochs - 1 ||
