@@ -806,9 +806,9 @@ The checkers in ``dv/checkers/dm_engine_checker.sv``, bound by
        request
 
 The unit test in ``dv/unit/engine`` drives one engine (``dm_nco`` and
-``dm_corr``) and compares every dump with its run tag, latch record, event
-and ``run_valid`` pulse with a sample-level C model written from this
-document. The model keeps the code
+``dm_corr``) and compares every dump with its run tag, latch record, event,
+``run_valid`` pulse and ``start_late_valid`` pulse with a sample-level C model
+written from this document. The model keeps the code
 phase as one integer modulo *M*, so it checks the engine's digit arithmetic
 and slew normalization independently. The plusarg ``mode`` selects the
 stimulus:
@@ -847,6 +847,29 @@ stimulus:
        after a START that changes the code length, a MODE or SLEW that
        replaces a marked one, and a START that replaces a START waiting for
        its *S0*, with ``ch_state`` compared in every sample
+   * - ``tags``
+     - rounds on each channel in turn, with ``ch_state`` compared in every
+       sample.
+       With ``kind=entry`` the channel runs, stops and leaves its last dump
+       in an entry, STOPs bring the issue count round to that dump's tag,
+       and a late START, a STOP and a START whose tag is live only through
+       the entry follow, and another channel takes that tag while the entry
+       holds it. Then one command has the entry read in the cycle before its
+       arrival (refused) and the next has it read two cycles before (taken).
+       With ``kind=start`` a START with a far *S0* is followed by 15 STOPs
+       before the first of them is due, a late START, and a START or STOP
+       whose tag is live only through that START while it is pending or
+       while it waits for *S0*. Once the STOPs have cancelled it, the same
+       tag is taken.
+
+In every mode ``trk_slot_tags`` comes from a stand-in of the ``dm_trk``
+entries. It writes each dump into a free entry in the cycle after the dump,
+frees an entry in the cycle of its read, reads at least 16 cycles apart and
+shows the entry state one cycle late. The model decides each START and STOP
+from the entry value of its arrival cycle and from ``ch_state`` as the model
+has it in the samples around the command. A command whose outcome depends on
+the cycle within its sample in which ``ch_state`` changes fails the test,
+because the model does not time that change.
 
 ``fetch=slow`` replaces the code memory's random latency of 2 to 40 cycles by
 the bound of the code windows: every fetch is answered 70 cycles after the
