@@ -799,7 +799,8 @@ module tb_engine;
       bus_command_t b = arrivals.pop_front();
       logic [9:0] seen = trk_slot_tags[10*b.channel+:10];
       int tag = b.decision & 15;
-      if (!cmd_valid) fail($sformatf("command of channel %0d not on the bus in cycle %0d", b.channel, cycle));
+      if (!cmd_valid)
+        fail($sformatf("command of channel %0d not on the bus in cycle %0d", b.channel, cycle));
       if ((b.op == 1 || b.op == 2) && entry_live(seen, tag) != entry_live(b.entries, tag))
         fail($sformatf("trk_slot_tags of channel %0d in cycle %0d: planned %h seen %h, tag %0d",
                        b.channel, cycle, b.entries, seen, tag));
@@ -1699,7 +1700,8 @@ module tb_engine;
 
   task automatic tags_stimulus(input longint n);
     int s = tags_channel;
-    int kind = tags_kind == "entry" ? TAGS_ENTRY : (tags_round % 2 == 0 ? TAGS_PENDING : TAGS_WAITING);
+    int kind = tags_kind == "entry" ? TAGS_ENTRY :
+        (tags_round % 2 == 0 ? TAGS_PENDING : TAGS_WAITING);
     int first_op = tags_variant ? 1 : 2;
     int second_op = tags_variant ? 2 : 1;
     longint boundary;
@@ -1795,8 +1797,8 @@ module tb_engine;
     exact_arrival = 1'b1;
     read_gap = b.read_gap;
     command(b.op, b.channel, b.start_index, $urandom_range(0, 65535), 19, 1020, $urandom, $urandom,
-            int'(RATE_MAX) - $urandom_range(0, 4095), $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000,
-            0, late_mode(100 + b.channel));
+            int'(RATE_MAX) - $urandom_range(0, 4095),
+            $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0, late_mode(100 + b.channel));
     read_gap = 0;
     exact_arrival = 1'b0;
     decision = decision_last;
@@ -2094,8 +2096,8 @@ module tb_engine;
 
       // The status read in cycle t0(n) + 2 holds the decisions of sample n - 1 and the commit
       // of its commands, which is the model's state when sample n is presented.
-      if ((test_mode == "late_stop" || test_mode == "order" || test_mode == "tags") && slot == 3'd2 &&
-          status_ready) begin
+      if ((test_mode == "late_stop" || test_mode == "order" || test_mode == "tags") &&
+          slot == 3'd2 && status_ready) begin
         for (int s = 0; s < 8; s++) begin
           if (ch_state[s*4+:4] != 4'(expected_status[s]))
             fail($sformatf("status of channel %0d before sample %0d: seen %b expected %b", s,
@@ -2171,8 +2173,8 @@ module tb_engine;
         dumps_seen, full_dumps, jump_dumps, slew_dumps, late_dumps, mode_dumps, cap_dumps,
         latches_seen, events_seen, fetches, fetch_late, clusters);
     $display("stand-in entries: %0d written (%0d in entry 0, %0d in entry 1), %0d read, %0d overruns, %0d of %0d arrivals met the planned port value",
-             entry_writes, entry_used[0], entry_used[1], entry_reads, entry_overruns, arrivals_exact,
-             arrivals_seen);
+             entry_writes, entry_used[0], entry_used[1], entry_reads, entry_overruns,
+             arrivals_exact, arrivals_seen);
     check_traffic();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
@@ -2249,7 +2251,8 @@ module tb_engine;
             if (tags_reached[k][0] < TAGS_FLOOR || tags_reached[k][1] < TAGS_FLOOR)
               fail($sformatf("too few commands of the case %s", probe_name(k)));
           end
-          if (tags_held_entry[0] < 2 || tags_held_entry[1] < 2) fail("a held dump in one entry only");
+          if (tags_held_entry[0] < 2 || tags_held_entry[1] < 2)
+            fail("a held dump in one entry only");
         end else begin
           for (int k = PROBE_PENDING; k <= PROBE_RELEASED; k++) begin
             if (tags_reached[k][0] < TAGS_FLOOR || tags_reached[k][1] < TAGS_FLOOR)
