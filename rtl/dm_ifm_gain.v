@@ -26,7 +26,8 @@ module dm_ifm_gain (
   localparam PRODUCT_W = 16 + GAIN_W + 1;
   localparam COUNT_W = 22;
   localparam WIN_W = 20;
-  localparam BOUND_W = COUNT_W + 1;
+  // target plus hysteresis reaches 2^23 - 2, so the signed bounds take 24 bits
+  localparam BOUND_W = COUNT_W + 2;
   localparam [4:0] WINDOW_MIN = 5'd4;
   localparam [4:0] WINDOW_MAX = 5'd20;
   localparam [GAIN_W-1:0] GAIN_MAX = 12'd4095;
@@ -90,8 +91,8 @@ module dm_ifm_gain (
   always @(posedge clk) begin
     if (run && slot == 3'd0) begin
       out_gain  <= gain_used;
-      lower_reg <= {1'b0, target} - {1'b0, hysteresis};
-      upper_reg <= {1'b0, target} + {1'b0, hysteresis};
+      lower_reg <= {2'b00, target} - {2'b00, hysteresis};
+      upper_reg <= {2'b00, target} + {2'b00, hysteresis};
     end
     if (run && slot == 3'd1) begin
       product_i_reg <= value_i * gain_signed;
@@ -138,8 +139,8 @@ module dm_ifm_gain (
         end
       end
       if (run && slot == 3'd6) begin
-        up_reg   <= closed_reg && ($signed({1'b0, count_reg}) < lower_reg);
-        down_reg <= closed_reg && ($signed({1'b0, count_reg}) > upper_reg);
+        up_reg   <= closed_reg && ($signed({2'b00, count_reg}) < lower_reg);
+        down_reg <= closed_reg && ($signed({2'b00, count_reg}) > upper_reg);
       end
     end
   end
