@@ -94,10 +94,11 @@ module dm_ifm_cfg #(
     end
   end
 
+  // a realign completes the set in flight, or the set taken at the same step
   wire load_all = realign || take_idle;
   // the input stage reads its own fields from cfg_in
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CFG_W-1:0] cfg_source = take_idle ? cfg_pending : cfg_in;
+  wire [CFG_W-1:0] cfg_source = (take || take_idle) ? cfg_pending : cfg_in;
   /* verilator lint_on UNUSEDSIGNAL */
   wire load_blank = load_all || (step && in_flight && flight_pos_reg == POS_BLANK);
   wire load_sections = load_all || (step && in_flight && flight_pos_reg == POS_SECTIONS);
