@@ -373,8 +373,8 @@ module dm_ifm_notch (
   end
 
   // shared multipliers, operands loaded the cycle before
-  // Detect before this sample's update picks the gradient. The output
-  // filter's q values of the gradient are taken in the cycle that writes them.
+  // the detect level from before this sample's update picks the gradient, and
+  // the output filter's q components are taken in the cycle that writes them
   wire signed [SAMPLE_W-1:0] coef_i_next;
   wire signed [SAMPLE_W-1:0] coef_q_next;
   wire signed [SAMPLE_W-1:0] grad_y_i = detect_reg ? y_a_i_reg : y_b_i_reg;
@@ -536,8 +536,8 @@ module dm_ifm_notch (
   localparam [WARM_W-1:0] WARM_FULL = {1'b1, {(WARM_W - 1) {1'b0}}};
   wire [4:0] warm_shift = {1'b0, avg_late} + WARM_EXTRA[4:0];
 
-  // The end of the warm-up is decoded in stage 12 and compared in stage 13, so
-  // the shift, the compare and the detection each take a cycle of their own.
+  // the end of the warm-up is decoded in stage 12 and compared in stage 13, so
+  // the shift, the compare and the detection each take a cycle of their own
   always @(posedge clk) begin
     if (flush || restart) begin
       warm_reg <= {WARM_W{1'b0}};
@@ -625,9 +625,9 @@ module dm_ifm_notch (
   ) : seed_now;
   wire [2*VEC_W+ANGLE_W-1:0] seed_prev_next = kept_reg[15] ? seed_now : seed_prev;
 
-  // A sample still in stages 1 to 15 has not added its step yet, so the
-  // current seed is the angle that its coefficient needs. Otherwise the seed
-  // from before the last step is. The pick is made a cycle ahead.
+  // a sample still in stages 1 to 15 has not added its step yet, so its
+  // coefficient needs the current seed, and otherwise the seed from before the
+  // last step is picked, a cycle ahead
   wire busy_next = (|stage_reg[LAST_STAGE-1:1]) || start;
 
   // the seeds follow theta at the edge that changes it
@@ -648,9 +648,9 @@ module dm_ifm_notch (
   end
 
   // coefficient cordic, two iterations a cycle
-  // The cordic runs in every period from slot 0, and its pair count and seed
-  // come from registers, so the slot input stays out of the iterations. Only
-  // a sample's own run reaches its coefficient, in stage 8.
+  // the cordic runs in every period from slot 0, and its pair count and seed
+  // come from registers, so the slot input stays out of the iterations, and
+  // only a sample's own run reaches its coefficient, in stage 8
   reg signed [VEC_W-1:0] iter_x;
   reg signed [VEC_W-1:0] iter_y;
   reg signed [ANGLE_W-1:0] iter_z;

@@ -20,7 +20,6 @@ module dm_regs_ifm (
     input  [`DM_IFM_STATUS_W-1:0] ifm_status
 );
 
-
   // 0x10100 to 0x1017f in words
   localparam [9:0] BLOCK_TAG = 10'h202;
   localparam [4:0] OFF_MODE = 5'h00;
