@@ -157,7 +157,8 @@ word by at most one. All fields below except ``fe_agc_manual`` and
 * When sample *n* closes a window with count *N*, ``fe_agc_count`` shows
   *N* and ``fe_agc_window_event`` is high in cycle *m(n)* + 2. With *G* the
   target and *D* the hysteresis of sample *n*, the step is +1 if *N* < *G* -
-  *D*, -1 if *N* > *G* + *D*, and 0 otherwise, compared as signed integers.
+  *D*, -1 if *N* > *G* + *D*, and 0 otherwise. The bounds are exact signed
+  integers, so *G* + *D* can reach 2^23 - 2 and *G* - *D* can be negative.
 * Unless ``fe_agc_freeze`` of sample *n* is set, the gain word in cycle
   *m(n)* + 4 becomes min(max(*g* + step, ``fe_agc_gain_min``),
   ``fe_agc_gain_max``), with the limits of sample *n* and *g* the word

@@ -396,9 +396,9 @@ blanked, and *W* = min(max(GAIN_WINDOW, 4), 20).
   closes it when *s* >= 2^*W* - 1. The closed window's count *N* is the sum
   including that sample, and the next window starts empty.
 * The step is +1 when *N* < TARGET - HYST and -1 when *N* > TARGET + HYST,
-  compared as signed integers, and 0 otherwise. With *q* = max(*Ga* >> 4,
-  1), a step of +1 gives min(*Ga* + *q*, 4,095) and -1 gives max(*Ga* - *q*,
-  1), about 0.5 dB each.
+  compared as exact signed integers (TARGET + HYST can reach 2^23 - 2), and
+  0 otherwise. With *q* = max(*Ga* >> 4, 1), a step of +1 gives min(*Ga* +
+  *q*, 4,095) and -1 gives max(*Ga* - *q*, 1), about 0.5 dB each.
 
 In automatic mode the step of the window that sample *n* closes is used from
 sample *n* + 1. In the other modes *Ga(n+1)* = *G(n)*, so automatic mode
@@ -549,9 +549,11 @@ for section 2 (0x50, 0x51, channel 2), and overload started and ended (0x52,
 0x53, channel 0). Kind *k* is handled in slot *k* + 1 of the sample's bus
 period, so one sample's events are queued in that order, one per cycle.
 
-In that cycle the event is left out by the limit when the kind's sent flag
-is set, and is otherwise queued when EVENTS is set for that sample and the
-queue holds fewer than four records. A queued event sets the sent flag while
+When EVENTS is 0 for that sample, the transition is neither queued nor
+counted as left out, and it changes neither the sent flag nor the lost
+count. When EVENTS is 1, the event is left out by the limit in that cycle if
+the kind's sent flag is set, and is otherwise queued if the queue holds
+fewer than four records. A queued event sets the sent flag while
 ``epoch_armed`` is high. The sent flags clear in the first cycle of a run of
 ``latch_epoch`` (a flag set in that same cycle stays set) and are held clear
 while ``epoch_armed`` is low, so without epochs there is no limit. A

@@ -190,7 +190,7 @@ DETECT level before the sample, the value that sample *n*-1 left.
 7. Detection, with *H* = HOLD x 1,024 and *U* = 2^(*a*\ +2):
 
    * *D* = 0: when rho >= SET and *u* >= *U*, *D* becomes 1 and *c* = 0.
-   * *D* = 1 and rho < CLEAR: when *c* = *H*, *D* becomes 0 and *c* = 0,
+   * *D* = 1 and rho < CLEAR: when *c* >= *H*, *D* becomes 0 and *c* = 0,
      and otherwise *c* = *c* + 1.
    * *D* = 1 and rho >= CLEAR: *c* = 0.
 
@@ -201,9 +201,11 @@ DETECT level before the sample, the value that sample *n*-1 left.
    restart cannot raise DETECT (the warm-up), and *U* follows the *a* of each
    sample. DETECT therefore rises on the first sample after the warm-up whose
    ratio reaches SET, and falls on the (*H* + 1)th consecutive unblanked
-   sample whose ratio is below CLEAR. Blanked samples neither count nor break
-   the run. SET and CLEAR are compared as 16-bit signed numbers with rho
-   sign-extended.
+   sample whose ratio is below CLEAR. When an apply lowers HOLD during such a
+   run to an *H* that *c* has already reached, DETECT falls on the next
+   unblanked sample below CLEAR, so *c* never exceeds 261,120 (HOLD = 255).
+   Blanked samples neither count nor break the run. SET and CLEAR are
+   compared as 16-bit signed numbers with rho sign-extended.
 
 8. Adaptation, with (*y*, *p*) = (*ya*, *pa*) and *m* = STEP_TRK when *D0* =
    1, and (*y*, *p*) = (*yb*, *pb*) and *m* = STEP_ACQ when *D0* = 0:
