@@ -22,7 +22,8 @@ module dm_fe_agc (
 
   localparam COUNT_W = 22;
   localparam WIN_W = 20;
-  localparam BOUND_W = COUNT_W + 1;
+  // target plus hysteresis reaches 2^23 - 2, so the signed bounds take 24 bits
+  localparam BOUND_W = COUNT_W + 2;
   localparam [4:0] WINDOW_MIN = 5'd4;
   localparam [4:0] WINDOW_MAX = 5'd20;
   localparam [5:0] GAIN_RESET = 6'd32;
@@ -52,7 +53,7 @@ module dm_fe_agc (
   wire        [  COUNT_W-1:0] summed = acc_reg + {{(COUNT_W - 1) {1'b0}}, big_i} +
                                        {{(COUNT_W - 1) {1'b0}}, big_q};
   wire window_end = (samples_reg >= limit);
-  wire signed [BOUND_W-1:0] count_signed = {1'b0, count};
+  wire signed [BOUND_W-1:0] count_signed = {2'b00, count};
 
   // window length
   always @* begin
@@ -88,8 +89,8 @@ module dm_fe_agc (
   // band and limits of the closing window
   always @(posedge clk) begin
     if (start && window_end) begin
-      lower_reg <= {1'b0, target} - {1'b0, hysteresis};
-      upper_reg <= {1'b0, target} + {1'b0, hysteresis};
+      lower_reg <= {2'b00, target} - {2'b00, hysteresis};
+      upper_reg <= {2'b00, target} + {2'b00, hysteresis};
       min_reg <= gain_min;
       max_reg <= gain_max;
       freeze_reg <= freeze;

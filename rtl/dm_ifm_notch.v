@@ -571,7 +571,8 @@ module dm_ifm_notch (
           count_reg  <= {COUNT_W{1'b0}};
         end
       end else if (rho_wide < clear_level) begin
-        if (count_reg == hold_count) begin
+        // a hold lowered by an apply during a run ends the run at once
+        if (count_reg >= hold_count) begin
           detect_reg <= 1'b0;
           count_reg  <= {COUNT_W{1'b0}};
         end else begin
