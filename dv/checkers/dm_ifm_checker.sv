@@ -1,62 +1,77 @@
+`include "dm_ifm_defs.vh"
+
 module dm_ifm_checker #(
     parameter LATENCY = 1032
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              fe_realign,
-    input logic              fe_sample_valid,
-    input logic [63:0]       fe_sample_index,
-    input logic [ 2:0]       fe_slot,
-    input logic              fe_exclude,
-    input logic              sample_valid,
-    input logic [ 5:0]       sample_i,
-    input logic [ 5:0]       sample_q,
-    input logic [63:0]       sample_index,
-    input logic [ 2:0]       slot,
-    input logic              bus_shown,
-    input logic              bus_blanked,
-    input logic              bus_overload,
-    input logic              bus_detect1,
-    input logic              bus_detect2,
-    input logic [ 1:0]       bus_source,
-    input logic              bus_saturated,
-    input logic              prev_overload,
-    input logic              prev_detect1,
-    input logic              prev_detect2,
-    input logic [ 1:0]       blank_mode,
-    input logic [ 1:0]       notch_mode,
-    input logic [ 1:0]       gain_mode,
-    input logic              cfg_pending_valid,
-    input logic              cfg_taken,
-    input logic              in_flight,
-    input logic [ 1:0]       notch_restart,
-    input logic              latch_epoch,
-    input logic              m_evt_valid,
-    input logic              m_evt_ready,
-    input logic [63:0]       m_evt_data,
-    input logic              m_evt_last,
-    input logic              irq_event,
-    input logic [ 2:0]       queue_used,
-    input logic [15:0]       lost_count,
-    input logic              step,
-    input logic [ 1:0]       sec_start,
-    input logic [ 1:0][ 2:0] sec_pair,
-    input logic [ 1:0]       sec_restart,
-    input logic [ 1:0]       sec_out_valid,
-    input logic [ 1:0][15:0] sec_out_i,
-    input logic [ 1:0][15:0] sec_out_q,
-    input logic [ 1:0]       sec_out_blank,
-    input logic [ 1:0]       sec_out_detect,
-    input logic [ 1:0][15:0] sec_out_freq,
-    input logic [ 1:0][15:0] sec_out_ratio,
-    input logic [ 1:0][15:0] sec_coef_i,
-    input logic [ 1:0][15:0] sec_coef_q,
-    input logic [ 1:0][31:0] sec_pin,
-    input logic [ 1:0][31:0] sec_pout,
-    input logic [ 1:0]       sec_detect,
-    input logic [ 1:0][17:0] sec_count,
-    input logic [ 1:0][17:0] sec_warm,
-    input logic [ 1:0][ 3:0] sec_avg
+    input logic               clk,
+    input logic               rst_n,
+    input logic               fe_realign,
+    input logic               fe_sample_valid,
+    input logic [ 63:0]       fe_sample_index,
+    input logic [  2:0]       fe_slot,
+    input logic               fe_exclude,
+    input logic               sample_valid,
+    input logic [  5:0]       sample_i,
+    input logic [  5:0]       sample_q,
+    input logic [ 63:0]       sample_index,
+    input logic [  2:0]       slot,
+    input logic               bus_shown,
+    input logic               bus_blanked,
+    input logic               bus_overload,
+    input logic               bus_detect1,
+    input logic               bus_detect2,
+    input logic [  1:0]       bus_source,
+    input logic               bus_saturated,
+    input logic               prev_overload,
+    input logic               prev_detect1,
+    input logic               prev_detect2,
+    input logic [  1:0]       blank_mode,
+    input logic [  1:0]       notch_mode,
+    input logic [  1:0]       gain_mode,
+    input logic               cfg_pending_valid,
+    input logic               cfg_taken,
+    input logic               in_flight,
+    input logic               cfg_take,
+    input logic [206:0]       cfg_in,
+    input logic [  9:0]       blank_pre,
+    input logic [  9:0]       blank_post,
+    input logic [ 63:0]       notch_cfg,
+    input logic [ 63:0]       notch_cfg2,
+    input logic [ 11:0]       gain_manual,
+    input logic [  5:0]       gain_threshold,
+    input logic [  4:0]       gain_window,
+    input logic [ 21:0]       gain_target,
+    input logic [ 21:0]       gain_hyst,
+    input logic               record,
+    input logic               events,
+    input logic [  1:0]       notch_restart,
+    input logic               latch_epoch,
+    input logic               m_evt_valid,
+    input logic               m_evt_ready,
+    input logic [ 63:0]       m_evt_data,
+    input logic               m_evt_last,
+    input logic               irq_event,
+    input logic [  2:0]       queue_used,
+    input logic [ 15:0]       lost_count,
+    input logic               step,
+    input logic [  1:0]       sec_start,
+    input logic [  1:0][ 2:0] sec_pair,
+    input logic [  1:0]       sec_restart,
+    input logic [  1:0]       sec_out_valid,
+    input logic [  1:0][15:0] sec_out_i,
+    input logic [  1:0][15:0] sec_out_q,
+    input logic [  1:0]       sec_out_blank,
+    input logic [  1:0]       sec_out_detect,
+    input logic [  1:0][15:0] sec_out_freq,
+    input logic [  1:0][15:0] sec_out_ratio,
+    input logic [  1:0][15:0] sec_coef_i,
+    input logic [  1:0][15:0] sec_coef_q,
+    input logic [  1:0][31:0] sec_pin,
+    input logic [  1:0][31:0] sec_pout,
+    input logic [  1:0]       sec_detect,
+    input logic [  1:0][17:0] sec_count,
+    input logic [  1:0][17:0] sec_warm,
+    input logic [  1:0][ 3:0] sec_avg
 );
 
   default clocking cb @(posedge clk);
@@ -81,6 +96,26 @@ module dm_ifm_checker #(
 
   a_taken_once :
   assert property (disable iff (!rst_n) cfg_taken |=> !cfg_taken);
+
+  // stage copies of the settings
+  a_copies_settled :
+  assert property (disable iff (!rst_n) !in_flight |->
+      blank_pre == cfg_in[`DM_IFM_CFG_PRE] &&
+      blank_post == cfg_in[`DM_IFM_CFG_POST] &&
+      notch_cfg == cfg_in[`DM_IFM_CFG_NOTCH] &&
+      notch_cfg2 == cfg_in[`DM_IFM_CFG_NOTCH] &&
+      notch_mode == cfg_in[`DM_IFM_CFG_NOTCH_MODE] &&
+      gain_mode == cfg_in[`DM_IFM_CFG_GAIN_MODE] &&
+      gain_manual == cfg_in[`DM_IFM_CFG_GAIN_MANUAL] &&
+      gain_threshold == cfg_in[`DM_IFM_CFG_GAIN_THRESHOLD] &&
+      gain_window == cfg_in[`DM_IFM_CFG_GAIN_WINDOW] &&
+      gain_target == cfg_in[`DM_IFM_CFG_GAIN_TARGET] &&
+      gain_hyst == cfg_in[`DM_IFM_CFG_GAIN_HYST] &&
+      record == cfg_in[`DM_IFM_CFG_RECORD] &&
+      events == cfg_in[`DM_IFM_CFG_EVENTS]);
+
+  c_realign_take :
+  cover property (disable iff (!rst_n) fe_realign && cfg_take);
 
   // event port
   a_evt_hold :
