@@ -432,7 +432,8 @@ in any cycle in which ``cfg_pending_valid`` is high and applies to every
 stage at once, with ``cfg_taken`` in the next cycle. No set is taken in a
 cycle in which ``cfg_taken`` is high, and ``dm_regs`` lowers
 ``cfg_pending_valid`` in the cycle after ``cfg_taken``. A realign completes a
-set in flight at once.
+set in flight at once. A realign in cycle *t_c(n)* - 1 completes the set
+taken in that cycle, so every stage then holds the new set.
 
 ``epoch_index`` and ``epoch_armed`` are on the bus timeline, and the input
 runs *L* samples ahead of the bus, so slot 7 of capture sample *E* - 1 is
