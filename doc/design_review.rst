@@ -673,6 +673,10 @@ compared with the RTL or the reference model. The figures of I17 come from
 a similar calculation on a copy of the reference model's section arithmetic
 with the warm-up added, not a script of the project either.
 
+Rows I19 to I24 come from a later review of the RTL of ``dm_ifm`` and of the
+front-end AGC in ``dm_fe``, after release 1.0. I23 and I24 are weaknesses
+that are kept without a change.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -938,6 +942,74 @@ with the warm-up added, not a script of the project either.
        and 0.26 dB, 0.44 dB above the sum, and every other mitigation
        figure is met.
      - ``ifm_fig_combined`` (make stats)
+   * - I19
+     - IFM_GAIN_TARGET 0x3FFFFF and IFM_GAIN_HYST 1, gain mode automatic.
+       The upper bound TARGET + HYST is 2^22, which the 23-bit signed bound
+       of ``dm_ifm_gain`` reads as -2^22. Every closed window's count lies
+       above it, so the gain steps down at every window to 1 instead of
+       rising. Any TARGET + HYST of 2^22 or more does the same.
+     - low
+     - The bounds are 24-bit signed values, and the comparison is exact
+       (``ifm.rst``, Digital gain).
+     - ``ifm_gain_bounds``
+   * - I20
+     - A set is taken at a step in the same cycle as a realign. The realign
+       ends the flight and loads every stage copy from ``cfg_in``, which
+       still holds the old set in that cycle, while ``cfg_in`` takes the new
+       set. With nothing in flight, every stage then runs on the old
+       settings until the next apply, while ``cfg_in`` and the input stage
+       use the new ones.
+     - medium
+     - A realign in the cycle of a take loads every stage copy from the set
+       being taken (``ifm.rst``, Settings, apply rule).
+     - ``ifm_realign_take``; the checker's ``a_copies_settled`` (every stage
+       copy equals ``cfg_in`` while no set is in flight) and
+       ``c_realign_take`` in every test that binds it
+   * - I21
+     - A section holds DETECT with HOLD 255 (*H* = 261,120), and its clear
+       count has reached 100,000 when an apply lowers HOLD to 16 (*H* =
+       16,384). The earlier rule "when *c* = *H*" no longer matches, and
+       the 18-bit count runs to 2^18 - 1, wraps to 0 and counts up to 16,384
+       again, so DETECT falls 178,529 samples (3.2 ms) after the apply. The
+       delay can reach about 262,000 samples.
+     - low
+     - The run ends when *c* >= *H*, so DETECT falls on the next unblanked
+       sample below CLEAR after HOLD is lowered under the count
+       (``ifm_notch.rst``, Sample arithmetic, step 7).
+     - ``ifm_hold_lowered``
+   * - I22
+     - FE_AGC_TARGET 0x3FFFFF and FE_AGC_HYST 1 in ``dm_fe``. As in I19, the
+       upper bound of 2^22 wraps negative in the AGC's 23-bit signed bound,
+       so the AGC steps the gain word down at every window to
+       ``fe_agc_gain_min``. This is also the case in release 1.0.
+     - low
+     - The bounds are 24-bit signed values, and the comparison is exact
+       (``fe.rst``, AGC).
+     - ``fe_agc_bounds``
+   * - I23
+     - The CORDIC of a notch section runs two iterations in one cycle
+       (``dm_ifm_notch.v``, ``half_*`` and ``full_*``). The path chains two
+       20-bit add or subtract steps on *x* and *y*, each behind a variable
+       shift, with the 24-bit angle add of the first iteration choosing the
+       direction of the second. ``make pnr`` measured a slack of +160.8 ps
+       at the slow corner on the RTL before the fixes of I19 to I22, so
+       little margin is left for a change of library, corner or floorplan.
+     - low
+     - None. The path meets timing. One iteration per cycle would need 16
+       cycles per coefficient against the period of eight, so a split needs
+       a second CORDIC or a new cycle plan (``ifm_notch.rst``, Outputs and
+       timing).
+     - ``make pnr`` (timing only)
+   * - I24
+     - The delay line of ``dm_ifm_line`` holds 1,025 stages of 15 bits, about
+       15,000 flops, and every one of them is clocked at each step. A RAM of
+       1,024 words of 13 bits, written and read once per sample, with the
+       valid and hot flags left in flops for the pre-window tap, would cost
+       less area and power.
+     - low
+     - None. The line is built of flops (``ifm.rst``, Stages and latency).
+       Its area and power were not measured on their own.
+     - not applicable (area and power)
 
 PPS skip and run-tag review
 ---------------------------
