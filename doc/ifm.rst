@@ -714,7 +714,8 @@ every input sample after the first *L* since an alignment is matched by a bus
 sample in the same cycle with the input's index less *L*, that no bus sample
 comes otherwise, that a blanked bus sample is 0, that ``fe_exclude`` changes
 only in slot 5, that ``cfg_taken`` follows a pending set and lasts one cycle,
-and that the event port holds each beat until it is taken, ends each record
+that every stage copy of the settings equals ``cfg_in`` while no set is in
+flight, and that the event port holds each beat until it is taken, ends each record
 on beat 7 and never queues more than four records. For each notch section it
 asserts that a start is followed by seven cycles without one and finds the
 CORDIC's pair count at 0, that a restart comes only with a step, that the
@@ -726,7 +727,8 @@ that DETECT never rises before the warm-up count has reached 2^(AVG+2).
 These section rules are checked in simulation only. Its cover points reach
 every blanker, notch and gain mode, every bus source, detection and clear of
 each section, the end of each section's warm-up, overload start and end, a
-settings apply and one that waits for a set in flight, both restarts, a
-realign, a latch and a lost event.
+settings apply and one that waits for a set in flight, a realign in the
+cycle of a take at a step, both restarts, a realign, a latch and a lost
+event.
 ``dv/formal/ifm`` proves the latency and blanked rules at
 ``LINE_STAGES`` = 4 (``formal.rst``).
