@@ -124,6 +124,9 @@ typedef struct {
   /* gain */
   int gain_auto;
   int64_t gain_samples, gain_sum;
+  /* automatic windows whose bounds pass 2^22 or fall below 0, by step + 1,
+     counted while a step down could still show */
+  int64_t gain_wide[3];
 
   /* bus, and the bus sample before it */
   bus_t bus;
@@ -427,7 +430,7 @@ static void section_sample(section_t *s, const cfg_t *c, int xi, int xq, int bla
         s->clear_count = 0;
       }
     } else if (s->rho < c->notch_clear) {
-      if (s->clear_count == c->notch_hold * 1024) {
+      if (s->clear_count >= c->notch_hold * 1024) {
         s->detect = 0;
         s->clear_count = 0;
       } else {
@@ -809,6 +812,9 @@ static void select_gain_stage(long long position) {
       int step = 0;
       if (n < c->gain_target - c->gain_hyst) step = 1;
       if (n > c->gain_target + c->gain_hyst) step = -1;
+      if (c->gain_mode == 2 && m.gain_auto > 1 &&
+          (c->gain_target + c->gain_hyst >= (1 << 22) || c->gain_target - c->gain_hyst < 0))
+        m.gain_wide[step + 1]++;
       if (c->gain_mode == 2 && step != 0) {
         int q = m.gain_auto >> 4;
         if (q < 1) q = 1;
@@ -1045,6 +1051,9 @@ long long ifmm_probe(int what) {
   case 24: return m.bus.blanked;
   case 25: return m.bus.ovl;
   case 26: return m.count_blanked;
+  case 27: return m.gain_wide[0];
+  case 28: return m.gain_wide[1];
+  case 29: return m.gain_wide[2];
   default: return 0;
   }
 }
