@@ -302,6 +302,15 @@ module tb_ifm;
   bit realign_request = 1'b0;
   int realign_slot = 0;
 
+  // realign at a set taken at a step, offset 0 being the cycle of the take
+  int take_realign_offset = -1;
+  longint take_realign_cycle = -1;
+  int take_realign_hits[9];
+  bit new_set_check = 1'b0;
+  int new_set_events = 0;
+  int new_set_source = 0;
+  longint new_set_samples = 0;
+
   // expectations
   bus_t expected_bus;
   bit bus_started = 1'b0;
@@ -614,6 +623,7 @@ module tb_ifm;
     irq_expected += ifmm_irq_pulses();
     expect_value("irq_event pulses", irq_observed, irq_expected);
     if (ifmm_cfg_taken() != 0) taken_cycle = cycle + 1;
+    if (ifmm_cfg_taken() != 0 && take_realign_offset > 0) take_realign_cycle = cycle + take_realign_offset;
 
     // exclusion of the next sample, shown from slot 5
     for (int s = 5; s < 8; s++)
@@ -698,6 +708,11 @@ module tb_ifm;
     status_field("BLANKED", seen, 86, 32);
     status_field("SATURATED", seen, 118, 32);
     status_field("LOST", seen, 150, 16);
+    if (new_set_check && status_bus_valid) begin
+      expect_value("EVENTS of the set taken at the realign", seen[`DM_IFM_STATUS_EVENTS], new_set_events);
+      expect_value("SOURCE of the set taken at the realign", seen[`DM_IFM_STATUS_SOURCE], new_set_source);
+      new_set_samples++;
+    end
   endtask
 
   task automatic check_bus();
@@ -782,6 +797,8 @@ module tb_ifm;
     if (realign_request && flowing && fe_slot_now == realign_slot) begin
       realign_request = 1'b0;
       fe_realign = 1'b1;
+    end else if (flowing && cycle == take_realign_cycle) begin
+      fe_realign = 1'b1;
     end else begin
       fe_realign = 1'b0;
     end
@@ -857,6 +874,23 @@ module tb_ifm;
     notch_restart = (flowing && fe_slot_now == restart_slot) ? 2'(restart_bits) : 2'd0;
     if (flowing && fe_slot_now == restart_slot) restart_period = restart_bits;
 
+    // realign in the cycle in which the model will take the pending set at the step
+    if (take_realign_offset == 0 && flowing && fe_slot_now == 7 && pending_now && !lower_pending && !cfg_taken &&
+        ifmm_probe(8) == 0 && (!running || next_epoch == index_period + 1))
+      fe_realign = 1'b1;
+
+    // a realign in slot 7 comes with the step of the period, which takes a pending set
+    if (fe_realign && flowing && fe_slot_now == 7) model_step();
+    if (fe_realign && take_realign_offset >= 0 &&
+        (take_realign_offset == 0 ? ifmm_cfg_taken() != 0 : cycle == take_realign_cycle)) begin
+      take_realign_hits[take_realign_offset]++;
+      if (debug) $display("tb_ifm: cycle %0d realign %0d cycles after a take", cycle, take_realign_offset);
+      take_realign_offset = -1;
+      take_realign_cycle = -1;
+      new_set_check = 1'b1;
+      new_set_events = current.events;
+      new_set_source = current.notch_mode;
+    end
     if (fe_realign) begin
       ifmm_realign();
       irq_expected += ifmm_irq_pulses();
@@ -1404,6 +1438,144 @@ module tb_ifm;
     require(taken_seen >= 8 && records_seen >= 6, "sets taken at epochs");
   endtask
 
+  // automatic gain with TARGET + HYST of 2^22 or more and TARGET - HYST below 0
+  localparam int WIDE_BOUNDS = 6;
+  localparam int WIDE_TARGET[WIDE_BOUNDS] = '{500000, 'h3fffff, 'h3fffff, 0, 100, 'h200000};
+  localparam int WIDE_HYST[WIDE_BOUNDS] = '{4000000, 'h3fffff, 1, 'h3fffff, 'h3ffff0, 'h200000};
+
+  task automatic test_gain_bounds();
+    settings_t s;
+    longint level_windows, up_windows;
+    ifms_noise(2.0, 0, 0);
+    ready_mode = READY_RANDOM;
+    for (int round = 0; round < 2 * WIDE_BOUNDS; round++) begin
+      // ordinary bounds first, so the gain leaves its limits
+      s = reset_settings();
+      s.gain_mode = 2;
+      s.gain_window = 4;
+      s.gain_threshold = 3;
+      s.gain_target = round % 2 == 0 ? 0 : 32;
+      s.gain_hyst = 0;
+      s.events = pick(0, 1);
+      apply_and_wait(s);
+      run_samples(pick(150, 600));
+      s.gain_target = WIDE_TARGET[round % WIDE_BOUNDS];
+      s.gain_hyst = WIDE_HYST[round % WIDE_BOUNDS];
+      if (round >= WIDE_BOUNDS) start_epochs(pick(1100, 1600), pick(2, 1500));
+      apply_and_wait(s);
+      run_samples(LATENCY + pick(800, 1500));
+      if (running) begin
+        stop_epochs();
+        run_samples(2);
+      end
+    end
+    drain();
+    level_windows = ifmm_probe(28);
+    up_windows = ifmm_probe(29);
+    $display("tb_ifm: wide gain bounds: %0d windows held, %0d stepped up, %0d stepped down", level_windows, up_windows,
+             ifmm_probe(27));
+    require(level_windows >= 300, "windows with wide bounds and the count inside them");
+    require(up_windows >= 40, "windows with wide bounds and the count below TARGET - HYST");
+  endtask
+
+  // a set that changes PRE, NOTCH_MODE and EVENTS, taken at a step with a realign at or after the take
+  task automatic test_realign_take();
+    settings_t s;
+    longint waited;
+    int missed;
+    ifms_noise(4.0, 0, 0);
+    ifms_pulses(30.0, 2, 500);
+    ready_mode = READY_RANDOM;
+    missed = 0;
+    for (int round = 0; round < 36; round++) begin
+      int offset;
+      offset = round % 9;
+      s = reset_settings();
+      s.blank_mode = 1;
+      s.threshold = 500;
+      s.post = 2;
+      s.ovl_set = 255;
+      s.ovl_clear = 0;
+      s.record = 1;
+      s.pre = round % 2 == 0 ? pick(30, 60) : pick(0, 4);
+      s.notch_mode = round % 2 == 0 ? 2 : (round % 4 == 1 ? 1 : 0);
+      s.events = round % 2;
+      gap_low = 0;
+      gap_high = round % 3 == 0 ? 0 : 30;
+      if (round >= 18 && !running) start_epochs(pick(1100, 1600), pick(2, 1500));
+      run_samples(LATENCY + pick(20, 400));
+      new_set_check = 1'b0;
+      take_realign_offset = offset;
+      apply_settings(s);
+      waited = 0;
+      while (take_realign_offset >= 0 && waited < 200000) begin
+        tick();
+        waited++;
+      end
+      if (take_realign_offset >= 0) begin
+        missed++;
+        take_realign_offset = -1;
+        take_realign_cycle = -1;
+      end
+    end
+    run_samples(LATENCY + 200);
+    drain();
+    $display("tb_ifm: realigns at a take, by cycles after it: %p; %0d bus samples checked after them, %0d missed",
+             take_realign_hits, new_set_samples, missed);
+    for (int d = 0; d < 9; d++) require(take_realign_hits[d] >= 3, $sformatf("realigns %0d cycles after a take", d));
+    require(new_set_samples >= 5000, "bus samples after a realign at a take");
+  endtask
+
+  // HOLD lowered to 1 while a clear run is already past 1,024 samples
+  task automatic test_hold_lowered();
+    settings_t s;
+    int lowered;
+    lowered = 0;
+    ifms_noise(4.0, 0, 0);
+    ready_mode = READY_RANDOM;
+    for (int round = 0; round < 3; round++) begin
+      longint waited;
+      int run_before;
+      bit fallen;
+      s = notch_settings(round == 1 ? 3 : 1);
+      s.notch_hold = 255;
+      apply_and_wait(s);
+      ifms_tone(0, 12.0, round == 2 ? -0.23 : 0.19, 0.0, 0.0);
+      waited = 0;
+      while (ifmm_probe(5) == 0 && waited < 40000) begin
+        run_samples(100);
+        waited += 100;
+      end
+      require(ifmm_probe(5) != 0, "a detection in section 1");
+      ifms_tone_enable(0, 0);
+
+      // a clear run past the new hold of 1,024
+      waited = 0;
+      while ((ifmm_probe(5) == 0 || ifmm_probe(16) <= 1024 + round * 300) && waited < 40000) begin
+        run_samples(1);
+        waited++;
+      end
+      s.notch_hold = 1;
+      apply_settings(s);
+
+      // the model clears DETECT with the run still past 1,024 when the set reaches the section
+      fallen = 1'b0;
+      run_before = 0;
+      for (int n = 0; n < LATENCY + 3000 && !fallen; n++) begin
+        run_before = int'(ifmm_probe(16));
+        run_samples(1);
+        fallen = ifmm_probe(5) == 0;
+      end
+      $display("tb_ifm: round %0d, DETECT fell %0d with a run of %0d", round, fallen, run_before);
+      if (fallen && run_before > 1024) lowered++;
+      run_samples(LATENCY + 500);
+      apply_and_wait(notch_settings(1));
+      run_samples(200);
+    end
+    drain();
+    require(lowered == 3, $sformatf("DETECT cleared by a lowered HOLD in %0d of 3 rounds", lowered));
+  endtask
+
   // the model's register map, which the top-level model uses, against the settings
   // encoding of this bench and the reset values of the register table
   function automatic int reg_mask(int address);
@@ -1529,6 +1701,9 @@ module tb_ifm;
       "blank_start": test_blank_start();
       "section2_cfg": test_section2_cfg();
       "registers": test_registers();
+      "gain_bounds": test_gain_bounds();
+      "realign_take": test_realign_take();
+      "hold_lowered": test_hold_lowered();
       default: error($sformatf("unknown test %s", test));
     endcase
     finish_test();
