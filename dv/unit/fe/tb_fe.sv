@@ -236,11 +236,64 @@ module tb_fe;
     end
   endtask
 
+  // bounds of TARGET + HYSTERESIS at 2^22 or more, and of TARGET - HYSTERESIS below 0
+  localparam int BOUND_CASES = 5;
+  localparam int BOUND_TARGET[BOUND_CASES] = '{'h3fffff, 10, 'h200000, 'h3fffff, 0};
+  localparam int BOUND_HYST[BOUND_CASES] = '{1, 'h3ffff8, 'h200000, 'h3fffff, 'h3fffff};
+  int bound_up_windows = 0;
+  int bound_level_windows = 0;
+
+  task automatic agc_bounds();
+    change_position = 2;
+    dc_offset_i = 0;
+    dc_offset_q = 0;
+    exclude_pct = 10;
+    reset_dut(3);
+    repeat (2200) step(1);
+    fe_agc_threshold = 4'd2;
+    fe_agc_gain_min  = 6'd0;
+    fe_agc_gain_max  = 6'd63;
+    for (int round = 0; round < 4 * BOUND_CASES; round++) begin
+      longint lower, upper;
+
+      // ordinary bounds move the gain off its limits
+      fe_agc_window = 5'd4;
+      fe_agc_target = round % 2 == 0 ? 22'd0 : 22'd32;
+      fe_agc_hysteresis = 22'd0;
+      repeat (int'($urandom_range(300, 1500))) step(1);
+
+      fe_agc_target = 22'(BOUND_TARGET[round%BOUND_CASES]);
+      fe_agc_hysteresis = 22'(BOUND_HYST[round%BOUND_CASES]);
+      fe_agc_window = 5'($urandom_range(4, 5));
+      lower = longint'(fe_agc_target) - longint'(fe_agc_hysteresis);
+      upper = longint'(fe_agc_target) + longint'(fe_agc_hysteresis);
+      for (int c = 0; c < 3000; c++) begin
+        step(1);
+        // a step down would show while the gain is above its minimum
+        if (c >= 8 && fe_agc_window_event && fem_get(5) > longint'(fe_agc_gain_min)) begin
+          if (longint'(fe_agc_count) < lower) bound_up_windows++;
+          else if (longint'(fe_agc_count) <= upper) bound_level_windows++;
+        end
+      end
+    end
+    $display("tb_fe: wide AGC bounds: %0d windows below TARGET - HYSTERESIS, %0d inside the band",
+             bound_up_windows, bound_level_windows);
+    if (bound_up_windows < 40 || bound_level_windows < 150) begin
+      errors++;
+      $display("tb_fe: FAIL too few windows with wide bounds");
+    end
+  endtask
+
   initial begin
     int seed;
     int last_gain;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+
+    if ($test$plusargs("agc_bounds")) begin
+      agc_bounds();
+      finish_run(0);
+    end
 
     // scenario 1: random data, moving configuration, realigns at random times
     for (int run = 0; run < 3; run++) begin
