@@ -310,6 +310,7 @@ module tb_ifm;
   int new_set_events = 0;
   int new_set_source = 0;
   longint new_set_samples = 0;
+  int blanked_at_step_realign = 0;
 
   // expectations
   bus_t expected_bus;
@@ -880,7 +881,10 @@ module tb_ifm;
       fe_realign = 1'b1;
 
     // a realign in slot 7 comes with the step of the period, which takes a pending set
-    if (fe_realign && flowing && fe_slot_now == 7) model_step();
+    if (fe_realign && flowing && fe_slot_now == 7) begin
+      if (ifmm_probe(24) != 0) blanked_at_step_realign++;
+      model_step();
+    end
     if (fe_realign && take_realign_offset >= 0 &&
         (take_realign_offset == 0 ? ifmm_cfg_taken() != 0 : cycle == take_realign_cycle)) begin
       take_realign_hits[take_realign_offset]++;
@@ -1484,7 +1488,7 @@ module tb_ifm;
     longint waited;
     int missed;
     ifms_noise(4.0, 0, 0);
-    ifms_pulses(30.0, 2, 500);
+    ifms_pulses(30.0, 6, 150);
     ready_mode = READY_RANDOM;
     missed = 0;
     for (int round = 0; round < 36; round++) begin
@@ -1494,8 +1498,7 @@ module tb_ifm;
       s.blank_mode = 1;
       s.threshold = 500;
       s.post = 2;
-      s.ovl_set = 255;
-      s.ovl_clear = 0;
+      s.ovl_set = 0;
       s.record = 1;
       s.pre = round % 2 == 0 ? pick(30, 60) : pick(0, 4);
       s.notch_mode = round % 2 == 0 ? 2 : (round % 4 == 1 ? 1 : 0);
@@ -1522,6 +1525,7 @@ module tb_ifm;
     drain();
     $display("tb_ifm: realigns at a take, by cycles after it: %p; %0d bus samples checked after them, %0d missed",
              take_realign_hits, new_set_samples, missed);
+    $display("tb_ifm: %0d realigns at a step with a blanked sample on the bus", blanked_at_step_realign);
     for (int d = 0; d < 9; d++) require(take_realign_hits[d] >= 3, $sformatf("realigns %0d cycles after a take", d));
     require(new_set_samples >= 5000, "bus samples after a realign at a take");
   endtask
