@@ -98,8 +98,14 @@ leave a choice, it takes these readings:
      - counted in every GAIN_MODE, stepping *Ga* only in mode 2
    * - bus sample shown when a realign comes
      - not counted, because no step replaces it
+   * - realign in slot 7
+     - the step of the period comes first, taking a pending set and counting
+       the bus sample, and the realign then completes the set
 
-The unit follows every reading, and ``ifm.rst`` states the first three. The
+The unit follows every reading, and ``ifm.rst`` states the first three.
+For the last one, ``ifm_realign_take`` saw the unit count a blanked bus
+sample at a realign in slot 7 in BLANKED as the model does, one to three
+times a seed. The
 model also follows the later rules of the two documents: the automatic
 source (section 2 whenever it detects), the recommended settings as reset
 values, and the detection warm-up of the notch sections. The front-end
@@ -145,6 +151,20 @@ its AGC window without adding to the count.
    * - ``ifm_registers``
      - the model's register map, reset values and APPLY against the settings
        encoding of the bench (model only)
+   * - ``ifm_gain_bounds``
+     - automatic gain with TARGET + HYST of 2^22 or more and TARGET - HYST
+       below 0, both register maxima included, with and without epochs;
+       fails unless 300 windows with such bounds kept the gain and 40 stepped
+       it up while a step down could still show
+   * - ``ifm_realign_take``
+     - a set that changes PRE, NOTCH_MODE and EVENTS, taken at a step, with a
+       realign in the cycle of the take and in each of the eight cycles after
+       it, four times each, with and without epochs; EVENTS and SOURCE of
+       every bus sample after the realign are those of the new set
+   * - ``ifm_hold_lowered``
+     - a tone detected with HOLD = 255, then a clear run past 1,024 samples
+       and a set that lowers HOLD to 1; DETECT must fall on the first sample
+       below CLEAR made with the new set, in each of three rounds
 
 Mitigation figures
 ------------------
@@ -404,7 +424,7 @@ checks.
      -
      -
    * - Front end: alignment to the data transitions, DC removal, AGC and the sample count
-     - *agc_dc*, ``reg_reset`` and ``fe_unit``, *fe_carry* (unit)
+     - *agc_dc*, ``reg_reset`` and ``fe_unit``, *fe_carry*, ``fe_agc_bounds`` (TARGET + HYSTERESIS of 2^22 or more) (unit)
      - ``dm_fe_checker.c_realign``, ``dm_fe_checker.c_gain_step``
    * - Code memory: firmware loads, four engines and the acquisition engine on one port, fetches within 70 cycles
      - ``reg_access``, ``acq_irq`` and ``codemem_unit``, ``codemem_layout``, *engine_fetch_slow* (every engine fetch answered at the 70-cycle bound) (unit)
@@ -446,7 +466,7 @@ checks.
      - ``ram_tiles`` (unit)
      - none
    * - Interference mitigation: blanking, overload, notch sections, source selection, gain, settings apply, front-end record, events, realign and reset
-     - ``ifm_bypass``, ``ifm_random``, ``ifm_modes``, ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds``, ``ifm_restart``, ``ifm_realign``, ``ifm_full``, ``ifm_blank_start``, ``ifm_section2_cfg`` and ``ifm_registers`` (unit)
+     - ``ifm_bypass``, ``ifm_random``, ``ifm_modes``, ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds``, ``ifm_restart``, ``ifm_realign``, ``ifm_full``, ``ifm_blank_start``, ``ifm_section2_cfg``, ``ifm_registers``, ``ifm_gain_bounds`` (TARGET + HYST of 2^22 or more, TARGET - HYST below 0), ``ifm_realign_take`` (a realign in the cycle of a take and in each cycle of the set's first period) and ``ifm_hold_lowered`` (HOLD lowered below a clear run) (unit)
      - none
    * - The front-end driver and the C models' own checks
      - *models* (``tb_models``)
