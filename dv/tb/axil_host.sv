@@ -38,9 +38,6 @@ module axil_host #(
   bit log_enable = 1;
   int irq_edges;
   event irq_rise;
-  // a write whose address and data handshakes both fall on the coming rising edge
-  event write_handshake;
-  axil_access_t handshake_access;
   bit busy;
   bit write_open;
   bit read_open;
@@ -71,8 +68,10 @@ module axil_host #(
 
   // every step runs on the falling edge, so inputs are settled and outputs
   // are stable at the next rising edge, where the handshake happens
+  // with to_model set, the write reaches the reference model as soon as both of its handshakes are known to fall
+  // on the coming rising edge, ahead of its response
   task automatic write(input logic [ADDR_WIDTH-1:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                       output axil_access_t access);
+                       output axil_access_t access, input bit to_model = 1'b0);
     int address_delay = urandom_range_int(0, valid_delay_max);
     int data_delay = urandom_range_int(0, valid_delay_max);
     int response_delay = urandom_range_int(ready_delay_min, ready_delay_max);
@@ -88,6 +87,7 @@ module axil_host #(
     access.data = data;
     access.strb = strb;
     access.aborted = 0;
+    access.to_model = 0;
     write_open = 1;
     @(negedge clk);
     while (!response_done) begin
@@ -120,8 +120,12 @@ module axil_host #(
       end
       if (address_done && data_done && !handshake_told) begin
         handshake_told = 1;
-        handshake_access = access;
-        ->write_handshake;
+        if (to_model) begin
+          void'(model_reg_write_at(int'(addr), int'(data), int'(strb), model_fe_index_at(
+                                   longint'(access.address_cycle > access.data_cycle ? access.address_cycle :
+                                                                                      access.data_cycle) - 1)));
+          access.to_model = 1;
+        end
       end
       if (bready && bvalid === 1'b1) begin
         response_done = 1;

@@ -121,6 +121,7 @@ package dm_tb_pkg;
     logic [3:0] strb;
     logic [1:0] resp;
     bit aborted;
+    bit to_model;
     longint unsigned address_cycle;
     longint unsigned data_cycle;
     longint unsigned response_cycle;

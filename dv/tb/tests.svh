@@ -382,19 +382,6 @@
   // write's response, so the model takes a write of that block before the rising edge of its handshake.
   localparam int IFM_BLOCK_FIRST = 'h10100;
   localparam int IFM_BLOCK_LAST = 'h1017C;
-  bit ifm_deliver_at_handshake;
-  bit ifm_delivered;
-
-  always @(host.write_handshake) begin
-    if (ifm_deliver_at_handshake) begin
-      automatic longint handshake = longint'(host.handshake_access.address_cycle > host.handshake_access.data_cycle ?
-                                   host.handshake_access.address_cycle : host.handshake_access.data_cycle) - 1;
-      void'(model_reg_write_at(int'(host.handshake_access.addr), int'(host.handshake_access.data),
-                               int'(host.handshake_access.strb), model_fe_index_at(handshake)));
-      ifm_deliver_at_handshake = 0;
-      ifm_delivered = 1;
-    end
-  end
 
   function automatic bit in_ifm_block(input int address);
     return address >= IFM_BLOCK_FIRST && address <= IFM_BLOCK_LAST;
@@ -403,14 +390,12 @@
   // a register write whose side effects the model takes at the write's sample index
   task automatic command_write(input int address, input logic [31:0] data, output longint index);
     axil_access_t access;
-    ifm_deliver_at_handshake = in_ifm_block(address);
-    ifm_delivered = 0;
-    host.write(17'(address), data, 4'hf, access);
+    host.write(17'(address), data, 4'hf, access, in_ifm_block(address));
     if (access.aborted || access.resp != 2'b00) fail($sformatf("write of %h to %h failed", data, address));
     index = model_fe_index_at(longint'(access.address_cycle > access.data_cycle ? access.address_cycle :
                                                                                     access.data_cycle) - 1);
     if (!in_ifm_block(address)) void'(model_reg_write_at(address, int'(data), 'hf, index));
-    else if (!ifm_delivered) fail($sformatf("testbench: the write of %h to %h reached no model", data, address));
+    else if (!access.to_model) fail($sformatf("testbench: the write of %h to %h reached no model", data, address));
   endtask
 
   /* verilator lint_off UNUSEDSIGNAL */

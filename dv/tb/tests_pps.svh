@@ -48,13 +48,11 @@
   // a register write that the model takes with its handshake cycle
   task automatic timed_write(input int address, input logic [31:0] data, output longint handshake);
     axil_access_t access;
-    ifm_deliver_at_handshake = in_ifm_block(address);
-    ifm_delivered = 0;
-    host.write(17'(address), data, 4'hf, access);
+    host.write(17'(address), data, 4'hf, access, in_ifm_block(address));
     if (access.aborted || access.resp != 2'b00) fail($sformatf("write of %h to %h failed", data, address));
     handshake = longint'(access.address_cycle > access.data_cycle ? access.address_cycle : access.data_cycle) - 1;
     if (!in_ifm_block(address)) void'(model_reg_write_cycle(address, int'(data), 'hf, model_fe_index_at(handshake), handshake));
-    else if (!ifm_delivered) fail($sformatf("testbench: the write of %h to %h reached no model", data, address));
+    else if (!access.to_model) fail($sformatf("testbench: the write of %h to %h reached no model", data, address));
   endtask
 
   task automatic pps_reg_write(input int address, input logic [31:0] data);
