@@ -96,6 +96,7 @@ static int arrival_given;
 static uint64_t command_sample;
 static uint64_t firmware_slew_sample[MODEL_CHANNELS];
 static int sync_slew_in_engine[MODEL_CHANNELS];
+static slew_request_t waiting[MODEL_CHANNELS];
 
 void sync_reset(void) {
   int channel;
@@ -107,6 +108,7 @@ void sync_reset(void) {
   command_sample = NO_SAMPLE;
   for (channel = 0; channel < MODEL_CHANNELS; channel++) firmware_slew_sample[channel] = NO_SAMPLE;
   memset(sync_slew_in_engine, 0, sizeof(sync_slew_in_engine));
+  memset(waiting, 0, sizeof(waiting));
 }
 
 /* from now on every request waits for the sample of its arrival from the testbench */
@@ -142,11 +144,36 @@ static int examine(uint64_t c) {
   return 1;
 }
 
+/*
+ * The model feeds a dump when it ends, but dm_trk feeds dumps that end close
+ * together one full loop run apart, and a run takes hundreds of cycles. A
+ * request taken in the first sample in which it is examined, or before the
+ * arrival of a waiting one, has therefore left by the waiting channel's
+ * beat, so that channel loads its own there. Otherwise the beats are not
+ * timed here, and the waiting channels retry at their next full dump.
+ */
+static void load_waiting(uint64_t c, int at_once) {
+  int channel;
+  for (channel = 0; channel < MODEL_CHANNELS; channel++) {
+    slew_request_t *next = &waiting[channel];
+    if (!next->valid) continue;
+    next->valid = 0;
+    if (!at_once && c >= next->arrival) continue;
+    request = *next;
+    request.valid = 1;
+    if (request.arrival <= c) request.arrival = c + 1;
+    return;
+  }
+}
+
 static void examine_until(uint64_t last) {
   uint64_t c;
   if (!request.valid || request.arrival == NO_SAMPLE) return;
   for (c = request.next > request.arrival ? request.next : request.arrival; c <= last; c++) {
-    if (examine(c)) return;
+    if (examine(c)) {
+      load_waiting(c, c == request.arrival);
+      return;
+    }
     request.next = c + 1;
   }
 }
@@ -331,14 +358,19 @@ static void request_step(int channel, int dir, int back, uint64_t index) {
 static void send_slew(int channel, const dump_t *dump) {
   sync_channel_t *ch = &state[channel];
   int periods = ch->offset <= 12 ? ch->offset : ch->offset - SECONDARY_CHIPS;
+  slew_request_t *load = &request;
   ch->slew_chips = periods * E1_CHIPS;
-  if (request.valid) return;
-  request.valid = 1;
-  request.channel = channel;
-  request.chips = ch->slew_chips;
-  request.run = engine_run_issued(channel);
-  request.arrival = arrival_given ? NO_SAMPLE : dump->first_index + dump->length + SLEW_DELAY;
-  request.next = 0;
+  if (request.valid) {
+    /* a moved load could miss the arrival that the testbench gives, so in that mode it retries */
+    if (request.channel == channel || arrival_given) return;
+    load = &waiting[channel];
+  }
+  load->valid = 1;
+  load->channel = channel;
+  load->chips = ch->slew_chips;
+  load->run = engine_run_issued(channel);
+  load->arrival = arrival_given ? NO_SAMPLE : dump->first_index + dump->length + SLEW_DELAY;
+  load->next = 0;
 }
 
 void sync_feed(const dump_t *dump, uint32_t trk_word) {
