@@ -419,7 +419,7 @@ checks.
      - *bj_top_early*, *bj_top_late*, *bj_top_fail*, *bj_top_meet*, *model_status* (status words and IRQ_STATUS read right after the boundaries of bump-jump channels) and ``bj_random``, ``bj_r3``, ``bj_meet``, ``bj_bpsk``, ``bj_restart``, ``bj_verify``, ``bj_timeout``, ``bj_reset``, ``bj_stall``, *bj_layout* (unit)
      - ``dm_bj_checker.c_request``, ``dm_bj_checker.c_fail``, ``dm_bj_checker.c_evt_stall``, ``dm_bj_evt_checker.c_full``
    * - Secondary-code sync, the 125 Hz carrier step, polarity and E1-B symbols
-     - *sync_coh* (known issue), *model_sync_stall* (bump-jump and sync records of one beat with the memory stalled) and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus*, *sync_jump_slew* (a +/-0.5 chip jump at the sync slew's boundary), *sync_restart_loss* (LOSS and LOST across a restart) (unit)
+     - *sync_coh*, *model_sync_stall* (bump-jump and sync records of one beat with the memory stalled) and ``sync_phases``, ``sync_symbols``, ``sync_half``, ``sync_reset``, ``sync_stall``, *sync_cn0*, *sync_noise*, *sync_loop_plus*, *sync_loop_minus*, *sync_jump_slew* (a +/-0.5 chip jump at the sync slew's boundary), *sync_restart_loss* (LOSS and LOST across a restart) (unit)
      - ``dm_sync_checker.c_sync_done``, ``dm_sync_checker.c_carrier_step``, ``dm_sync_checker.c_slew_held``, ``dm_sync_checker.c_record_stall``, ``dm_regs_checker.c_sync_slew``, ``dm_regs_checker.c_sync_slew_void``
    * - The open symbol record closed by an accepted START or STOP, and the feed hold of ``dm_trk`` (``a_close_gap``, ``a_close_wait``, ``a_feed_hold``)
      - *sync_stop_close* (a STOP and a START close the open records at their pulses, make stats) and ``sync_stop``, ``sync_stop_full`` (closes dropped at a full queue), ``sync_stop_reset`` (resets after the pulses), ``sync_stop_burst`` (16 pulses in consecutive cycles) (unit)
@@ -781,6 +781,19 @@ refusal that only an occupied ``dm_trk`` entry decides is not tested at the
 top level. The model records a fault, which ``chan_run_tags`` checks, when a
 command falls in such a window. No channel of ``chan_run_tags`` jumps, so a
 jump of an old run reaching a new one is not tested there.
+
+The model does not time the feed beats either. Dumps that end in the same
+sample are fed to its sync model at once, while ``dm_trk`` feeds them one
+loop run apart, so a sync slew request that finds another channel's request
+held waits in the model and is loaded when that request is taken, provided it
+was taken in the first sample in which it was examined or before the waiting
+request's arrival. Otherwise the waiting channel retries at its next full
+dump, which is right only if its beat came while the other request was still
+held. No top-level test holds a sync slew request with firmware commands
+while another channel's request waits. With arrivals given by the testbench
+(``ifm_top_slew_sync``) the waiting channel always retries, so in that
+test the model would not match the block for a second request that finds
+the register held.
 
 The top-level model hears of a register write only after its handshake, by
 when it may have decided the cycles up to then, so ``pps_skip_rearm`` and
