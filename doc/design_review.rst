@@ -991,9 +991,10 @@ that are kept without a change.
        (``dm_ifm_notch.v``, ``half_*`` and ``full_*``). The path chains two
        20-bit add or subtract steps on *x* and *y*, each behind a variable
        shift, with the 24-bit angle add of the first iteration choosing the
-       direction of the second. ``make pnr`` measured a slack of +160.8 ps
-       at the slow corner on the RTL before the fixes of I19 to I22, so
-       little margin is left for a change of library, corner or floorplan.
+       direction of the second. The worst setup slack of the layout build
+       at the slow corner was +160.8 ps before the fixes of I19 to I22 and
+       +118.2 ps after them (``make pnr``), so little margin is left for a
+       change of library, corner or floorplan.
      - low
      - None. The path meets timing. One iteration per cycle would need 16
        cycles per coefficient against the period of eight, so a split needs
