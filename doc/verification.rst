@@ -476,7 +476,7 @@ checks.
      - *ifm_lock_tone* (``make stats``)
      - none
    * - A firmware SLEW and a sync slew of one channel in adjacent samples, with the bus *L* behind the capture
-     - *ifm_top_slew_sync* (``make stats``, known issue): one channel gets a SLEW in the sample after its sync request arrives, so the SLEW replaces the sync slew in the engine, and another has a zero SLEW written in the sample before each expected arrival, so its request waits until that SLEW has applied; the handshakes, slew counts, dumps, sync records and CH_SYNC_STATUS are checked against the model's request register
+     - *ifm_top_slew_sync* (``make stats``, known issue): three channels get a zero SLEW in the sample before the one in which their sync request is first examined, in that sample, and in the sample after it. Each SLEW is placed from the feed beat that loads the request, and the test fails unless the request arrives in the planned sample. The sample of each handshake and the slewed dumps are checked against the sync slew rules of ``registers.rst``, and every dump, record and CH_SYNC_STATUS against the model
      - none
 
 Design review cases
@@ -781,6 +781,21 @@ refusal that only an occupied ``dm_trk`` entry decides is not tested at the
 top level. The model records a fault, which ``chan_run_tags`` checks, when a
 command falls in such a window. No channel of ``chan_run_tags`` jumps, so a
 jump of an old run reaching a new one is not tested there.
+
+In ``ifm_top_slew_sync`` the SLEW written in the sample before the request's
+first examination may already show as SLEW_PENDING in ``ch_state`` there, so
+the test does not tell which of the two conditions of ``registers.rst``
+(Sync slews) held the request. ``engine.rst`` does not give the cycle in
+which SLEW_PENDING falls in the boundary sample for each slot, so the test
+accepts a held request taken in that sample or in the next one. The delay
+of 11 cycles from the feed beat to the rise of the request is not given in
+``sync.rst`` and was read from the block. It only places the SLEW, and the
+test fails if a request arrives in another sample than the planned one. The
+top-level model examines a held request 32 samples late against the engine
+state of that later sample, so it sends a sync slew held by a firmware SLEW
+up to 31 samples before the block does. Both are due at the same boundary,
+so no record differs, and the sample of the handshake is checked against the
+specification only.
 
 The top-level model hears of a register write only after its handshake, by
 when it may have decided the cycles up to then, so ``pps_skip_rearm`` and

@@ -118,6 +118,7 @@ int model_bj_failures(void);
 int model_sync_status(int channel);
 int model_sync_slews(void);
 void model_sync_slew_arrival(long long index);
+int model_sync_request_unseen(void);
 int model_sync_open_symbols(int channel);
 long long model_sync_next_number(int channel);
 int model_chan_faults(void);

@@ -183,6 +183,7 @@ uint32_t sync_next_number(int channel);
 uint32_t sync_status(int channel);
 int sync_slews_sent(void);
 void sync_slew_arrival(uint64_t index);
+int sync_request_unseen(void);
 int chan_secondary_select(int channel);
 void chan_set_step(int channel, int dir);
 int chan_fault_count(void);

@@ -392,6 +392,8 @@ int model_sync_slews(void) { return sync_slews_sent(); }
 
 void model_sync_slew_arrival(long long index) { sync_slew_arrival((uint64_t)index); }
 
+int model_sync_request_unseen(void) { return sync_request_unseen(); }
+
 int model_sync_open_symbols(int channel) {
   if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
   return sync_open_symbols(channel);

@@ -175,6 +175,9 @@ void sync_queue_drain(void) { queued = 0; }
 
 int sync_slews_sent(void) { return slews_sent; }
 
+/* the channel of a loaded request whose arrival the testbench has not reported yet, or -1 */
+int sync_request_unseen(void) { return request.valid && request.arrival == NO_SAMPLE ? request.channel : -1; }
+
 uint32_t sync_status(int channel) {
   const sync_channel_t *ch = &state[channel];
   return (uint32_t)(ch->state & 7) | (uint32_t)ch->done << 3 | (uint32_t)(ch->done && ch->polarity) << 4 |

@@ -5,6 +5,7 @@
   import "DPI-C" function int model_sync_status(input int channel);
   import "DPI-C" function int model_sync_slews();
   import "DPI-C" function void model_sync_slew_arrival(input longint index);
+  import "DPI-C" function int model_sync_request_unseen();
   import "DPI-C" function int model_sync_open_symbols(input int channel);
   import "DPI-C" function longint model_sync_next_number(input int channel);
   import "DPI-C" function int model_channel_state(input int channel);

@@ -744,26 +744,30 @@
     chan_finish(60000);
   endtask
 
-  // sync slew requests as dm_regs sees them: the sample of each arrival, its channel, and the handshakes
+  // sync slew requests as dm_regs sees them: the sample and cycle of each arrival, its channel, the handshakes,
+  // and the latest feed beat of every channel
   longint slew_arrival_sample[$];
+  longint slew_arrival_cycle[$];
   int slew_arrival_channel[$];
   longint slew_taken_sample[$];
   int slew_taken_channel[$];
-  longint feed_sample[32];
+  longint feed_cycle[32];
 
   // A request is examined in the cycle after the eight of its sample, so one that rises in cycle t is first
   // examined for the sample that cycle t - 9 lies in, plus one.
   task automatic watch_sync_slews();
+    foreach (feed_cycle[k]) feed_cycle[k] = -1;
     fork
       forever begin
         bit valid_before = 0;
         bit ready_before = 0;
         forever begin
           @(negedge clk);
-          if (dut.feed_valid) feed_sample[dut.feed_channel] = sample_now();
+          if (dut.feed_valid) feed_cycle[dut.feed_channel] = longint'(cycle);
           if (dut.sync_slew_valid && (!valid_before || ready_before)) begin
             longint arrival = model_fe_index_at(longint'(cycle) - 9) + 1;
             slew_arrival_sample.push_back(arrival);
+            slew_arrival_cycle.push_back(longint'(cycle));
             slew_arrival_channel.push_back(int'(dut.sync_slew_channel));
             model_sync_slew_arrival(arrival);
           end
@@ -778,8 +782,8 @@
     join_none
   endtask
 
-  function automatic longint first_arrival(input int channel);
-    foreach (slew_arrival_channel[k]) if (slew_arrival_channel[k] == channel) return slew_arrival_sample[k];
+  function automatic int first_arrival_at(input int channel);
+    foreach (slew_arrival_channel[k]) if (slew_arrival_channel[k] == channel) return k;
     return -1;
   endfunction
 
@@ -788,39 +792,78 @@
     return -1;
   endfunction
 
-  function automatic int slewed_dumps_from(input int channel, input longint index);
+  function automatic int handshakes_of(input int channel);
     int count = 0;
-    foreach (chan_dumps[k]) begin
-      if (chan_dumps[k].channel == channel && chan_dumps[k].first >= index &&
-          (chan_dumps[k].header & 64'(DUMP_SLEWED)) != 0) begin
-        count++;
-      end
-    end
+    foreach (slew_taken_channel[k]) count += int'(slew_taken_channel[k] == channel);
     return count;
   endfunction
 
-  // Design review row I1 at the sync slew: channel a gets a firmware SLEW in the sample after its sync request
-  // arrives, so the firmware one replaces the sync slew in the engine. Channel b gets a zero SLEW in the sample
-  // before each expected arrival, so its request waits until that SLEW has applied and lands one boundary
-  // later. Both check dumps then miss their code count and the channels return to SEARCH.
-  task automatic test_ifm_top_slew_sync();
-    int channel_a = urandom_range_int(0, 31);
-    int channel_b = (channel_a + urandom_range_int(1, 31)) % 32;
-    int channels[2] = '{channel_a, channel_b};
-    int sats[2];
-    longint boundary_b;
-    longint written_b = -1;
-    longint written_a = -1;
-    longint arrival_a;
-    longint arrival_b;
-    longint taken_a;
-    longint taken_b;
+  // first samples of a channel's slewed dumps from an index on
+  function automatic void slewed_dumps_from(input int channel, input longint index, output longint firsts[$]);
+    firsts.delete();
+    foreach (chan_dumps[k]) begin
+      if (chan_dumps[k].channel == channel && longint'(chan_dumps[k].first) >= index &&
+          (chan_dumps[k].header & 64'(DUMP_SLEWED)) != 0) begin
+        firsts.push_back(longint'(chan_dumps[k].first));
+      end
+    end
+  endfunction
+
+  function automatic longint dump_after(input int channel, input longint boundary);
+    foreach (chan_dumps[k]) begin
+      if (chan_dumps[k].channel == channel && longint'(chan_dumps[k].first) > boundary) begin
+        return longint'(chan_dumps[k].first);
+      end
+    end
+    return -1;
+  endfunction
+
+  // The request rises this many cycles after the feed beat that loads it in the block as built. The test places
+  // its firmware SLEW from it and then fails unless the request arrived in the sample it planned for.
+  localparam longint SLEW_RISE_CYCLES = 11;
+
+  // An idle slave takes a write presented at the next falling edge, so a write started at the falling edge of
+  // cycle t has the sample index of cycle t + 1. The sample before a request's first examination can begin a
+  // cycle after its feed beat, which leaves no time for the margin of write_in_sample.
+  task automatic chan_command_at_once(input int channel, input int command, input longint planned);
     longint index;
-    longint latency_b = 4;
-    longint applied_b = -1;
-    longint planned_b = -1;
-    longint next_drain;
+    while (model_fe_index_at(longint'(cycle) + 1) < planned) @(negedge clk);
+    if (model_fe_index_at(longint'(cycle) + 1) != planned) fail($sformatf("testbench: sample %0d passed", planned));
+    command_write(channel_register(channel, CH_CMD), 32'(command), index);
+    model_chan_command(channel, command);
+    if (index != planned) fail($sformatf("testbench: the write landed in sample %0d, planned %0d", index, planned));
+  endtask
+
+  localparam int ORDERS = 3;
+  localparam int ORDER_SYNC_FIRST = 2;
+
+  // Design review row I1 at the sync slew. A firmware SLEW of a channel is written in the sample before its sync
+  // request is first examined, in that sample, or in the sample after it. Before and in the same sample the
+  // request waits until the SLEW has applied and is sent at that boundary, so both slews apply one boundary
+  // apart. After it the request is sent at once and the SLEW replaces it in the engine. The firmware SLEW moves
+  // nothing, so every check dump misses its code count and the channel returns to SEARCH.
+  task automatic test_ifm_top_slew_sync();
+    localparam int USED = 4;
+    string order_name[ORDERS] = '{"SLEW first", "same sample", "sync first"};
+    int order_offset[ORDERS] = '{-1, 0, 1};
+    int channels[USED];
+    int sats[USED];
+    int order_of[USED];
+    longint beat_seen[USED];
+    int channel_of[ORDERS];
+    longint beat[ORDERS];
+    longint planned[ORDERS];
+    longint written[ORDERS];
+    longint applied[ORDERS];
+    longint arrival[ORDERS];
+    longint rise[ORDERS];
+    longint taken[ORDERS];
+    longint index;
     longint limit;
+    longint next_drain;
+    longint settled;
+    int placed = 0;
+    int arrived = 0;
     int handshakes;
 
     chan_bring_up(10);
@@ -828,93 +871,162 @@
     reg_write(ADDR_SYNC_CFG, 32'h0000_0104);
     model_sync_slew_arrival(0);
     watch_sync_slews();
-    index = sample_now() + 6000;
-    for (int k = 0; k < 2; k++) begin
+
+    // four channels a quarter of an epoch apart, each started a whole number of code periods off
+    foreach (channels[k]) begin
+      bit repeated;
+      do begin
+        channels[k] = urandom_range_int(0, 31);
+        repeated = 0;
+        for (int j = 0; j < k; j++) repeated |= channels[j] == channels[k];
+      end while (repeated);
+    end
+    index = sample_now() + 8000;
+    foreach (channels[k]) begin
       real doppler = real'(urandom_range_int(-2000, 2000));
       int pilot_slot = urandom_range_int(0, 99);
       int data_slot = (pilot_slot + urandom_range_int(1, 99)) % 100;
       logic [31:0] words[10];
-      sats[k] = add_e1_before_epoch(data_slot, pilot_slot, 48.0, doppler, index, 40.0 + 2046.0 * real'(k));
+      sats[k] = add_e1_before_epoch(data_slot, pilot_slot, 48.0, doppler, index, 40.0 + 1023.0 * real'(k));
       chan_loop(0, 0, doppler, words);
       chan_shadow(channels[k], chan_mode(REPLICA_CBOC_MINUS, REPLICA_CBOC_PLUS, pilot_slot, data_slot, 0), SPACING_BJ,
                   32'd0, words);
       channel_write(channels[k], CH_SLEW_FRAC, 32'd0);
       channel_write(channels[k], CH_SLEW_CHIPS, 32'd0);
       chan_start(channels[k], sats[k], 0, real'(urandom_range_int(1, 24) * E1_CHIPS), doppler, index);
+      order_of[k] = -1;
+      beat_seen[k] = -1;
+    end
+    foreach (channel_of[order]) begin
+      channel_of[order] = -1;
+      arrival[order] = -1;
     end
 
-    // a reacts to its arrival; b, once in CONFIRM, has a SLEW pending before each beat until its own arrival
-    limit = index + longint'(90.0 * EPOCH_SAMPLES);
+    // at the feed beat that loads a request, the firmware SLEW goes into the sample of the first order that can
+    // still be reached
+    limit = index + longint'(85.0 * EPOCH_SAMPLES);
     next_drain = sample_now() + 20000;
-    boundary_b = -1;
-    while ((written_a < 0 || first_arrival(channel_b) < 0) && sample_now() < limit) begin
-      if (written_a < 0 && first_arrival(channel_a) >= 0) begin
-        arrival_a = first_arrival(channel_a);
-        written_a = sample_now() + 1 > arrival_a + 1 ? sample_now() + 1 : arrival_a + 1;
-        chan_command_in_sample(channel_a, CMD_SLEW, written_a);
-      end
-      if (boundary_b < 0 || sample_now() > boundary_b + 64) begin
-        if (boundary_b > 0 && feed_sample[channel_b] > boundary_b) latency_b = feed_sample[channel_b] - boundary_b + 2;
-        boundary_b = model_next_boundary(channel_b);
-        planned_b = boundary_b + latency_b - 1;
-      end
-      if (first_arrival(channel_b) < 0 && boundary_b > 0 && planned_b > written_b && model_sync_status(channel_b) % 8 == 1 &&
-          sample_now() + 2 >= planned_b) begin
-        written_b = sample_now() + 2 > planned_b ? sample_now() + 2 : planned_b;
-        chan_command_in_sample(channel_b, CMD_SLEW, written_b);
-        applied_b = model_next_boundary(channel_b);
+    while (arrived < ORDERS && sample_now() < limit) begin
+      foreach (channels[k]) begin
+        int channel = channels[k];
+        if (feed_cycle[channel] != beat_seen[k]) begin
+          beat_seen[k] = feed_cycle[channel];
+          if (order_of[k] < 0 && model_sync_request_unseen() == channel) begin
+            longint first = model_fe_index_at(feed_cycle[channel] + SLEW_RISE_CYCLES - 9) + 1;
+            for (int order = 0; order < ORDERS && order_of[k] < 0; order++) begin
+              longint sample = first + longint'(order_offset[order]);
+              if (channel_of[order] < 0 && model_fe_index_at(longint'(cycle) + 1) <= sample) begin
+                order_of[k] = order;
+                channel_of[order] = channel;
+                beat[order] = feed_cycle[channel];
+                planned[order] = first;
+                written[order] = sample;
+                chan_command_at_once(channel, CMD_SLEW, written[order]);
+                applied[order] = model_next_boundary(channel);
+                placed++;
+              end
+            end
+          end
+        end
+        if (order_of[k] >= 0 && first_arrival_at(channel) >= 0 && arrival[order_of[k]] < 0) begin
+          arrival[order_of[k]] = slew_arrival_sample[first_arrival_at(channel)];
+          rise[order_of[k]] = slew_arrival_cycle[first_arrival_at(channel)];
+          arrived++;
+        end
       end
       @(negedge clk);
-      if (sample_now() >= next_drain) begin
-        drain_all();
-        next_drain = sample_now() + 20000;
-      end
-    end
-    if (written_a < 0 || first_arrival(channel_b) < 0) begin
-      foreach (channels[k]) chan_print_dumps(channels[k]);
-      fail($sformatf("sync slews of channels %0d and %0d not both requested within 90 dumps", channel_a, channel_b));
-    end
-    arrival_b = first_arrival(channel_b);
-    chan_run_until(sample_now() + longint'(4.0 * EPOCH_SAMPLES));
 
-    // both requests are counted, a's is taken at once and b's after its firmware SLEW applied
-    handshakes = slew_taken_sample.size();
-    if (handshakes != model_sync_slews()) fail($sformatf("%0d sync slew handshakes, model %0d", handshakes, model_sync_slews()));
-    taken_a = first_taken(channel_a);
-    taken_b = first_taken(channel_b);
-    $display("ifm_top_slew_sync: channel %0d arrival %0d, firmware SLEW %0d, taken %0d", channel_a, arrival_a, written_a,
-             taken_a);
-    $display("ifm_top_slew_sync: channel %0d firmware SLEW %0d due at the boundary %0d, arrival %0d, taken %0d",
-             channel_b, written_b, applied_b, arrival_b, taken_b);
-    foreach (channels[k]) chan_print_dumps(channels[k]);
-    if (taken_a != arrival_a) fail($sformatf("channel %0d request arrived for sample %0d, taken in %0d", channel_a,
-                                             arrival_a, taken_a));
-    if (written_b >= arrival_b) fail($sformatf("testbench: the SLEW of channel %0d landed in %0d, after its arrival %0d",
-                                               channel_b, written_b, arrival_b));
-    if (taken_b <= applied_b) fail($sformatf("channel %0d request taken in %0d with a SLEW from %0d pending until %0d",
-                                           channel_b, taken_b, written_b, applied_b));
-    if (slewed_dumps_from(channel_a, arrival_a) != 1) fail($sformatf("%0d slewed dumps of channel %0d after its arrival, expected 1",
-                                                                    slewed_dumps_from(channel_a, arrival_a), channel_a));
-    if (slewed_dumps_from(channel_b, arrival_b) != 2) fail($sformatf("%0d slewed dumps of channel %0d after its arrival, expected 2",
-                                                                    slewed_dumps_from(channel_b, arrival_b), channel_b));
-    foreach (channels[k]) begin
-      logic [31:0] status;
-      wait_sample(model_next_boundary(channels[k]) - longint'(EPOCH_SAMPLES / 2.0));
-      host.read32(17'(channel_register(channels[k], CH_SYNC_STATUS)), status);
-      if (status[15:0] !== 16'(model_sync_status(channels[k]))) begin
-        fail($sformatf("channel %0d CH_SYNC_STATUS %h, model %h", channels[k], status[15:0],
-                       16'(model_sync_status(channels[k]))));
+      // ring reads stay clear of the beats
+      if (sample_now() >= next_drain) begin
+        bit near = 0;
+        foreach (channels[k]) begin
+          longint boundary = model_next_boundary(channels[k]);
+          near |= boundary >= sample_now() && boundary < sample_now() + 3000;
+        end
+        if (!near) begin
+          drain_all();
+          next_drain = sample_now() + 20000;
+        end
       end
-      if (model_sync_status(channels[k]) % 8 != 0 || chan_event_index(channels[k], EVT_SYNC_GAINED) >= 0) begin
-        fail($sformatf("channel %0d gained sync, or the model is not in SEARCH (%h)", channels[k],
-                       16'(model_sync_status(channels[k]))));
+    end
+    if (arrived < ORDERS) begin
+      foreach (channels[k]) chan_print_dumps(channels[k]);
+      fail($sformatf("%0d of %0d orders placed and %0d requests arrived within 85 dumps", placed, ORDERS, arrived));
+    end
+
+    // the slews of every order apply, and the check dumps after them are fed
+    settled = 0;
+    foreach (applied[order]) if (applied[order] > settled) settled = applied[order];
+    chan_run_until(settled + longint'(2.5 * EPOCH_SAMPLES));
+
+    handshakes = slew_taken_sample.size();
+    if (handshakes != model_sync_slews()) begin
+      fail($sformatf("%0d sync slew handshakes, model %0d", handshakes, model_sync_slews()));
+    end
+    for (int order = 0; order < ORDERS; order++) begin
+      int channel = channel_of[order];
+      longint firsts[$];
+      longint expected[$];
+      taken[order] = first_taken(channel);
+      $display("ifm_top_slew_sync: %s on channel %0d, feed beat in cycle %0d, request rose in cycle %0d",
+               order_name[order], channel, beat[order], rise[order]);
+      $display("ifm_top_slew_sync: %s on channel %0d, request planned for %0d, arrived %0d",
+               order_name[order], channel, planned[order], arrival[order]);
+      $display("ifm_top_slew_sync: %s on channel %0d, firmware SLEW in %0d, due at %0d, request taken %0d",
+               order_name[order], channel, written[order], applied[order], taken[order]);
+      chan_print_dumps(channel);
+
+      // the case itself
+      if (arrival[order] != planned[order]) begin
+        fail($sformatf("%s: the request of channel %0d arrived for sample %0d, the SLEW was placed for %0d%s",
+                       order_name[order], channel, arrival[order], planned[order], ", so the order was not reached"));
+      end
+      if (written[order] - arrival[order] != longint'(order_offset[order])) begin
+        fail($sformatf("%s: channel %0d SLEW in %0d, request in %0d", order_name[order], channel, written[order],
+                       arrival[order]));
+      end
+      if (applied[order] < written[order] + 64) begin
+        fail($sformatf("testbench: the SLEW of channel %0d in %0d is due at %0d", channel, written[order],
+                       applied[order]));
+      end
+
+      // one handshake: at once when the SLEW comes after, else at the boundary where the SLEW applied
+      if (handshakes_of(channel) != 1) fail($sformatf("%s: %0d handshakes for channel %0d", order_name[order],
+                                                      handshakes_of(channel), channel));
+      if (order == ORDER_SYNC_FIRST ? taken[order] != arrival[order] :
+          taken[order] != applied[order] && taken[order] != applied[order] + 1) begin
+        fail($sformatf("%s: channel %0d request arrived %0d, firmware SLEW in %0d due at %0d, taken in %0d",
+                       order_name[order], channel, arrival[order], written[order], applied[order], taken[order]));
+      end
+
+      // slewed dumps: the firmware SLEW at its boundary, and the sync slew at the next one unless it was replaced
+      expected.push_back(applied[order]);
+      if (order != ORDER_SYNC_FIRST) expected.push_back(dump_after(channel, applied[order]));
+      slewed_dumps_from(channel, arrival[order], firsts);
+      if (firsts != expected) fail($sformatf("%s: slewed dumps of channel %0d from %0d start at %p, expected %p",
+                                             order_name[order], channel, arrival[order], firsts, expected));
+    end
+
+    for (int order = 0; order < ORDERS; order++) begin
+      int channel = channel_of[order];
+      logic [31:0] status;
+      wait_sample(model_next_boundary(channel) - longint'(EPOCH_SAMPLES / 2.0));
+      host.read32(17'(channel_register(channel, CH_SYNC_STATUS)), status);
+      if (status[15:0] !== 16'(model_sync_status(channel))) begin
+        fail($sformatf("channel %0d CH_SYNC_STATUS %h, model %h", channel, status[15:0],
+                       16'(model_sync_status(channel))));
+      end
+      if (model_sync_status(channel) % 8 != 0 || chan_event_index(channel, EVT_SYNC_GAINED) >= 0) begin
+        fail($sformatf("channel %0d gained sync, or the model is not in SEARCH (%h)", channel,
+                       16'(model_sync_status(channel))));
       end
     end
     chan_finish(300000);
-    $display("test_ifm_top_slew_sync: channel %0d arrival %0d, firmware SLEW %0d, taken %0d", channel_a, arrival_a,
-             written_a, taken_a);
-    $display("test_ifm_top_slew_sync: channel %0d firmware SLEW %0d, arrival %0d, taken %0d, %0d handshakes", channel_b,
-             written_b, arrival_b, taken_b, handshakes);
+    for (int order = 0; order < ORDERS; order++) begin
+      $display("test_ifm_top_slew_sync: %s on channel %0d, request %0d, firmware SLEW %0d, taken %0d, SLEW due %0d",
+               order_name[order], channel_of[order], arrival[order], written[order], taken[order], applied[order]);
+    end
+    $display("test_ifm_top_slew_sync: %0d handshakes", handshakes);
   endtask
 
   task automatic run_ifm_test(input string name);
