@@ -696,8 +696,7 @@ with the warm-up added, not a script of the project either.
      - ``ifm_top_slew_sync`` (make stats: a firmware SLEW in the sample
        before the first examination of a channel's sync request, in that
        sample and in the sample after it, every dump and slew against the
-       model; a known issue, see ``dv/known_issues.list``);
-       ``ifm_top_pps_leads`` (PPS leads of K - 1,
+       model); ``ifm_top_pps_leads`` (PPS leads of K - 1,
        K and K + 1 from the capture timeline); the whole top-level suite with
        the latency in the model
    * - I2

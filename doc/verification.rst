@@ -476,7 +476,7 @@ checks.
      - *ifm_lock_tone* (``make stats``)
      - none
    * - A firmware SLEW and a sync slew of one channel in adjacent samples, with the bus *L* behind the capture
-     - *ifm_top_slew_sync* (``make stats``, known issue): three channels get a zero SLEW in the sample before the one in which their sync request is first examined, in that sample, and in the sample after it. Each SLEW is placed from the feed beat that loads the request, and the test fails unless the request arrives in the planned sample. The sample of each handshake and the slewed dumps are checked against the sync slew rules of ``registers.rst``, and every dump, record and CH_SYNC_STATUS against the model
+     - *ifm_top_slew_sync* (``make stats``): three channels get a zero SLEW in the sample before the one in which their sync request is first examined, in that sample, and in the sample after it. Each SLEW is placed from the feed beat that loads the request, and the test fails unless the request arrives in the planned sample. The sample of each handshake and the slewed dumps are checked against the sync slew rules of ``registers.rst``, and every dump, record and CH_SYNC_STATUS against the model
      - none
 
 Design review cases
