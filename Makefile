@@ -129,9 +129,11 @@ vsim:
 # line and branch coverage of rtl/full.f and the checkers' cover points, from the
 # tests of dv/coverage/tests.list built in Verilator, half as many builds or runs
 # at once as JOBS, each compile two wide; COVERAGE_OPTIONS takes the script's
-# own options, such as --timeout
+# own options, such as --timeout; TB_COVERAGE_SUBSET leaves the top-level tests
+# that the selection never runs out of the tb_top build
 COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
-coverage: export COV_VERILATE = $(VERILATOR_SIM) --coverage-line --coverage-user dv/coverage/coverage.vlt
+coverage: export COV_VERILATE = $(VERILATOR_SIM) --coverage-line --coverage-user dv/coverage/coverage.vlt \
+  +define+TB_COVERAGE_SUBSET
 coverage: export COV_MAKE = $(VERILATOR_MAKE) -j 2
 coverage: export COV_MAKE_TAIL = $(VERILATOR_MAKE_TAIL)
 

@@ -1670,8 +1670,11 @@
   endtask
 
   `include "tests_pps.svh"
+  // the coverage build leaves out the tests that its selection never runs, which shortens its compile
+`ifndef TB_COVERAGE_SUBSET
   `include "tests_chan.svh"
   `include "tests_model.svh"
+`endif
   `include "tests_ifm.svh"
 
   task automatic run_test(input string name);
@@ -1691,9 +1694,11 @@
       "acq_e1": test_acq_e1();
       "acq_e1_flip": test_acq_e1_flip();
       "ring_full_32": test_ring_full_32();
+`ifndef TB_COVERAGE_SUBSET
       "chan_gps_track", "chan_replicas", "chan_mode_regs", "chan_acq_gps", "bj_top_early", "bj_top_queue", "bj_top_late", "bj_top_fail", "bj_top_meet", "sync_coh", "chan_closed_loop",
           "chan_late_start", "chan_restarts", "chan_stop_mode", "chan_start_replace", "chan_run_tags", "sync_stop_close": run_chan_test(name);
       "model_status", "model_twelve", "model_sync_stall": run_model_test(name);
+`endif
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past", "pps_skip_behind", "pps_skip_rearm", "pps_skip_mode": run_pps_ring_test(name);
       "ifm_top_bypass", "ifm_top_active", "ifm_top_record", "ifm_top_ring_full", "ifm_top_pps_leads", "ifm_top_apply",

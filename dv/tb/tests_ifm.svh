@@ -657,6 +657,7 @@
     $display("test_ifm_top_reset: epoch %0d after reset, %0d event records", epoch, ring_compared[3]);
   endtask
 
+`ifndef TB_COVERAGE_SUBSET
   // C/N0 of a channel's full dumps that start in a range of samples, in dB-Hz, and how many there were
   function automatic real chan_cn0_between(input int channel, input longint first, input longint last, output int runs);
     int sum = 0;
@@ -757,6 +758,8 @@
   // examined for the sample that cycle t - 9 lies in, plus one.
   task automatic watch_sync_slews();
     foreach (feed_cycle[k]) feed_cycle[k] = -1;
+    // a gate netlist has none of these nets, and its tests never slew
+`ifndef TB_NETLIST
     fork
       forever begin
         bit valid_before = 0;
@@ -780,6 +783,7 @@
         end
       end
     join_none
+`endif
   endtask
 
   function automatic int first_arrival_at(input int channel);
@@ -1028,6 +1032,7 @@
     end
     $display("test_ifm_top_slew_sync: %0d handshakes", handshakes);
   endtask
+`endif
 
   task automatic run_ifm_test(input string name);
     case (name)
@@ -1038,8 +1043,10 @@
       "ifm_top_pps_leads": test_ifm_top_pps_leads();
       "ifm_top_apply": test_ifm_top_apply();
       "ifm_top_reset": test_ifm_top_reset();
+`ifndef TB_COVERAGE_SUBSET
       "ifm_lock_tone": test_ifm_lock_tone();
       "ifm_top_slew_sync": test_ifm_top_slew_sync();
+`endif
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
