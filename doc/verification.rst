@@ -307,8 +307,19 @@ testbench elaborates have no coverage points and are not counted, but a file
 of ``rtl/full.f`` without any coverage point fails the target unless it is
 excluded. The exclusions are listed with their reasons in
 ``dv/coverage/exclusions``. They are the four files that hold only instances
-and wiring, and no line or branch is excluded. A test listed in ``dv/known_issues.list`` is left out of the run, and the target
-prints that it was.
+and wiring, and no line or branch is excluded. A test listed in
+``dv/known_issues.list`` is left out of the run, and the target prints that
+it was.
+
+The coverage build of ``tb_top`` is made with ``TB_COVERAGE_SUBSET``
+defined, which leaves out the top-level tests that the selection never runs
+(the channel and model tests, ``ifm_lock_tone`` and ``ifm_top_slew_sync``),
+so that the compile of its test sequence stays well inside the build limit of
+1,800 s. A test of the selection that the build leaves out fails as an
+unknown test. The only top-level mitigation test of the selection is
+``ifm_top_reset``. ``ifm_top_record`` runs about 18 million cycles, which the
+Verilator build does not finish within the 900 s limit of a coverage run, so
+it runs in ``make test`` only.
 
 The target fails on a build or run that does not pass, a missing or unparsed
 coverage file, a stale exclusion, an unhit cover point or a figure under 90%.
@@ -490,7 +501,7 @@ checks.
      - *ifm_top_ring_full*
      - none
    * - Reset with the mitigation running
-     - *ifm_top_reset* (a reset in register traffic, an access in the first cycle after it, the block's reset values, an epoch after it)
+     - ``ifm_top_reset`` (a reset in register traffic, an access in the first cycle after it, the block's reset values, an epoch after it)
      - none
    * - A tracking channel keeps lock through a tone's onset with the notch automatic and loses it with the notch off
      - *ifm_lock_tone* (``make stats``)
