@@ -312,6 +312,11 @@ module tb_ifm;
   longint new_set_samples = 0;
   int blanked_at_step_realign = 0;
 
+  // bypass: the bus against the bench's own delay line of the input, without the model
+  bit plain_check = 1'b0;
+  bus_t plain_line[$];
+  longint plain_compared = 0;
+
   // expectations
   bus_t expected_bus;
   bit bus_started = 1'b0;
@@ -522,6 +527,7 @@ module tb_ifm;
   endtask
 
   task automatic clear_expectations();
+    plain_line.delete();
     bus_started = 1'b0;
     expected_bus = '{default: 0};
     exclude_expected = 1'b0;
@@ -716,6 +722,24 @@ module tb_ifm;
     end
   endtask
 
+  // with every stage off, bus sample n is input sample n in the slot 0 cycle of input sample n + L
+  task automatic check_plain();
+    bus_t oldest;
+    if (fe_exclude !== 1'b0) error("fe_exclude high with the blanker off");
+    if (!flowing || fe_slot_now != 0) return;
+    plain_line.push_back('{1'b1, sample_now_i, sample_now_q, index_now});
+    if (plain_line.size() <= LATENCY) begin
+      expect_value("sample_valid within L samples of an alignment", sample_valid, 0);
+      return;
+    end
+    oldest = plain_line.pop_front();
+    expect_value("bypass sample_valid", sample_valid, 1);
+    expect_value("bypass sample_index", sample_index, oldest.index);
+    expect_value("bypass sample_i", signed6(sample_i), oldest.sample_i);
+    expect_value("bypass sample_q", signed6(sample_q), oldest.sample_q);
+    plain_compared++;
+  endtask
+
   task automatic check_bus();
     bit want_valid;
     want_valid = bus_started && fe_slot_now == 0 && flowing && expected_bus.valid;
@@ -840,6 +864,7 @@ module tb_ifm;
 
     // outputs of this cycle
     check_bus();
+    if (plain_check) check_plain();
     if (flowing && fe_slot_now >= 5) exclude_seen[fe_slot_now] = fe_exclude;
     else expect_value("fe_exclude", fe_exclude, flowing ? exclude_expected : 0);
     if (flowing && fe_slot_now == 0) check_status();
@@ -1053,6 +1078,7 @@ module tb_ifm;
     ifms_noise(9.0, 1, -2);
     ifms_tone(0, 12.0, 0.137, 0.0, 0.0);
     ifms_pulses(40.0, 20, 700);
+    plain_check = 1'b1;
     run_samples(3000);
     ready_mode = READY_RANDOM;
     start_epochs(1500, 200);
@@ -1064,6 +1090,8 @@ module tb_ifm;
     drain();
     require(events_seen == 0, "no events with every stage off");
     require(bus_samples > 8000, "bus samples");
+    $display("tb_ifm: %0d bus samples equal to the input L samples before", plain_compared);
+    require(plain_compared > 8000, "bus samples against the input");
   endtask
 
   task automatic test_random();
