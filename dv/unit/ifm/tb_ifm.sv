@@ -1214,6 +1214,7 @@ module tb_ifm;
 
   task automatic test_tones();
     settings_t s;
+    int together[2];
     ifms_noise(4.0, 0, 0);
     ready_mode = READY_RANDOM;
     start_epochs(2500, 1500);
@@ -1226,6 +1227,7 @@ module tb_ifm;
     ifms_tone_enable(0, 0);
     ifms_tone_enable(1, 0);
     run_samples(8000);
+    together = '{codes_seen[0][1], codes_seen[0][2]};
     // and apart, the second drifting
     ifms_tone(0, 12.0, -0.05, 0.0, 0.0);
     run_samples(8000);
@@ -1234,7 +1236,12 @@ module tb_ifm;
     ifms_tone_enable(0, 0);
     run_samples(6000);
     drain();
-    require(detect_seen > 0, "a detection");
+    $display("tb_ifm: detections of sections 1 and 2: %0d and %0d with the tones together, %0d and %0d apart",
+             together[0], together[1], codes_seen[0][1] - together[0], codes_seen[0][2] - together[1]);
+    // section 2 works on section 1's output, so each phase needs a detection in both sections
+    require(together[0] > 0 && together[1] > 0, "detections of both sections with the tones starting together");
+    require(codes_seen[0][1] > together[0] && codes_seen[0][2] > together[1],
+            "detections of both sections with the tones starting apart");
   endtask
 
   task automatic test_restart();
