@@ -224,27 +224,35 @@ module dm_ifm_checker #(
     a_warm_count :
     assert property (disable iff (!rst_n) sec_warm[n] != warm_last |->
         sec_warm[n] == warm_last + 18'd1 || sec_warm[n] == 18'd0);
-
-    c_warm_end :
-    cover property (disable iff (!rst_n) sec_warm[n] != warm_last && sec_warm[n] == warm_end);
   end
 
   // cover points
-  for (genvar m = 0; m < 3; m++) begin : g_modes
-    c_blank_mode :
-    cover property (disable iff (!rst_n) sample_valid && blank_mode == m);
 
-    c_gain_mode :
-    cover property (disable iff (!rst_n) sample_valid && gain_mode == m);
+  // make coverage folds the instances of a generate loop into one point, so
+  // every mode and source has a line of its own
+  c_blank_mode0 : cover property (disable iff (!rst_n) sample_valid && blank_mode == 2'd0);
+  c_blank_mode1 : cover property (disable iff (!rst_n) sample_valid && blank_mode == 2'd1);
+  c_blank_mode2 : cover property (disable iff (!rst_n) sample_valid && blank_mode == 2'd2);
+  c_blank_mode3 : cover property (disable iff (!rst_n) sample_valid && blank_mode == 2'd3);
 
-    c_source :
-    cover property (disable iff (!rst_n) sample_valid && bus_source == m);
-  end
+  c_notch_mode0 : cover property (disable iff (!rst_n) sample_valid && notch_mode == 2'd0);
+  c_notch_mode1 : cover property (disable iff (!rst_n) sample_valid && notch_mode == 2'd1);
+  c_notch_mode2 : cover property (disable iff (!rst_n) sample_valid && notch_mode == 2'd2);
+  c_notch_mode3 : cover property (disable iff (!rst_n) sample_valid && notch_mode == 2'd3);
 
-  for (genvar m = 0; m < 4; m++) begin : g_notch_modes
-    c_notch_mode :
-    cover property (disable iff (!rst_n) sample_valid && notch_mode == m);
-  end
+  c_gain_mode0 : cover property (disable iff (!rst_n) sample_valid && gain_mode == 2'd0);
+  c_gain_mode1 : cover property (disable iff (!rst_n) sample_valid && gain_mode == 2'd1);
+  c_gain_mode2 : cover property (disable iff (!rst_n) sample_valid && gain_mode == 2'd2);
+  c_gain_mode3 : cover property (disable iff (!rst_n) sample_valid && gain_mode == 2'd3);
+
+  c_source0 : cover property (disable iff (!rst_n) sample_valid && bus_source == 2'd0);
+  c_source1 : cover property (disable iff (!rst_n) sample_valid && bus_source == 2'd1);
+  c_source2 : cover property (disable iff (!rst_n) sample_valid && bus_source == 2'd2);
+
+  c_warm_end1 : cover property (disable iff (!rst_n) sec_warm[0] != g_sections[0].warm_last &&
+      sec_warm[0] == g_sections[0].warm_end);
+  c_warm_end2 : cover property (disable iff (!rst_n) sec_warm[1] != g_sections[1].warm_last &&
+      sec_warm[1] == g_sections[1].warm_end);
 
   c_blanked :
   cover property (disable iff (!rst_n) sample_valid && bus_blanked);
