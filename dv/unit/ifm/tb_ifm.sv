@@ -45,6 +45,8 @@ module tb_ifm;
     output int sample_i,
     output int sample_q
   );
+  import "DPI-C" function int ifms_header_items();
+  import "DPI-C" function int ifms_header(input int item);
 
   // reference model
   import "DPI-C" function void ifmm_reset();
@@ -1669,10 +1671,34 @@ module tb_ifm;
     end
   endtask
 
+  // sw/dm_regs.h against the register table: addresses, the fields of the settings registers, the mode values,
+  // IFM_CTRL, IFM_STATUS and the read-only words, in the order of ifms_header
+  localparam int SETTINGS_ADDRESSES[9] = '{'h10100, 'h10104, 'h10108, 'h1010c, 'h10110, 'h10114, 'h10120, 'h10124,
+                                          'h10128};
+  localparam int HEADER_ADDRESSES[19] = '{'h10100, 'h10100, 'h10104, 'h10108, 'h1010c, 'h10110, 'h10114, 'h10120,
+                                         'h10124, 'h10128, 'h10130, 'h10140, 'h10144, 'h10148, 'h1014c, 'h10150,
+                                         'h10154, 'h10158, 1 << 21};
+  localparam int HEADER_SHIFTS[22] = '{0, 2, 4, 0, 20, 28, 0, 16, 0, 8, 16, 0, 4, 8, 13, 16, 24, 0, 16, 0, 16, 24};
+  localparam int HEADER_VALUES[15] = '{0, 1, 2, 0, 1, 2, 3, 0, 1, 2, 256, 1, 2, 4, 'h100};
+  localparam int HEADER_STATUS[20] = '{1, 2, 4, 8, 16, 'h300, 8, 1 << 16, 1 << 17, 1 << 24, 'hfff, 'hffff, 0,
+                                      'hffff0000, 16, 'hffff, 0, 'hffff0000, 16, 'hffff};
+
+  task automatic check_header();
+    int expected[$];
+    foreach (HEADER_ADDRESSES[k]) expected.push_back(HEADER_ADDRESSES[k]);
+    foreach (SETTINGS_ADDRESSES[k]) expected.push_back(reg_mask(SETTINGS_ADDRESSES[k]));
+    foreach (HEADER_SHIFTS[k]) expected.push_back(HEADER_SHIFTS[k]);
+    foreach (HEADER_VALUES[k]) expected.push_back(HEADER_VALUES[k]);
+    foreach (HEADER_STATUS[k]) expected.push_back(HEADER_STATUS[k]);
+    expect_value("items of the register header", ifms_header_items(), expected.size());
+    foreach (expected[k]) expect_value($sformatf("register header item %0d", k), ifms_header(k), expected[k]);
+  endtask
+
   task automatic test_registers();
     int data;
     settings_t s;
     logic [CFG_W-1:0] want;
+    check_header();
     ifmm_use_registers(1);
     ifmm_reset();
     for (int address = 'h10100; address < 'h10180; address += 4) begin
