@@ -314,6 +314,11 @@ module tb_ifm;
   longint new_set_samples = 0;
   int blanked_at_step_realign = 0;
 
+  // bus values of the spike sample, as the unit shows them
+  bit spike_shown = 1'b0;
+  int spike_bus_i = 0;
+  int spike_bus_q = 0;
+
   // bypass: the bus against the bench's own delay line of the input, without the model
   bit plain_check = 1'b0;
   bus_t plain_line[$];
@@ -865,6 +870,11 @@ module tb_ifm;
     end
 
     // outputs of this cycle
+    if (sample_valid && spike_at >= 0 && sample_index == 64'(spike_at)) begin
+      spike_shown = 1'b1;
+      spike_bus_i = int'(signed6(sample_i));
+      spike_bus_q = int'(signed6(sample_q));
+    end
     check_bus();
     if (plain_check) check_plain();
     if (flowing && fe_slot_now >= 5) exclude_seen[fe_slot_now] = fe_exclude;
@@ -1457,6 +1467,56 @@ module tb_ifm;
     require(realigns >= 2 && resets >= 2, "realigns and resets");
   endtask
 
+  // PRE raised from 0 to 100 at an epoch E with a hot sample at E + 40. With the blanker on, its hot flag is never
+  // read at the blank stage and the sample reaches the bus unchanged; raised while the blanker is off, the same
+  // sample and its window are blanked (ifm.rst, Blanking)
+  task automatic test_pre_raise();
+    settings_t s;
+    ifms_noise(3.0, 0, 0);
+    ready_mode = READY_RANDOM;
+    for (int round = 0; round < 4; round++) begin
+      bit blanker_off = round % 2 == 1;
+      longint epoch;
+      s = reset_settings();
+      s.blank_mode = blanker_off ? 0 : 1;
+      s.threshold = 1000;
+      s.pre = 0;
+      s.post = 5;
+      s.ovl_set = 0;
+      s.record = 1;
+      apply_and_wait(s);
+      run_samples(LATENCY + 100);
+      start_epochs(3000, LATENCY + pick(300, 900));
+      run_samples(2);
+      epoch = next_epoch;
+      spike_shown = 1'b0;
+      if (!blanker_off) spike_at = epoch + 40;
+      s.pre = 100;
+      apply_settings(s);
+      run_samples(LATENCY + pick(300, 900) + 100);
+      // the blanker on at the next epoch, and the spike once that set has reached the input
+      if (blanker_off) begin
+        s.blank_mode = 1;
+        apply_and_wait(s);
+        spike_at = next_index + 40;
+      end
+      while (!spike_shown) tick();
+      $display("tb_ifm: round %0d, PRE raised %s at epoch %0d: spike at %0d shown as %0d,%0d", round,
+               blanker_off ? "with the blanker off" : "with the blanker on", epoch, spike_at, spike_bus_i, spike_bus_q);
+      if (blanker_off) begin
+        expect_value("spike raised with the blanker off, bus I", spike_bus_i, 0);
+        expect_value("spike raised with the blanker off, bus Q", spike_bus_q, 0);
+      end else begin
+        expect_value("spike behind a raised PRE, bus I", spike_bus_i, spike_value);
+        expect_value("spike behind a raised PRE, bus Q", spike_bus_q, -spike_value);
+      end
+      stop_epochs();
+      run_samples(LATENCY + 200);
+      spike_at = -1;
+    end
+    drain();
+  endtask
+
   // every bus sample of an interval is made with one setting, section 2 included
   task automatic test_section2_cfg();
     settings_t s;
@@ -1769,6 +1829,7 @@ module tb_ifm;
       "gain_bounds": test_gain_bounds();
       "realign_take": test_realign_take();
       "hold_lowered": test_hold_lowered();
+      "pre_raise": test_pre_raise();
       default: error($sformatf("unknown test %s", test));
     endcase
     finish_test();
