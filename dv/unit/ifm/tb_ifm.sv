@@ -45,6 +45,8 @@ module tb_ifm;
     output int sample_i,
     output int sample_q
   );
+  import "DPI-C" function int ifms_header_items();
+  import "DPI-C" function int ifms_header(input int item);
 
   // reference model
   import "DPI-C" function void ifmm_reset();
@@ -312,6 +314,16 @@ module tb_ifm;
   longint new_set_samples = 0;
   int blanked_at_step_realign = 0;
 
+  // bus values of the spike sample, as the unit shows them
+  bit spike_shown = 1'b0;
+  int spike_bus_i = 0;
+  int spike_bus_q = 0;
+
+  // bypass: the bus against the bench's own delay line of the input, without the model
+  bit plain_check = 1'b0;
+  bus_t plain_line[$];
+  longint plain_compared = 0;
+
   // expectations
   bus_t expected_bus;
   bit bus_started = 1'b0;
@@ -522,6 +534,7 @@ module tb_ifm;
   endtask
 
   task automatic clear_expectations();
+    plain_line.delete();
     bus_started = 1'b0;
     expected_bus = '{default: 0};
     exclude_expected = 1'b0;
@@ -716,6 +729,24 @@ module tb_ifm;
     end
   endtask
 
+  // with every stage off, bus sample n is input sample n in the slot 0 cycle of input sample n + L
+  task automatic check_plain();
+    bus_t oldest;
+    if (fe_exclude !== 1'b0) error("fe_exclude high with the blanker off");
+    if (!flowing || fe_slot_now != 0) return;
+    plain_line.push_back('{1'b1, sample_now_i, sample_now_q, index_now});
+    if (plain_line.size() <= LATENCY) begin
+      expect_value("sample_valid within L samples of an alignment", sample_valid, 0);
+      return;
+    end
+    oldest = plain_line.pop_front();
+    expect_value("bypass sample_valid", sample_valid, 1);
+    expect_value("bypass sample_index", sample_index, oldest.index);
+    expect_value("bypass sample_i", signed6(sample_i), oldest.sample_i);
+    expect_value("bypass sample_q", signed6(sample_q), oldest.sample_q);
+    plain_compared++;
+  endtask
+
   task automatic check_bus();
     bit want_valid;
     want_valid = bus_started && fe_slot_now == 0 && flowing && expected_bus.valid;
@@ -839,7 +870,13 @@ module tb_ifm;
     end
 
     // outputs of this cycle
+    if (sample_valid && spike_at >= 0 && sample_index == 64'(spike_at)) begin
+      spike_shown = 1'b1;
+      spike_bus_i = int'(signed6(sample_i));
+      spike_bus_q = int'(signed6(sample_q));
+    end
     check_bus();
+    if (plain_check) check_plain();
     if (flowing && fe_slot_now >= 5) exclude_seen[fe_slot_now] = fe_exclude;
     else expect_value("fe_exclude", fe_exclude, flowing ? exclude_expected : 0);
     if (flowing && fe_slot_now == 0) check_status();
@@ -1053,6 +1090,7 @@ module tb_ifm;
     ifms_noise(9.0, 1, -2);
     ifms_tone(0, 12.0, 0.137, 0.0, 0.0);
     ifms_pulses(40.0, 20, 700);
+    plain_check = 1'b1;
     run_samples(3000);
     ready_mode = READY_RANDOM;
     start_epochs(1500, 200);
@@ -1064,6 +1102,8 @@ module tb_ifm;
     drain();
     require(events_seen == 0, "no events with every stage off");
     require(bus_samples > 8000, "bus samples");
+    $display("tb_ifm: %0d bus samples equal to the input L samples before", plain_compared);
+    require(plain_compared > 8000, "bus samples against the input");
   endtask
 
   task automatic test_random();
@@ -1186,6 +1226,7 @@ module tb_ifm;
 
   task automatic test_tones();
     settings_t s;
+    int together[2];
     ifms_noise(4.0, 0, 0);
     ready_mode = READY_RANDOM;
     start_epochs(2500, 1500);
@@ -1198,6 +1239,7 @@ module tb_ifm;
     ifms_tone_enable(0, 0);
     ifms_tone_enable(1, 0);
     run_samples(8000);
+    together = '{codes_seen[0][1], codes_seen[0][2]};
     // and apart, the second drifting
     ifms_tone(0, 12.0, -0.05, 0.0, 0.0);
     run_samples(8000);
@@ -1206,7 +1248,12 @@ module tb_ifm;
     ifms_tone_enable(0, 0);
     run_samples(6000);
     drain();
-    require(detect_seen > 0, "a detection");
+    $display("tb_ifm: detections of sections 1 and 2: %0d and %0d with the tones together, %0d and %0d apart",
+             together[0], together[1], codes_seen[0][1] - together[0], codes_seen[0][2] - together[1]);
+    // section 2 works on section 1's output, so each phase needs a detection in both sections
+    require(together[0] > 0 && together[1] > 0, "detections of both sections with the tones starting together");
+    require(codes_seen[0][1] > together[0] && codes_seen[0][2] > together[1],
+            "detections of both sections with the tones starting apart");
   endtask
 
   task automatic test_restart();
@@ -1418,6 +1465,56 @@ module tb_ifm;
     run_samples(LATENCY + 200);
     drain();
     require(realigns >= 2 && resets >= 2, "realigns and resets");
+  endtask
+
+  // PRE raised from 0 to 100 at an epoch E with a hot sample at E + 40. With the blanker on, its hot flag is never
+  // read at the blank stage and the sample reaches the bus unchanged; raised while the blanker is off, the same
+  // sample and its window are blanked (ifm.rst, Blanking)
+  task automatic test_pre_raise();
+    settings_t s;
+    ifms_noise(3.0, 0, 0);
+    ready_mode = READY_RANDOM;
+    for (int round = 0; round < 4; round++) begin
+      bit blanker_off = round % 2 == 1;
+      longint epoch;
+      s = reset_settings();
+      s.blank_mode = blanker_off ? 0 : 1;
+      s.threshold = 1000;
+      s.pre = 0;
+      s.post = 5;
+      s.ovl_set = 0;
+      s.record = 1;
+      apply_and_wait(s);
+      run_samples(LATENCY + 100);
+      start_epochs(3000, LATENCY + pick(300, 900));
+      run_samples(2);
+      epoch = next_epoch;
+      spike_shown = 1'b0;
+      if (!blanker_off) spike_at = epoch + 40;
+      s.pre = 100;
+      apply_settings(s);
+      run_samples(LATENCY + pick(300, 900) + 100);
+      // the blanker on at the next epoch, and the spike once that set has reached the input
+      if (blanker_off) begin
+        s.blank_mode = 1;
+        apply_and_wait(s);
+        spike_at = next_index + 40;
+      end
+      while (!spike_shown) tick();
+      $display("tb_ifm: round %0d, PRE raised %s at epoch %0d: spike at %0d shown as %0d,%0d", round,
+               blanker_off ? "with the blanker off" : "with the blanker on", epoch, spike_at, spike_bus_i, spike_bus_q);
+      if (blanker_off) begin
+        expect_value("spike raised with the blanker off, bus I", spike_bus_i, 0);
+        expect_value("spike raised with the blanker off, bus Q", spike_bus_q, 0);
+      end else begin
+        expect_value("spike behind a raised PRE, bus I", spike_bus_i, spike_value);
+        expect_value("spike behind a raised PRE, bus Q", spike_bus_q, -spike_value);
+      end
+      stop_epochs();
+      run_samples(LATENCY + 200);
+      spike_at = -1;
+    end
+    drain();
   endtask
 
   // every bus sample of an interval is made with one setting, section 2 included
@@ -1634,10 +1731,34 @@ module tb_ifm;
     end
   endtask
 
+  // sw/dm_regs.h against the register table: addresses, the fields of the settings registers, the mode values,
+  // IFM_CTRL, IFM_STATUS and the read-only words, in the order of ifms_header
+  localparam int SETTINGS_ADDRESSES[9] = '{'h10100, 'h10104, 'h10108, 'h1010c, 'h10110, 'h10114, 'h10120, 'h10124,
+                                          'h10128};
+  localparam int HEADER_ADDRESSES[19] = '{'h10100, 'h10100, 'h10104, 'h10108, 'h1010c, 'h10110, 'h10114, 'h10120,
+                                         'h10124, 'h10128, 'h10130, 'h10140, 'h10144, 'h10148, 'h1014c, 'h10150,
+                                         'h10154, 'h10158, 1 << 21};
+  localparam int HEADER_SHIFTS[22] = '{0, 2, 4, 0, 20, 28, 0, 16, 0, 8, 16, 0, 4, 8, 13, 16, 24, 0, 16, 0, 16, 24};
+  localparam int HEADER_VALUES[15] = '{0, 1, 2, 0, 1, 2, 3, 0, 1, 2, 256, 1, 2, 4, 'h100};
+  localparam int HEADER_STATUS[20] = '{1, 2, 4, 8, 16, 'h300, 8, 1 << 16, 1 << 17, 1 << 24, 'hfff, 'hffff, 0,
+                                      'hffff0000, 16, 'hffff, 0, 'hffff0000, 16, 'hffff};
+
+  task automatic check_header();
+    int expected[$];
+    foreach (HEADER_ADDRESSES[k]) expected.push_back(HEADER_ADDRESSES[k]);
+    foreach (SETTINGS_ADDRESSES[k]) expected.push_back(reg_mask(SETTINGS_ADDRESSES[k]));
+    foreach (HEADER_SHIFTS[k]) expected.push_back(HEADER_SHIFTS[k]);
+    foreach (HEADER_VALUES[k]) expected.push_back(HEADER_VALUES[k]);
+    foreach (HEADER_STATUS[k]) expected.push_back(HEADER_STATUS[k]);
+    expect_value("items of the register header", ifms_header_items(), expected.size());
+    foreach (expected[k]) expect_value($sformatf("register header item %0d", k), ifms_header(k), expected[k]);
+  endtask
+
   task automatic test_registers();
     int data;
     settings_t s;
     logic [CFG_W-1:0] want;
+    check_header();
     ifmm_use_registers(1);
     ifmm_reset();
     for (int address = 'h10100; address < 'h10180; address += 4) begin
@@ -1708,6 +1829,7 @@ module tb_ifm;
       "gain_bounds": test_gain_bounds();
       "realign_take": test_realign_take();
       "hold_lowered": test_hold_lowered();
+      "pre_raise": test_pre_raise();
       default: error($sformatf("unknown test %s", test));
     endcase
     finish_test();
