@@ -7,6 +7,7 @@ bind dm_nco dm_engine_checker #(
     .sample_index(sample_index),
     .cmd_valid(cmd_valid),
     .cmd_channel(cmd_channel),
+    .cmd_op(cmd_op),
     .cmd_index(cmd_index),
     .turn_valid(n7_valid),
     .turn_channel(c7),

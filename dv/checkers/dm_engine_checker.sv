@@ -9,6 +9,7 @@ module dm_engine_checker #(
     input [63:0] sample_index,
     input        cmd_valid,
     input [ 4:0] cmd_channel,
+    input [ 2:0] cmd_op,
     input [63:0] cmd_index,
 
     // N7 of the channel turn
@@ -354,6 +355,50 @@ module dm_engine_checker #(
   a_run_tag_free_run :
   assert property (@(posedge clk) disable iff (!rst_n)
     run_valid && accepted_running |-> accepted_run != run_tag);
+
+  // The run tag stays live for 32 cycles after the channel stops running, and
+  // the tag of a START while it is pending or waits for its S0. ch_state shows
+  // a START from the cycle of its run pulse, so a command in that cycle takes
+  // the START's tag from the pulse.
+  localparam logic [2:0] OP_START = 3'd1;
+  localparam int RUN_TAIL = 32;
+
+  int          run_age      [8];
+  logic [ 3:0] start_tag    [8];
+  logic        accepted_tail;
+  logic        accepted_start_held;
+  logic [ 3:0] accepted_start_tag;
+  logic        accepted_op_start;
+  logic [ 2:0] accepted_channel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 8; s++) begin
+        run_age[s]   <= RUN_TAIL + 1;
+        start_tag[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < 8; s++) begin
+        if (ch_state[4*s]) run_age[s] <= 0;
+        else if (run_age[s] <= RUN_TAIL) run_age[s] <= run_age[s] + 1;
+      end
+      if (run_valid && accepted_op_start) start_tag[accepted_channel] <= run_tag;
+    end
+    accepted_tail <= ch_state[4*cmd_channel[2:0]] || run_age[cmd_channel[2:0]] < RUN_TAIL;
+    accepted_start_held <= ch_state[4*cmd_channel[2:0]+1];
+    accepted_start_tag <= run_valid && accepted_op_start && accepted_channel == cmd_channel[2:0] ?
+                          run_tag : start_tag[cmd_channel[2:0]];
+    accepted_op_start <= cmd_op == OP_START;
+    accepted_channel <= cmd_channel[2:0];
+  end
+
+  a_run_tag_free_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_valid && accepted_tail |-> accepted_run != run_tag);
+
+  a_run_tag_free_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_valid && accepted_start_held |-> accepted_start_tag != run_tag);
 
 endmodule
 
