@@ -1451,6 +1451,7 @@
   localparam int TAG_UNDECIDED = 2;
   localparam int STORM_COMMANDS = 22;
   localparam int TAGS_ACCEPTED = 15;
+  localparam longint STORM_LEAD = 4;
 
   // A carrier rate of the run's own, as commanded and as the override of its loop updates, so that an update of an
   // older run that reached this one would show in the carrier rate of its dumps. The code rate stays the common one,
@@ -1513,9 +1514,10 @@
 
   // 22 START and STOP commands on a running channel within one integration: 15 STOPs, each replacing the one before
   // and taking a new tag, then STOPs, STARTs and late STARTs in random order, whose new tag is the run's own and
-  // which are refused (a late START as late only). The run ends at the boundary after them.
-  task automatic run_tags_storm(input int channel, input longint first, input longint far_start, output int refused,
-                                output int late);
+  // which are refused (a late START as late only). The run ends at the boundary after them, and every command must
+  // take effect before that boundary.
+  task automatic run_tags_storm(input int channel, input longint first, input longint far_start, input longint last,
+                                output int refused, output int late);
     longint at = first;
     refused = 0;
     late = 0;
@@ -1541,6 +1543,10 @@
                        was_refused ? "refused" : "taken"));
       end
       refused += int'(was_refused);
+      if (index + STORM_LEAD > last) begin
+        fail($sformatf("testbench: storm command %0d in sample %0d takes effect after the integration's end at %0d", k,
+                       index, last));
+      end
       at = index + longint'(urandom_range_int(8, 60));
     end
   endtask
@@ -1596,7 +1602,7 @@
     wait_sample(boundary[0] + 600);
     memory.configure(25, 25, 500, 1000);
     run_tags_slew(target, boundary[0] + 2000);
-    run_tags_storm(target, boundary[0] + 2600, boundary[3] + 20000, refused[0], late[0]);
+    run_tags_storm(target, boundary[0] + 2600, boundary[3] + 20000, boundary[1], refused[0], late[0]);
     run_tags_status(target, "after the first storm");
 
     // once the run's last dump has surely been read, a START on the common phase is taken with the run's old tag
@@ -1611,7 +1617,7 @@
     // storm 2 while the START dump integrates
     wait_sample(restart[0] + 2);
     run_tags_slew(target, restart[0] + 4);
-    run_tags_storm(target, restart[0] + 10, boundary[4] + 20000, refused[1], late[1]);
+    run_tags_storm(target, restart[0] + 10, boundary[4] + 20000, boundary[2], refused[1], late[1]);
     run_tags_status(target, "after the second storm");
 
     // the run ends with its START dump at boundary 2, and a last START runs to the end
