@@ -358,7 +358,7 @@ series rules of ``time.rst``.
        time of its first edge and a 64-bit edge count in word 4
        (``time.rst``, Free-running mode and Skip reports).
      - ``pps_skip_behind``, ``pps_past``, ``pps_skip_unit_behind``,
-       ``pps_skip_unit_jump``; proof ``time_pps_free`` (make formal)
+       ``pps_skip_unit_jump``; proof ``time_pps_search`` (make formal)
    * - P3
      - The late rule was given twice, as a signed difference and as bit 66
        of *X* - (*R* + 16), which disagree for *X* - *R* from 2^66 to
@@ -659,7 +659,8 @@ requirements by working cases through the text, while their first RTL was
 being written. The
 stage count, the cycle plan of a section (two multipliers, one 16 x 16
 product per stage, recursions that close from cycles 4 and 5 and from cycles
-6 and 7 of the sample before), the CORDIC range and accuracy, the widths of
+6 and 7 of the sample before, which the retimed plan of ``ifm_notch.rst``
+later moved to cycles 5 and 6 and cycles 7 and 8), the CORDIC range and accuracy, the widths of
 the powers and the angle step, and the rounding of the gain stage were
 recomputed and hold. Rows I1 to I5 are the faults of the plan that the
 specification sets out to fix. The fixes of I2 and I4 held in the cases
@@ -867,7 +868,7 @@ that are kept without a change.
      - Stated (``ifm.rst``, Blanking): raising PRE at an apply leaves the hot
        flags of the samples between the old and the new window unread, so
        firmware raises PRE with the blanker off.
-     - none (stated behaviour)
+     - ``ifm_pre_raise`` (the unread flags with the blanker on, and the rule)
    * - I13
      - Both latch banks are full at epoch *k*, so the epoch is dropped with
        its front-end record. Nothing says that ``latch_epoch`` skips a

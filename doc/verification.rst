@@ -119,7 +119,9 @@ its AGC window without adding to the count.
      - Scenario
    * - ``ifm_bypass``
      - reset settings with tones, pulses and the full input range; the bus
-       equals the input *L* samples later, and no event is written
+       equals the input *L* samples later, both by the model and by the
+       bench's own delay line, ``fe_exclude`` stays low, and no event is
+       written
    * - ``ifm_random``
      - random settings taken at epochs and at once, restarts, realigns,
        epochs started and stopped, random and stalled event port
@@ -129,7 +131,8 @@ its AGC window without adding to the count.
    * - ``ifm_gaps``
      - blanked pulses under a tone in both blanker modes, sections inserted
    * - ``ifm_tones``
-     - two tones starting together, then apart with the second drifting
+     - two tones starting together, then apart with the second drifting;
+       both sections must detect in each phase
    * - ``ifm_thresholds``
      - DETECT rising on a ratio exactly at SET, and no overload with a
        window exactly at SET against overload one blanked sample above it,
@@ -150,7 +153,14 @@ its AGC window without adding to the count.
      - notch settings changed at epochs with section 2 on the bus
    * - ``ifm_registers``
      - the model's register map, reset values and APPLY against the settings
-       encoding of the bench (model only)
+       encoding of the bench, and the mitigation part of ``sw/dm_regs.h``
+       (addresses, field masks and shifts, mode values and IRQ bit 21)
+       against the bench's register table (model only)
+   * - ``ifm_pre_raise``
+     - PRE raised from 0 to 100 at an apply with the blanker on, so a hot
+       sample 40 samples after the epoch reaches the bus unblanked (I12),
+       and raised with the blanker off before the blanker is turned on, so
+       the same sample is blanked
    * - ``ifm_gain_bounds``
      - automatic gain with TARGET + HYST of 2^22 or more and TARGET - HYST
        below 0, both register maxima included, with and without epochs;
@@ -477,7 +487,7 @@ checks.
      - ``ram_tiles`` (unit)
      - none
    * - Interference mitigation: blanking, overload, notch sections, source selection, gain, settings apply, front-end record, events, realign and reset
-     - ``ifm_bypass``, ``ifm_random``, ``ifm_modes``, ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds``, ``ifm_restart``, ``ifm_realign``, ``ifm_full``, ``ifm_blank_start``, ``ifm_section2_cfg``, ``ifm_registers``, ``ifm_gain_bounds`` (TARGET + HYST of 2^22 or more, TARGET - HYST below 0), ``ifm_realign_take`` (a realign in the cycle of a take and in each cycle of the set's first period) and ``ifm_hold_lowered`` (HOLD lowered below a clear run) (unit)
+     - ``ifm_bypass``, ``ifm_random``, ``ifm_modes``, ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds``, ``ifm_restart``, ``ifm_realign``, ``ifm_full``, ``ifm_blank_start``, ``ifm_section2_cfg``, ``ifm_registers``, ``ifm_gain_bounds`` (TARGET + HYST of 2^22 or more, TARGET - HYST below 0), ``ifm_realign_take`` (a realign in the cycle of a take and in each cycle of the set's first period), ``ifm_hold_lowered`` (HOLD lowered below a clear run) and ``ifm_pre_raise`` (PRE raised at an apply) (unit)
      - none
    * - The front-end driver and the C models' own checks
      - *models* (``tb_models``)
