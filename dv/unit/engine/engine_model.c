@@ -17,6 +17,7 @@ extern "C" {
 #define CODE_WORDS 13824
 #define QUEUE 4096
 #define HISTORY 8
+#define RUN_TAIL 32
 
 typedef unsigned __int128 u128;
 typedef __int128 s128;
@@ -31,7 +32,8 @@ enum {
   DECIDE_PENDING = 0x100,
   DECIDE_WAITING = 0x200,
   DECIDE_ENTRY = 0x400,
-  DECIDE_AMBIGUOUS = 0x800
+  DECIDE_AMBIGUOUS = 0x800,
+  DECIDE_MISMATCH = 0x1000
 };
 enum { F_PARTIAL = 1, F_START = 2, F_MODE = 4, F_LATE = 8, F_JUMPED = 16, F_SLEWED = 32, F_GPS = 64 };
 
@@ -306,31 +308,35 @@ static const struct snapshot *find_snapshot(struct snapshot table[HISTORY][CHANN
 
 /* Live tags, from the channel's state in the samples around the command. A command of sample
  * c arrives in cycles t0(c) + 2 to t0(c) + 9, where ch_state shows the state before or after
- * the channel's decisions of sample c. Its 32 cycles of running look back into sample c - 4,
- * and they cover samples c - 2 to c for every arrival cycle. A rule is decided only when
- * every state that the arrival cycle can show agrees, else the command is ambiguous. */
-static int rule_running(int s, int64_t c, int tag, int *ambiguous) {
+ * the channel's decisions of sample c, and its 32 cycles of running look back into sample
+ * c - 4. The cycle of the change within a sample is not fixed, so the run rule takes since,
+ * the cycles from the last cycle in which the bench saw ch_state show the channel running to
+ * the arrival cycle. The bench has seen ch_state up to the command's write, three or four
+ * cycles before the arrival. A run that it saw must be one of the model's, and it must have
+ * seen a run of sample c - 2 or of sample c - 1 before its decisions (a mismatch). A run that
+ * begins at sample c - 1 shows by t0(c) + 2, and one that begins at c is not decided. */
+static int rule_running(int s, int64_t c, int tag, int64_t since, int *ambiguous,
+                        int *mismatch) {
   int64_t n;
-  int sure = 0, any = 0, unknown = 0;
+  int shown = 0, live = 0;
   for (n = c - 4; n <= c; n++) {
     const struct snapshot *p[2];
     int k;
     p[0] = find_snapshot(before, s, n);
     p[1] = find_snapshot(after, s, n);
     for (k = 0; k < 2; k++) {
-      int live, certain = n >= c - 2 && !(n == c && k == 1);
-      if (!p[k]) {
-        if (certain || (n == c && k == 1)) unknown = 1;
-        continue;
-      }
-      live = p[k]->running && p[k]->run_tag == tag;
-      any |= live;
-      if (live && certain) sure = 1;
+      int running = p[k] && p[k]->running;
+      shown |= running;
+      if (running && p[k]->run_tag == tag) live = 1;
+      if (since <= RUN_TAIL || !running) continue;
+      if (n == c - 2 || (n == c - 1 && k == 0)) *mismatch = 1;
+      if (n == c - 1 && k == 1 && p[k]->run_tag == tag) return 1;
+      if (n == c && k == 1 && p[k]->run_tag == tag) *ambiguous = 1;
     }
   }
-  if (sure) return 1;
-  if (any || (unknown && ch[s].run_tag == tag)) *ambiguous = 1;
-  return 0;
+  if (since > RUN_TAIL) return 0;
+  if (!shown) *mismatch = 1;
+  return live;
 }
 
 static int rule_holding(int s, int64_t c, int tag, int *ambiguous, int *pending) {
@@ -355,21 +361,23 @@ void model_code(int address, int word) {
 
 /* Called after model_sample(index), so a command changes the pending state from sample
  * index + 1 on for every channel. entries is the channel's {occupied, tag} pair of both
- * dm_trk entries as trk_slot_tags shows it in the arrival cycle. The result holds the tag N
- * that a START or STOP would take and the DECIDE_* bits. */
+ * dm_trk entries as trk_slot_tags shows it in the arrival cycle, and since the cycles from
+ * the last running cycle that ch_state showed to the arrival cycle. The result holds the tag
+ * N that a START or STOP would take and the DECIDE_* bits. */
 int model_command(int op, int channel, int64_t index, int64_t start_index, int second, int epoch,
                   int chip, int frac, int carr, int code_rate, int carr_rate, int64_t slew,
-                  int64_t mode_word, int entries) {
+                  int64_t mode_word, int entries, int64_t since) {
   struct channel *c = &ch[channel & 7];
   struct mode m = decode_mode((uint64_t)mode_word);
   int decision = 0;
   if (op == OP_START || op == OP_STOP) {
-    int tag = (c->issue + 1) & 15, ambiguous = 0, pending = 0;
-    int running = rule_running(channel & 7, index, tag, &ambiguous);
+    int tag = (c->issue + 1) & 15, ambiguous = 0, pending = 0, mismatch = 0;
+    int running = rule_running(channel & 7, index, tag, since, &ambiguous, &mismatch);
     int holding = rule_holding(channel & 7, index, tag, &ambiguous, &pending);
     int entry = rule_entry(entries, tag);
     decision = tag | (running ? DECIDE_RUNNING : 0) | (pending ? DECIDE_PENDING : 0) |
-               (holding && !pending ? DECIDE_WAITING : 0) | (entry ? DECIDE_ENTRY : 0);
+               (holding && !pending ? DECIDE_WAITING : 0) | (entry ? DECIDE_ENTRY : 0) |
+               (mismatch ? DECIDE_MISMATCH : 0);
     if (op == OP_START && start_index < index + START_LEAD) {
       push_event(channel, 0x14, index);
       late_pulses[late_tail++ % QUEUE] = channel;

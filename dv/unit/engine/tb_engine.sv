@@ -19,7 +19,8 @@ module tb_engine;
     input int carr_rate,
     input longint slew,
     input longint mode,
-    input int entries
+    input int entries,
+    input longint since
   );
   import "DPI-C" function void model_update(
     input int channel,
@@ -97,6 +98,7 @@ module tb_engine;
   localparam DECIDE_WAITING = 'h200;
   localparam DECIDE_ENTRY = 'h400;
   localparam DECIDE_AMBIGUOUS = 'h800;
+  localparam DECIDE_MISMATCH = 'h1000;
   localparam DECIDE_LIVE = DECIDE_RUNNING | DECIDE_PENDING | DECIDE_WAITING | DECIDE_ENTRY;
 
   logic clk;
@@ -741,6 +743,17 @@ module tb_engine;
   int arrivals_exact;
   int arrivals_seen;
 
+  // the last cycle in which ch_state showed each channel running, in values of the cycle counter
+  localparam longint LONG_AGO = -(64'sd1 <<< 40);
+  longint running_seen[8];
+
+  task automatic watch_running();
+    for (int s = 0; s < 8; s++) begin
+      if (!rst_n) running_seen[s] = LONG_AGO;
+      else if (ch_state[4*s]) running_seen[s] = cycle;
+    end
+  endtask
+
   function automatic logic entry_live(logic [9:0] entries, int tag);
     return entries[4] && entries[3:0] == 4'(tag) || entries[9] && entries[8:5] == 4'(tag);
   endfunction
@@ -769,7 +782,8 @@ module tb_engine;
     b.entries = slot_tags_at(channel, b.arrival - 1);
 
     decision_last = model_command(op, channel, current_index, start_index, second, epoch, chip,
-                                  frac, carr, code_rate, carr_rate, slew, mode, int'(b.entries));
+                                  frac, carr, code_rate, carr_rate, slew, mode, int'(b.entries),
+                                  b.arrival - running_seen[channel]);
     b.decision = decision_last;
     bus_queue.push_back(b);
     last_issue = iteration;
@@ -791,6 +805,10 @@ module tb_engine;
       fail($sformatf(
            "command %0d of channel %0d at %0d: the refusal depends on the arrival cycle (decision %h)",
            op, channel, current_index, decision_last));
+    if ((decision_last & DECIDE_MISMATCH) != 0)
+      fail($sformatf(
+           "command %0d of channel %0d at %0d: ch_state last showed the channel running %0d cycles before the arrival, which the model's samples do not allow (decision %h)",
+           op, channel, current_index, b.arrival - running_seen[channel], decision_last));
   endtask
 
   // the port value that the model was given must be the one the command meets
@@ -1978,6 +1996,7 @@ module tb_engine;
     exact_arrival = 1'b0;
     read_gap = 0;
     decision_last = 0;
+    for (int s = 0; s < 8; s++) running_seen[s] = LONG_AGO;
     arrivals_exact = 0;
     arrivals_seen = 0;
     last_read = -1000;
@@ -2074,6 +2093,7 @@ module tb_engine;
       upd_valid <= 1'b0;
       iteration++;
       arrival_check();
+      watch_running();
       drive_bus();
       trk_step(cycle);
 
