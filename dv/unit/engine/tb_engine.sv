@@ -1630,9 +1630,13 @@ module tb_engine;
   // issue count round to that dump's tag with STOP commands. A holding round writes a START
   // with a far S0 and sixteen more commands before the first STOP after it takes effect, so
   // the last one meets the START's tag while it is pending or while it waits for its S0.
+  // A tail round writes the STOPs while the run is on, so the run ends at its next crossing
+  // with the issue count one short of its tag, and places a command a chosen number of
+  // cycles after the last cycle in which ch_state shows the channel running.
   localparam TAGS_ENTRY = 0;
   localparam TAGS_PENDING = 1;
   localparam TAGS_WAITING = 2;
+  localparam TAGS_TAIL = 3;
   localparam PROBE_NONE = 0;
   localparam PROBE_START_A = 1;
   localparam PROBE_ENTRY = 2;
@@ -1643,15 +1647,26 @@ module tb_engine;
   localparam PROBE_WAITING = 7;
   localparam PROBE_RELEASED = 8;
   localparam PROBE_FOREIGN = 9;
-  localparam PROBES = 10;
+  localparam PROBE_TAIL = 10;
+  localparam PROBE_TAIL_AFTER = 11;
+  localparam PROBES = 12;
   localparam TAGS_FLOOR = 6;
+  localparam RUN_TAIL = 32;
+  localparam TAIL_SPAN = 40;
+  localparam TAIL_OFFSETS = 48;
+  localparam READ_AUTO = -1;
 
+  // at_cycle holds a command until the cycle counter reaches it, and chip and frac, when
+  // chip is not zero, give a START its phase
   typedef struct {
     int op;
     int channel;
     longint start_index;
     int read_gap;
     int probe;
+    longint at_cycle;
+    int chip;
+    int frac;
   } burst_t;
   burst_t burst[$];
   string tags_kind;
@@ -1667,6 +1682,21 @@ module tb_engine;
   int tags_missed;
   int tags_held_entry[2];
 
+  // tail rounds: the last running cycle less the strobe cycle of the stopping sample, learned
+  // per channel, and the probes of the round, judged once the channel has stopped
+  int tail_guess[8];
+  longint tail_boundary;
+  longint tail_strobe;
+  longint tail_arrival[$];
+  int tail_decision[$];
+  int tail_op[$];
+  int tail_probe[$];
+  int tail_reached[TAIL_OFFSETS][2];
+  int tail_entry_shown;
+  logic [TAIL_OFFSETS-1:0] tail_entry_offsets;
+  int tail_early;
+  int tail_planned_off;
+
   function automatic string probe_name(int probe);
     case (probe)
       PROBE_START_A: return "START before the storm";
@@ -1678,6 +1708,8 @@ module tb_engine;
       PROBE_WAITING: return "tag of a START waiting for S0";
       PROBE_RELEASED: return "tag released by the cancelled START";
       PROBE_FOREIGN: return "tag of another channel's entry";
+      PROBE_TAIL: return "run tag in or after the tail";
+      PROBE_TAIL_AFTER: return "run tag after the tail";
       default: return "storm";
     endcase
   endfunction
@@ -1705,11 +1737,21 @@ module tb_engine;
         open_entry(s, cycle + 8, index) < 0 && slot_tags_at(s, cycle + 8) == '0;
   endfunction
 
+  // no entry of any channel, so no read of the stand-in comes near a read of the round
+  function automatic logic tags_quiet();
+    int index;
+    for (int s = 0; s < 8; s++) begin
+      if (open_entry(s, cycle + 8, index) >= 0 || slot_tags_at(s, cycle + 8) != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic tags_next_round(input longint n);
     entry_hold[tags_channel] = 1'b0;
     tags_round++;
     tags_phase = 0;
     tags_channel = tags_round % 8;
+    if (tags_kind == "tail") tags_channel = (tags_round + tags_round / TAIL_SPAN) % 8;
     tags_other = (tags_channel + 3 + tags_round / 8) % 8;
     if (tags_other == tags_channel) tags_other = (tags_other + 1) % 8;
     tags_variant = (tags_round + tags_round / 8) % 2;
@@ -1718,7 +1760,7 @@ module tb_engine;
 
   task automatic tags_stimulus(input longint n);
     int s = tags_channel;
-    int kind = tags_kind == "entry" ? TAGS_ENTRY :
+    int kind = tags_kind == "entry" ? TAGS_ENTRY : tags_kind == "tail" ? TAGS_TAIL :
         (tags_round % 2 == 0 ? TAGS_PENDING : TAGS_WAITING);
     int first_op = tags_variant ? 1 : 2;
     int second_op = tags_variant ? 2 : 1;
@@ -1726,7 +1768,9 @@ module tb_engine;
     int full;
     int index;
     int e;
-    if (kind == TAGS_ENTRY) begin
+    if (kind == TAGS_TAIL) begin
+      tail_stimulus(n);
+    end else if (kind == TAGS_ENTRY) begin
       case (tags_phase)
         0: begin
           if (!tags_idle(s, n) || n < tags_mark + 8) return;
@@ -1803,6 +1847,108 @@ module tb_engine;
     end
   endtask
 
+  // The START's phase puts its first crossing 12 or 13 samples after S0, and the fifteen
+  // STOPs go out in the samples after S0, so each of them finds the run on and the last one
+  // is due before that crossing. Offsets 1 to 40 take turns with a STOP and a START as the
+  // first probe, and a probe inside the tail is followed by one of the other kind 33 to 40
+  // cycles after the stop. A probe that finds the stopping dump in an entry has the entry
+  // read two cycles before its arrival, so only the tail can make its tag live.
+  task automatic tail_stimulus(input longint n);
+    int s = tags_channel;
+    int offset = 1 + tags_round % TAIL_SPAN;
+    int first_op = (tags_round / TAIL_SPAN) % 2 ? 1 : 2;
+    int second_op = first_op == 1 ? 2 : 1;
+    int after = RUN_TAIL + 1 + tags_round % 8;
+    longint boundary;
+    longint last_running;
+    int full;
+    case (tags_phase)
+      0: begin
+        if (!tags_idle(s, n) || !tags_quiet() || n < tags_mark + 8) return;
+        entry_hold[s] = 1'b1;
+        entry_pick[s] = (tags_round / 8) % 2;
+        tags_push(1, s, n + START_LEAD + 8, 0, PROBE_NONE);
+        burst[$].chip = 1022;
+        burst[$].frac = 32'ha000_0000 + $urandom_range(0, 32'h00ff_ffff);
+        tags_phase = 1;
+      end
+      1: begin
+        if (model_next_boundary(s, n - 1, boundary, full) != 1) return;
+        if (boundary < n + 8)
+          fail($sformatf("channel %0d: crossing at %0d, too soon for the STOPs from %0d", s,
+                         boundary, n));
+        tags_held_tag = model_run_tag(s);
+        tags_storm(s, (tags_held_tag - 1 - model_issue(s)) & 15);
+        tail_boundary = boundary;
+        tags_phase = 2;
+      end
+      2: begin
+        if (n != tail_boundary) return;
+        if (burst.size() != 0) fail($sformatf("channel %0d: STOPs left at the crossing %0d", s, n));
+        tail_strobe = cycle;
+        last_running = cycle + tail_guess[s];
+        tags_push(first_op, s, n + 400, READ_AUTO, PROBE_TAIL);
+        burst[$].at_cycle = last_running + offset - 3;
+        if (offset <= RUN_TAIL) begin
+          tags_push(second_op, s, n + 400, READ_AUTO, PROBE_TAIL_AFTER);
+          burst[$].at_cycle = last_running + after - 3;
+          if (second_op == 1) tags_push(2, s, 0, 0, PROBE_NONE);
+        end else if (first_op == 1) begin
+          tags_push(2, s, 0, 0, PROBE_NONE);
+        end
+        tags_mark  = n;
+        tags_phase = 3;
+      end
+      default: begin
+        if (burst.size() != 0 || n < tags_mark + 8) return;
+        tail_judge(s);
+        tags_next_round(n);
+      end
+    endcase
+  endtask
+
+  // each probe by its cycles from the last running cycle that ch_state showed
+  task automatic tail_judge(input int s);
+    int guess = int'(running_seen[s] - tail_strobe);
+    if (guess != tail_guess[s]) begin
+      $display("note: channel %0d last ran %0d cycles after the strobe of its stopping sample, not %0d",
+               s, guess, tail_guess[s]);
+      tail_guess[s] = guess;
+      tail_planned_off++;
+    end
+    while (tail_arrival.size() != 0) begin
+      longint arrival = tail_arrival.pop_front();
+      int decision = tail_decision.pop_front();
+      int op = tail_op.pop_front();
+      int probe = tail_probe.pop_front();
+      longint offset = arrival - running_seen[s];
+      int live = decision & DECIDE_LIVE;
+      logic reached;
+      if (offset < 1) begin
+        tail_early++;
+        reached = 1'b0;
+      end else if (offset <= RUN_TAIL) begin
+        reached = (decision & DECIDE_REFUSED) != 0 && (live & ~DECIDE_ENTRY) == DECIDE_RUNNING &&
+            (decision & 15) == tags_held_tag;
+      end else begin
+        reached = (decision & DECIDE_ACCEPTED) != 0 && live == 0 &&
+            (decision & 15) == tags_held_tag;
+      end
+      if (reached) begin
+        tags_reached[probe][op==2]++;
+        tail_reached[offset < TAIL_OFFSETS ? offset : TAIL_OFFSETS-1][op==2]++;
+        if ((live & DECIDE_ENTRY) != 0) begin
+          tail_entry_shown++;
+          tail_entry_offsets[offset < TAIL_OFFSETS ? offset : TAIL_OFFSETS-1] = 1'b1;
+        end
+      end else begin
+        tags_missed++;
+        $display("note: round %0d channel %0d: %s not reached by command %0d %0d cycles after the stop (decision %h)",
+                 tags_round, s, probe_name(probe), op, offset, decision);
+      end
+    end
+  endtask
+
   // one command per cycle, so that a storm fits in the samples before its first STOP is due
   task automatic tags_issue();
     burst_t b;
@@ -1810,11 +1956,21 @@ module tb_engine;
     int live;
     int tag;
     logic reached;
-    if (burst.size() == 0) return;
+    if (burst.size() == 0 || burst[0].at_cycle > cycle) return;
     b = burst.pop_front();
+    if (b.at_cycle != 0 && b.at_cycle < cycle)
+      fail($sformatf("%s of channel %0d planned for cycle %0d left in %0d", probe_name(b.probe),
+                     b.channel, b.at_cycle, cycle));
     exact_arrival = 1'b1;
     read_gap = b.read_gap;
-    command(b.op, b.channel, b.start_index, $urandom_range(0, 65535), 19, 1020, $urandom, $urandom,
+
+    // a dump that waits for its read at the arrival is read two cycles before it
+    if (read_gap == READ_AUTO) begin
+      int index;
+      read_gap = open_entry(b.channel, cycle + 1, index) >= 0 ? 2 : 0;
+    end
+    command(b.op, b.channel, b.start_index, $urandom_range(0, 65535), 19,
+            b.chip != 0 ? b.chip : 1020, b.chip != 0 ? b.frac : $urandom, $urandom,
             int'(RATE_MAX) - $urandom_range(0, 4095),
             $urandom_range(0, 32'h00ff_ffff) - 32'h0080_0000, 0, late_mode(100 + b.channel));
     read_gap = 0;
@@ -1822,6 +1978,13 @@ module tb_engine;
     decision = decision_last;
     live = decision & DECIDE_LIVE;
     tag = decision & 15;
+    if (b.probe == PROBE_TAIL || b.probe == PROBE_TAIL_AFTER) begin
+      tail_arrival.push_back(cycle + 3);
+      tail_decision.push_back(decision);
+      tail_op.push_back(b.op);
+      tail_probe.push_back(b.probe);
+      return;
+    end
     case (b.probe)
       PROBE_START_A: begin
         reached = (decision & DECIDE_ACCEPTED) != 0;
@@ -2026,6 +2189,19 @@ module tb_engine;
       tags_reached[k][0] = 0;
       tags_reached[k][1] = 0;
     end
+    for (int k = 0; k < TAIL_OFFSETS; k++) begin
+      tail_reached[k][0] = 0;
+      tail_reached[k][1] = 0;
+    end
+
+    // first guess: ch_state falls after the channel's N1 stage, in cycle t0(n) + 3 + s
+    for (int s = 0; s < 8; s++) tail_guess[s] = 3 + s;
+    tail_boundary = 0;
+    tail_strobe = 0;
+    tail_entry_shown = 0;
+    tail_entry_offsets = '0;
+    tail_early = 0;
+    tail_planned_off = 0;
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2264,7 +2440,30 @@ module tb_engine;
           $display("  %s: START %0d, STOP %0d", probe_name(k), tags_reached[k][0],
                    tags_reached[k][1]);
         if (tags_missed != 0) fail($sformatf("%0d commands did not reach their case", tags_missed));
-        if (tags_reached[PROBE_LATE][0] < TAGS_FLOOR) fail("too few late STARTs with a live tag");
+        if (tags_kind == "tail") begin
+          $display("tail probes by cycles after the last running cycle (START refused or taken, STOP refused or taken):");
+          for (int k = 1; k < TAIL_OFFSETS - 1; k++) begin
+            if (tail_reached[k][0] + tail_reached[k][1] != 0)
+              $display("  %0d: START %0d, STOP %0d", k, tail_reached[k][0], tail_reached[k][1]);
+          end
+          if (tail_reached[TAIL_OFFSETS-1][0] + tail_reached[TAIL_OFFSETS-1][1] != 0)
+            $display("  %0d or more: START %0d, STOP %0d", TAIL_OFFSETS - 1,
+                     tail_reached[TAIL_OFFSETS-1][0], tail_reached[TAIL_OFFSETS-1][1]);
+          begin
+            string shown = "";
+            for (int k = 1; k < TAIL_OFFSETS; k++)
+              if (tail_entry_offsets[k]) shown = {shown, $sformatf(" %0d", k)};
+            $display("  %0d probes with the stopping dump also in an entry (offsets%s), %0d rounds planned from a wrong fall cycle",
+                     tail_entry_shown, shown, tail_planned_off);
+          end
+          for (int k = 1; k <= TAIL_SPAN; k++) begin
+            if (tail_reached[k][0] == 0 || tail_reached[k][1] == 0)
+              fail($sformatf("no START or no STOP %0d cycles after the stop", k));
+          end
+          if (tail_early != 0) fail($sformatf("%0d probes arrived before the stop", tail_early));
+        end else if (tags_reached[PROBE_LATE][0] < TAGS_FLOOR) begin
+          fail("too few late STARTs with a live tag");
+        end
         if (tags_kind == "entry") begin
           for (int k = PROBE_ENTRY; k <= PROBE_FOREIGN; k++) begin
             if (k > PROBE_READ_2 && k < PROBE_FOREIGN) continue;
@@ -2273,7 +2472,7 @@ module tb_engine;
           end
           if (tags_held_entry[0] < 2 || tags_held_entry[1] < 2)
             fail("a held dump in one entry only");
-        end else begin
+        end else if (tags_kind != "tail") begin
           for (int k = PROBE_PENDING; k <= PROBE_RELEASED; k++) begin
             if (tags_reached[k][0] < TAGS_FLOOR || tags_reached[k][1] < TAGS_FLOOR)
               fail($sformatf("too few commands of the case %s", probe_name(k)));
