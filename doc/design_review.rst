@@ -291,9 +291,10 @@ series rules of ``time.rst``.
        command changes nothing and gives event 0x16, CH_STATUS.RUN_REFUSED
        and IRQ_STATUS.RUN_REFUSED (``engine.rst``, ``trk.rst``,
        ``registers.rst``).
-     - ``chan_run_tags`` (refusals while the run's own tag is live); an
-       engine unit test of the refusal, once written; checkers
-       ``a_run_tag_free_entry``, ``a_run_tag_free_run``, ``a_run_refused``
+     - ``chan_run_tags`` (refusals while the run's own tag is live);
+       ``engine_tag_entry``, ``engine_tag_start`` and ``engine_tag_tail``
+       (unit); checkers ``a_run_tag_free_entry``, ``a_run_tag_free_run``,
+       ``a_run_tag_free_tail``, ``a_run_tag_free_start``, ``a_run_refused``
    * - F2
      - A running channel has a MODE pending after CH_MODE and APPLY, and a
        START with *S0* < *c* + 64 is refused. ``dm_regs`` had made the

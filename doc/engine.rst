@@ -800,6 +800,11 @@ The checkers in ``dv/checkers/dm_engine_checker.sv``, bound by
      - an accepted START or STOP never takes the tag of an occupied
        ``dm_trk`` entry of its channel, nor the run tag of its channel while
        the channel runs
+   * - ``a_run_tag_free_tail``, ``a_run_tag_free_start``
+     - an accepted START or STOP never takes the run tag of its channel in
+       the 32 cycles after ``ch_state`` last showed the channel running, nor
+       the tag of a START that the channel holds pending or waiting for its
+       *S0*
    * - ``a_fetch_hold``, ``a_fetch_address``, ``a_fetch_response``
      - a fetch request holds its address until accepted, addresses the
        13,824-word memory, and no response arrives without an outstanding
@@ -861,15 +866,25 @@ stimulus:
        whose tag is live only through that START while it is pending or
        while it waits for *S0*. Once the STOPs have cancelled it, the same
        tag is taken.
+       With ``kind=tail`` the run is stopped at a crossing with the issue
+       count one short of its tag, and a START or STOP arrives 1 to 40
+       cycles after the last cycle in which ``ch_state`` shows the channel
+       running. It must be refused through 32 cycles and taken after. The
+       stopping dump's entry is not yet shown, or is read two cycles before
+       the arrival, except at 11 cycles, where it is shown and cannot yet be
+       read.
 
 In every mode ``trk_slot_tags`` comes from a stand-in of the ``dm_trk``
 entries. It writes each dump into a free entry in the cycle after the dump,
 frees an entry in the cycle of its read, reads at least 16 cycles apart and
 shows the entry state one cycle late. The model decides each START and STOP
-from the entry value of its arrival cycle and from ``ch_state`` as the model
-has it in the samples around the command. A command whose outcome depends on
-the cycle within its sample in which ``ch_state`` changes fails the test,
-because the model does not time that change.
+from the entry value of its arrival cycle, from its own state in the samples
+around the command, and from the last cycle before the command's write in
+which ``ch_state`` showed the channel running. The testbench passes that
+cycle to the model, because the cycle of the change within a sample is not
+specified, so the tail is timed from the port and not predicted. A command
+fails the test when that cycle does not fit the model's samples, or when its
+outcome depends on a run that begins in the command's own sample.
 
 ``fetch=slow`` replaces the code memory's random latency of 2 to 40 cycles by
 the bound of the code windows: every fetch is answered 70 cycles after the

@@ -481,7 +481,7 @@ checks.
      - ``reg_reset``, ``reg_access`` (every word of the mitigation block, less the sections' DETECT, FREQ and RATIO, with APPLY left clear), *reg_access_layout* (the same in the layout build), ``reg_reset_traffic``, ``acq_irq``, ``pps_steered`` and ``regs_sync_random``, ``regs_sync_busy``, ``regs_sync_restart``, ``regs_acq_hold``, ``regs_ifm`` (the mitigation registers and IRQ bit 21) (unit)
      - ``dm_regs_checker.c_write_slverr``, ``dm_regs_checker.c_read_slverr``, ``dm_regs_checker.c_irq``, ``dm_regs_checker.c_same_cycle``
    * - Run tags, refused STARTs, restarts and the order of a channel's commands
-     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_run_tags* (two storms of 22 START and STOP commands on one channel, each in one integration, with 32 channels dumping and the memory stalling: 15 taken, the rest refused for the run tag or as late, then restarts with carrier rates of their own, and a SLEW pending at the end of each stormed run), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample), ``engine_tag_entry`` (a START and a STOP refused only for the tag of a dump that waits in a ``dm_trk`` entry, the entry read one and two cycles before the arrival, the same tag taken by another channel, and a late START whose tag is live), ``engine_tag_start`` (a START and a STOP refused only for the tag of a START that is pending or waits for its *S0*, and the tag taken once that START is cancelled) (unit)
+     - *chan_late_start* (a locked channel tracks on through a refused START), *chan_run_tags* (two storms of 22 START and STOP commands on one channel, each in one integration, with 32 channels dumping and the memory stalling: 15 taken, the rest refused for the run tag or as late, then restarts with carrier rates of their own, and a SLEW pending at the end of each stormed run), *chan_restarts* (a STOP and a second START just before the first START's boundary, with 32 channels dumping and the memory held), *chan_stop_mode* (a MODE or SLEW after a START survives a late STOP) and ``engine_unit``, ``trk_restart``, *regs_start_refused* (refused and accepted STARTs around a pending set), *engine_late_stop* (a late STOP after a START), *engine_cmd_order* (commands of one channel in one sample), ``engine_tag_entry`` (a START and a STOP refused only for the tag of a dump that waits in a ``dm_trk`` entry, the entry read one and two cycles before the arrival, the same tag taken by another channel, and a late START whose tag is live), ``engine_tag_start`` (a START and a STOP refused only for the tag of a START that is pending or waits for its *S0*, and the tag taken once that START is cancelled), ``engine_tag_tail`` (a START and a STOP taking the tag of a run that has just stopped, 1 to 40 cycles after the last cycle in which ``ch_state`` shows it running, refused through 32 cycles and taken from 33) (unit)
      - none
    * - RAM wrapper tiles of the macro build
      - ``ram_tiles`` (unit)
