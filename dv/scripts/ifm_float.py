@@ -16,7 +16,8 @@ INPUT_TYPE = np.dtype([
     ('raw_i', 'i1'), ('raw_q', 'i1'), ('fe_i', 'i1'), ('fe_q', 'i1'),
     ('gain', 'u1'), ('flags', 'u1'), ('parts', 'u1'), ('window', 'u1'),
 ])
-BUS_TYPE = np.dtype([('i', 'i1'), ('q', 'i1'), ('flags', 'u1'), ('pad', 'u1'), ('gain', '<u2'), ('freq', '<i2')])
+BUS_TYPE = np.dtype([('i', 'i1'), ('q', 'i1'), ('flags', 'u1'), ('pad', 'u1'), ('gain', '<u2'), ('freq', '<i2'),
+                     ('freq2', '<i2')])
 
 # input record flags
 FLAG_PULSE = 0x01
@@ -376,6 +377,9 @@ TONE_SETTLE = 4 * MILLISECOND
 SNR_SETTLE = 10 * MILLISECOND
 PULSE_SETTLE = 2 * MILLISECOND
 
+# half the 3 dB width of the acquisition notch at POLE_ACQ 3
+TONE_MATCH_HZ = 1.1e6
+
 
 class Figures:
     def __init__(self):
@@ -407,6 +411,36 @@ def snr_of(run, samples, first):
                                 run['chips'][window], run['carrier'][window])
 
 
+def tone_frequency(phasor):
+    steps = np.angle(phasor[1:] * np.conj(phasor[:-1])) * SAMPLE_RATE / (2.0 * math.pi)
+    return np.append(steps, steps[-1:])
+
+
+def frequency_distance(first, second):
+    return np.abs((first - second + SAMPLE_RATE / 2) % SAMPLE_RATE - SAMPLE_RATE / 2)
+
+
+def tone_detections(records, onset, phasors):
+    """Samples from the onset until some section with DETECT has its zero on each tone.
+
+    A section's zero is on the tone nearest to it when that tone is within
+    TONE_MATCH_HZ, so a section that holds DETECT on another section's tone
+    does not count for the tone that it has not found.
+    """
+    tones = [tone_frequency(phasor[onset:]) for phasor in phasors]
+    found = [None] * len(tones)
+    for section, (flag, key) in enumerate(((FLAG_DETECT1, 'freq'), (FLAG_DETECT2, 'freq2')), 1):
+        zero = records[key][onset:].astype(np.float64) * SAMPLE_RATE / 65536.0
+        detect = (records['flags'][onset:] & flag) != 0
+        distances = np.array([frequency_distance(zero, tone) for tone in tones])
+        nearest = distances.argmin(axis=0)
+        for tone in range(len(tones)):
+            seen = np.nonzero(detect & (nearest == tone) & (distances[tone] <= TONE_MATCH_HZ))[0]
+            if seen.size and (found[tone] is None or seen[0] < found[tone][0]):
+                found[tone] = (int(seen[0]), section)
+    return found
+
+
 def figure_tone(figures, runs):
     run = runs[0]
     onset = run['onset']
@@ -421,6 +455,11 @@ def figure_tone(figures, runs):
         delay = seen[0] / SAMPLE_RATE * 1e3 if seen.size else math.inf
         figures.report(f'section {section} detection after the onset', f'{delay:.3f}', '<= 1.000',
                        delay <= 1.0, 'ms')
+    for tone, found in enumerate(tone_detections(run['bus_records'], onset, phasors)):
+        delay = found[0] / SAMPLE_RATE * 1e3 if found else math.inf
+        print(f'tone {tone}: ' + (f'first found by section {found[1]}, {found[0]} samples after the onset'
+                                  if found else 'never found'))
+        figures.report(f'tone {tone} detection after the onset', f'{delay:.3f}', '<= 1.000', delay <= 1.0, 'ms')
     first = onset + TONE_SETTLE
     if run['count'] - first < 16384:
         raise ValueError('the run is too short for the suppression window')

@@ -29,6 +29,7 @@ typedef struct {
   unsigned char pad;
   unsigned short gain;
   short freq;
+  short freq2;
 } bus_record_t;
 
 typedef struct {
@@ -221,7 +222,7 @@ void fig_input(long long n, int fe_i, int fe_q, int flags) {
 }
 
 /* flags: bits 0 to 4 as IFM_STATUS [4:0], bits 5 and 6 the source */
-void fig_bus(long long n, int value_i, int value_q, int flags, int gain, int freq) {
+void fig_bus(long long n, int value_i, int value_q, int flags, int gain, int freq, int freq2) {
   bus_record_t record;
   if (n != fig.buses) {
     fprintf(stderr, "fig: bus sample %lld where %lld was due\n", n, fig.buses);
@@ -233,6 +234,7 @@ void fig_bus(long long n, int value_i, int value_q, int flags, int gain, int fre
   record.pad = 0;
   record.gain = (unsigned short)gain;
   record.freq = (short)freq;
+  record.freq2 = (short)freq2;
   if (fig.bus) fwrite(&record, sizeof(record), 1, fig.bus);
   fig.buses++;
 }

@@ -42,7 +42,8 @@ module tb_ifm_fig;
     input int value_q,
     input int flags,
     input int gain,
-    input int freq
+    input int freq,
+    input int freq2
   );
   import "DPI-C" function longint fig_bus_count();
   import "DPI-C" function int fig_close();
@@ -144,7 +145,8 @@ module tb_ifm_fig;
     if (recording && sample_valid)
       fig_bus(longint'(sample_index), int'($signed(sample_i)), int'($signed(sample_q)),
               int'(status[4:0]) | (int'(status[`DM_IFM_STATUS_SOURCE]) << 5),
-              int'(status[`DM_IFM_STATUS_GAIN]), int'($signed(status[`DM_IFM_STATUS_FREQ1])));
+              int'(status[`DM_IFM_STATUS_GAIN]), int'($signed(status[`DM_IFM_STATUS_FREQ1])),
+              int'($signed(status[`DM_IFM_STATUS_FREQ2])));
   end
 
   // recommended settings are the reset values, with the stages turned on
