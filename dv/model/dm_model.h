@@ -139,6 +139,8 @@ void model_emit_mode_applied(int channel);
 void model_emit_run(int channel, uint32_t tag);
 
 /* measurement epochs */
+#define TIME_EPOCH_ACCEPTED 1
+#define TIME_EPOCH_DROPPED 2
 void time_reset(int channels);
 int time_sample(uint64_t index);
 void time_latch(const latch_t *latch);

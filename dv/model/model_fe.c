@@ -53,6 +53,7 @@ typedef struct {
   int step_q;
   int step_closed;
   int step_latch;
+  int step_epoch;
   int step_record;
   int64_t step_bus;
   int plain;
@@ -207,11 +208,13 @@ static void mitigation_bus(int64_t edge, int sample_i, int sample_q, int closed,
   int bus_i = (int)ifmm_probe(IFMM_PROBE_BUS_I);
   int bus_q = (int)ifmm_probe(IFMM_PROBE_BUS_Q);
   int latch = 0;
+  int epoch = 0;
   char reason[160];
 
   state.plain_i[line] = sample_i;
   state.plain_q[line] = sample_q;
-  if (bus >= 0) latch = time_sample((uint64_t)bus) || latch_now;
+  if (bus >= 0) epoch = time_sample((uint64_t)bus);
+  latch = epoch == TIME_EPOCH_ACCEPTED || latch_now;
 
   if (valid != (bus >= 0) || (valid && ifmm_probe(IFMM_PROBE_BUS_INDEX) != bus)) {
     snprintf(reason, sizeof(reason), "mitigation model shows valid %d index %lld with capture sample %lld", valid,
@@ -231,6 +234,9 @@ static void mitigation_bus(int64_t edge, int sample_i, int sample_q, int closed,
   state.step_q = sample_q;
   state.step_closed = closed;
   state.step_latch = latch;
+
+  /* dm_ifm also latches at a dropped epoch and restarts its counts there, but that record is never written */
+  state.step_epoch = latch || epoch == TIME_EPOCH_DROPPED;
   state.step_bus = bus;
 
   /* dm_time writes the front-end record only when RECORD is in force for the epoch sample on the bus */
@@ -249,14 +255,16 @@ static void mitigation_step(void) {
   ifmm_fe_state(model_fe_gain(latch_cycle), agc_count_at(latch_cycle), model_fe_dc(0, latch_cycle),
                 model_fe_dc(1, latch_cycle));
   ifmm_epoch((long long)epoch_index, epoch_armed);
-  (void)ifmm_step((long long)(state.samples - 1), state.step_i, state.step_q, 0, state.step_latch);
+  (void)ifmm_step((long long)(state.samples - 1), state.step_i, state.step_q, 0, state.step_epoch);
   state.exclude_next = state.plain ? 0 : ifmm_exclude();
 
   while (ifmm_record_count() > 0) {
     uint64_t words[IFMM_RECORD_WORDS];
     int word;
     for (word = 0; word < IFMM_RECORD_WORDS; word++) words[word] = (uint64_t)ifmm_record_word(0, word);
-    if (state.step_record) time_front_end_record(ifmm_record_flags(0), words, (uint64_t)state.step_bus);
+    if (state.step_record && state.step_latch) {
+      time_front_end_record(ifmm_record_flags(0), words, (uint64_t)state.step_bus);
+    }
     ifmm_record_pop();
   }
   while (ifmm_event_count() > 0) {

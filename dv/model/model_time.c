@@ -215,7 +215,7 @@ int time_sample(uint64_t index) {
     drop_epoch(index);
     model.epoch++;
     model.next_epoch = index + model.period;
-    return 0;
+    return TIME_EPOCH_DROPPED;
   }
 
   model.last_filled = bank;
@@ -231,7 +231,7 @@ int time_sample(uint64_t index) {
 
   model.epoch++;
   model.next_epoch = index + model.period;
-  return 1;
+  return TIME_EPOCH_ACCEPTED;
 }
 
 void time_latch(const latch_t *latch) {
