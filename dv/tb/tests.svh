@@ -1676,6 +1676,9 @@
   `include "tests_model.svh"
 `endif
   `include "tests_ifm.svh"
+`ifndef TB_COVERAGE_SUBSET
+  `include "tests_ifm_drop.svh"
+`endif
 
   task automatic run_test(input string name);
     case (name)
@@ -1698,6 +1701,7 @@
       "chan_gps_track", "chan_replicas", "chan_mode_regs", "chan_acq_gps", "bj_top_early", "bj_top_queue", "bj_top_late", "bj_top_fail", "bj_top_meet", "sync_coh", "chan_closed_loop",
           "chan_late_start", "chan_restarts", "chan_stop_mode", "chan_start_replace", "chan_run_tags", "sync_stop_close": run_chan_test(name);
       "model_status", "model_twelve", "model_sync_stall": run_model_test(name);
+      "epoch_dropped_record": test_epoch_dropped_record();
 `endif
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past", "pps_skip_behind", "pps_skip_rearm", "pps_skip_mode": run_pps_ring_test(name);
