@@ -821,12 +821,13 @@ that are kept without a change.
        the onset. Four of five two-tone cases in the calculation did this,
        at 1.05 to 1.10 ms, and the fifth found its second tone in 80 us.
      - medium
-     - None. Section 2 can hold DETECT on section 1's tone for its clear hold
-       after two tones start together, so the second tone can be found later
-       than 1 ms. Two tones are each suppressed by 30 dB in the figure runs,
-       and the 1 ms detection target is stated for one tone.
-     - ``ifm_fig_two_tones_10db``, ``ifm_fig_two_tones_20_0db`` (both found
-       within 0.12 ms); the case above is not in a test
+     - None yet. Section 2 can hold DETECT on section 1's tone for its clear
+       hold after two tones start together, so the second tone can be found
+       later than 1 ms, which misses the detection target for two tones.
+     - ``ifm_fig_two_tones_10_6db`` (this case), ``_20_3db``, ``_0_0db``,
+       ``_14_14db``, ``_10db`` and ``_20_0db``, each tone counted as found
+       only by a section whose zero is on it; five of the six find their
+       second tone after 1.145 to 3.101 ms (known issues)
    * - I10
      - With excluded samples outside the 2^*W* of a window, as in I7, *B* is
        compared with the samples that were not excluded while not
@@ -881,8 +882,10 @@ that are kept without a change.
      - Stated (``ifm.rst``, Front-end record; ``time.rst``): a dropped epoch
        loses its front-end record with its channel records, the counts
        restart there, and the next record carries EPOCH_DROPPED.
-     - ``epoch_dropped`` (top level, with the record off); not with the
-       record on
+     - ``epoch_dropped`` (top level, with the record off);
+       ``epoch_dropped_record`` (RECORD set: no record of the dropped epoch,
+       EPOCH_DROPPED in exactly one record, and the next front-end record
+       counting from the dropped epoch, against the model)
    * - I14
      - The Coefficient section gives *X0* as the CORDIC gain of 16
        iterations times 2^18. That product is 431,688. *X0* = 159,188 is
