@@ -109,6 +109,37 @@ def candidates(files):
             yield f'{path}:{number}'
 
 
+def changed_lines(path, revision):
+    diff = subprocess.run(['git', 'diff', '-U0', revision, '--', str(path)], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for hunk in re.finditer(r'^@@ -\S+ \+(\d+)(?:,(\d+))? @@', diff, re.M):
+        first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def allowed_places(files, only, since):
+    if not only and not since:
+        return None
+    ranges = {}
+    for spec in only or [str(path) for path in files]:
+        name, _, span = spec.partition(':')
+        if Path(name) not in files:
+            sys.exit(f'{name} is not a file of the unit')
+        first, _, last = span.partition('-')
+        numbers = range(int(first), int(last or first) + 1) if span else range(1, 1 << 30)
+        ranges.setdefault(name, []).append(numbers)
+    places = set()
+    for name, spans in ranges.items():
+        count = len(Path(name).read_text().splitlines())
+        numbers = {number for span in spans for number in span if number <= count}
+        if since:
+            numbers &= changed_lines(Path(name), since)
+        places.update(f'{name}:{number}' for number in numbers)
+    return places
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('unit', help='module prefix of the unit, such as dm_corr')
@@ -117,6 +148,10 @@ def main():
     parser.add_argument('--table', default='dv/mutants/table.tsv')
     parser.add_argument('--operators', default='dv/mutants/operators.txt')
     parser.add_argument('--list', default='dv/tests.list')
+    parser.add_argument('--only', action='append', metavar='FILE[:FIRST-LAST]',
+                        help='draw only from this file or line range of the unit, may be repeated')
+    parser.add_argument('--since', metavar='REVISION',
+                        help='draw only from lines added or changed since this revision')
     args = parser.parse_args()
 
     operators = [line.split('\t', 1)[0] for line in Path(args.operators).read_text().splitlines()
@@ -150,6 +185,12 @@ def main():
     shuffled = subprocess.run(['bash', '-c', 'shuf --random-source=<(yes "$0")', f'dm-mutants-{args.unit}'],
                               input='\n'.join(candidates(files)) + '\n', capture_output=True,
                               text=True, check=True).stdout.split()
+
+    # the filters apply after the shuffle, so the order of the remaining lines
+    # is the same as in a draw of the whole unit
+    allowed = allowed_places(files, args.only, args.since)
+    if allowed is not None:
+        shuffled = [place for place in shuffled if place in allowed]
 
     wanted = {'control': (args.count + 1) // 2, 'data': args.count // 2}
     sources = {}
