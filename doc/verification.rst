@@ -157,10 +157,13 @@ its AGC window without adding to the count.
        fails unless 300 windows with such bounds kept the gain and 40 stepped
        it up while a step down could still show
    * - ``ifm_realign_take``
-     - a set that changes PRE, NOTCH_MODE and EVENTS, taken at a step, with a
-       realign in the cycle of the take and in each of the eight cycles after
-       it, four times each, with and without epochs; EVENTS and SOURCE of
-       every bus sample after the realign are those of the new set
+     - a set that changes PRE, NOTCH_MODE, EVENTS, GAIN_MODE and the manual
+       gain, taken at a step, with a realign in the cycle of the take and in
+       each of the eight cycles after it, four times each, with and without
+       epochs; EVENTS and SOURCE of every bus sample after the realign are
+       those of the new set. In every third round a set taken without a
+       realign first runs its flight to the end, and the test fails unless
+       the model's flight ended in all 12 of them
    * - ``ifm_hold_lowered``
      - a tone detected with HOLD = 255, then a clear run past 1,024 samples
        and a set that lowers HOLD to 1; DETECT must fall on the first sample
@@ -477,7 +480,7 @@ checks.
      - ``ram_tiles`` (unit)
      - none
    * - Interference mitigation: blanking, overload, notch sections, source selection, gain, settings apply, front-end record, events, realign and reset
-     - ``ifm_bypass``, ``ifm_random``, ``ifm_modes``, ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds``, ``ifm_restart``, ``ifm_realign``, ``ifm_full``, ``ifm_blank_start``, ``ifm_section2_cfg``, ``ifm_registers``, ``ifm_gain_bounds`` (TARGET + HYST of 2^22 or more, TARGET - HYST below 0), ``ifm_realign_take`` (a realign in the cycle of a take and in each cycle of the set's first period) and ``ifm_hold_lowered`` (HOLD lowered below a clear run) (unit)
+     - ``ifm_bypass``, ``ifm_random``, ``ifm_modes``, ``ifm_gaps``, ``ifm_tones``, ``ifm_thresholds``, ``ifm_restart``, ``ifm_realign``, ``ifm_full``, ``ifm_blank_start``, ``ifm_section2_cfg``, ``ifm_registers``, ``ifm_gain_bounds`` (TARGET + HYST of 2^22 or more, TARGET - HYST below 0), ``ifm_realign_take`` (a realign in the cycle of a take and in each cycle of the set's first period, and a flight run to its end between them) and ``ifm_hold_lowered`` (HOLD lowered below a clear run) (unit)
      - none
    * - The front-end driver and the C models' own checks
      - *models* (``tb_models``)

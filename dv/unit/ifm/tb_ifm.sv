@@ -1482,15 +1482,18 @@ module tb_ifm;
     require(up_windows >= 40, "windows with wide bounds and the count below TARGET - HYST");
   endtask
 
-  // a set that changes PRE, NOTCH_MODE and EVENTS, taken at a step with a realign at or after the take
+  // a set that changes PRE, NOTCH_MODE, EVENTS and the gain, taken at a step with a realign at or after the
+  // take; in every third round a set taken without a realign runs its flight to the end first
   task automatic test_realign_take();
     settings_t s;
     longint waited;
     int missed;
+    int flights_ended;
     ifms_noise(4.0, 0, 0);
     ifms_pulses(30.0, 6, 150);
     ready_mode = READY_RANDOM;
     missed = 0;
+    flights_ended = 0;
     for (int round = 0; round < 36; round++) begin
       int offset;
       offset = round % 9;
@@ -1503,10 +1506,26 @@ module tb_ifm;
       s.pre = round % 2 == 0 ? pick(30, 60) : pick(0, 4);
       s.notch_mode = round % 2 == 0 ? 2 : (round % 4 == 1 ? 1 : 0);
       s.events = round % 2;
+      s.gain_mode = round % 2 == 0 ? 1 : 0;
+      s.gain_manual = pick(128, 1024);
       gap_low = 0;
       gap_high = round % 3 == 0 ? 0 : 30;
       if (round >= 18 && !running) start_epochs(pick(1100, 1600), pick(2, 1500));
       run_samples(LATENCY + pick(20, 400));
+
+      // plain take
+      if (round % 3 == 2) begin
+        settings_t plain;
+        plain = s;
+        plain.gain_mode = 1;
+        plain.gain_manual = pick(128, 1024);
+        plain.events = 1 - s.events;
+        new_set_check = 1'b0;
+        apply_and_wait(plain);
+        run_samples(LATENCY + pick(20, 100));
+        if (ifmm_probe(8) == 0) flights_ended++;
+      end
+
       new_set_check = 1'b0;
       take_realign_offset = offset;
       apply_settings(s);
@@ -1528,6 +1547,7 @@ module tb_ifm;
     $display("tb_ifm: %0d realigns at a step with a blanked sample on the bus", blanked_at_step_realign);
     for (int d = 0; d < 9; d++) require(take_realign_hits[d] >= 3, $sformatf("realigns %0d cycles after a take", d));
     require(new_set_samples >= 5000, "bus samples after a realign at a take");
+    require(flights_ended == 12, "flights run to the end between realigns at a take");
   endtask
 
   // HOLD lowered to 1 while a clear run is already past 1,024 samples
