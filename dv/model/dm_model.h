@@ -144,12 +144,13 @@ void model_emit_run(int channel, uint32_t tag);
 void time_reset(int channels);
 int time_sample(uint64_t index);
 void time_latch(const latch_t *latch);
-void time_start(uint64_t origin, uint64_t index);
+void time_start(uint64_t origin, uint64_t index, long long cycle);
 void time_stop(uint64_t index);
 void time_apply(uint32_t period, uint64_t index);
 void model_status_changed(int channel, uint64_t index, uint32_t status);
 void model_emit_meas_record(const record_t *record);
-void time_next_epoch(uint64_t *index, int *armed);
+int time_armed_at(long long cycle);
+uint64_t time_epoch_index_at(long long cycle);
 void time_front_end_record(int flags, const uint64_t *words, uint64_t epoch);
 
 /* registers */

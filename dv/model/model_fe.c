@@ -245,16 +245,17 @@ static void mitigation_bus(int64_t edge, int sample_i, int sample_q, int closed,
 
 static void mitigation_step(void) {
   long long latch_cycle = state.step_edge + LATCH_CYCLES;
-  uint64_t epoch_index;
-  int epoch_armed;
+  long long first = model_fe_input_cycle(state.samples - 1) + 3;
+  int armed_slots = 0;
+  int slot;
 
   if (!state.step_due) return;
   state.step_due = 0;
-  time_next_epoch(&epoch_index, &epoch_armed);
+  for (slot = 0; slot < 8; slot++) armed_slots |= time_armed_at(first + slot) << slot;
   ifmm_fe_window(state.step_closed, state.agc_window);
   ifmm_fe_state(model_fe_gain(latch_cycle), agc_count_at(latch_cycle), model_fe_dc(0, latch_cycle),
                 model_fe_dc(1, latch_cycle));
-  ifmm_epoch((long long)epoch_index, epoch_armed);
+  ifmm_epoch_slots((long long)time_epoch_index_at(first + 6), armed_slots);
   (void)ifmm_step((long long)(state.samples - 1), state.step_i, state.step_q, 0, state.step_epoch);
   state.exclude_next = state.plain ? 0 : ifmm_exclude();
 

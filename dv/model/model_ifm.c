@@ -93,6 +93,8 @@ typedef struct {
   int agc_gain, agc_count, dc_i, dc_q;
   long long epoch_index;
   int epoch_armed;
+  int armed_slots;
+  int slot;
   uint32_t pending[CFG_WORDS];
   int pending_valid;
   int registers;
@@ -533,7 +535,12 @@ void ifmm_fe_state(int agc_gain, int agc_count, int dc_i, int dc_q) {
 
 void ifmm_epoch(long long epoch_index, int epoch_armed) {
   m.epoch_index = epoch_index;
-  m.epoch_armed = epoch_armed != 0;
+  m.armed_slots = epoch_armed ? 0xff : 0;
+}
+
+void ifmm_epoch_slots(long long epoch_index, int armed_slots) {
+  m.epoch_index = epoch_index;
+  m.armed_slots = armed_slots & 0xff;
 }
 
 void ifmm_pending_word(int word, int value) {
@@ -565,7 +572,7 @@ void ifmm_use_registers(int on) { m.registers = on != 0; }
 
 static void push_event(int kind, int code, int channel, const entry_t *e, const bus_t *b) {
   event_t *event;
-  if (m.sent[kind] && m.epoch_armed) {
+  if (m.sent[kind]) {
     if (m.left_out[kind] < 65535) m.left_out[kind]++;
     return;
   }
@@ -608,12 +615,27 @@ static void raise_events(const bus_t *now, const bus_t *before) {
   if (!now->ovl && before->ovl) m.candidate_kind[m.candidate_count++] = 5;
 }
 
+static void clear_counts(void);
+
+/* the cycles of the period before a slot; the unit sees epoch_armed low at the edge that ends a cycle and holds
+   the counts and the sent flags at 0 from the next */
+static void advance_to(int slot) {
+  for (; m.slot < slot; m.slot++) {
+    if (!((m.armed_slots >> m.slot) & 1)) {
+      memset(m.sent, 0, sizeof(m.sent));
+      clear_counts();
+    }
+  }
+  if (slot < 8) m.epoch_armed = (m.armed_slots >> slot) & 1;
+}
+
 static void queue_events(void) {
   static const int code[KINDS] = {IFMM_EVT_TONE_DETECTED, IFMM_EVT_TONE_CLEARED, IFMM_EVT_TONE_DETECTED,
                                   IFMM_EVT_TONE_CLEARED,  IFMM_EVT_OVERLOAD_START, IFMM_EVT_OVERLOAD_END};
   static const int channel[KINDS] = {1, 1, 2, 2, 0, 0};
   for (int c = 0; c < m.candidate_count; c++) {
     int kind = m.candidate_kind[c];
+    advance_to(kind + 1);
     push_event(kind, code[kind], channel[kind], 0, &m.candidate);
   }
   m.candidate_count = 0;
@@ -869,13 +891,13 @@ int ifmm_step(long long index, int sample_i, int sample_q, int restart, int latc
 
   if (m.registers) restart |= m.restart_request;
   m.restart_request = 0;
-  if (!m.epoch_armed) {
-    memset(m.sent, 0, sizeof(m.sent));
-    clear_counts();
-  }
-
+  /* a latch in a period that starts with epoch_armed low takes counts of 0; a start never lowers it in a latch cycle */
+  m.slot = 0;
+  advance_to(0);
+  if (!m.epoch_armed) advance_to(1);
   if (latch) latch_record();
   queue_events();
+  advance_to(7);
 
   input_stage(k, index, sample_i, sample_q);
   blank_stage(k - TAP_STAGE);
@@ -906,6 +928,7 @@ int ifmm_step(long long index, int sample_i, int sample_q, int restart, int latc
     if (m.registers) m.pending_valid = 0;
   }
   if (m.in_flight && m.in_flight_position == k - GAIN_STAGE) m.in_flight = 0;
+  advance_to(8);
 
   m.step = k + 1;
   return m.shown.valid;

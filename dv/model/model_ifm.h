@@ -47,6 +47,9 @@ void ifmm_fe_state(int agc_gain, int agc_count, int dc_i, int dc_q);
 /* next measurement epoch on the bus timeline, and whether epochs run */
 void ifmm_epoch(long long epoch_index, int epoch_armed);
 
+/* the same with epoch_armed in each slot of the period, bit s for slot s */
+void ifmm_epoch_slots(long long epoch_index, int armed_slots);
+
 /* pending settings given as the cfg_pending vector, 32 bits per word, and its
    valid level; used while register mode is off (the unit bench) */
 void ifmm_pending_word(int word, int value);

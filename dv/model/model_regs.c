@@ -555,7 +555,10 @@ int model_reg_write_at(int address, int data, int strb, long long index) {
   }
   if (a == 0x10200 && strb == 0xf && __builtin_popcount((unsigned)data & 0x7) == 1) {
     uint64_t origin = ((uint64_t)value_at(0x10208) << 32) | value_at(0x10204);
-    if (data & 1) time_start(origin, (uint64_t)index);
+    if (data & 1) {
+      long long handshake = write_cycle >= 0 ? write_cycle : model_fe_bus_input_cycle(index) + 1;
+      time_start(origin, (uint64_t)index, handshake + 2);
+    }
     if (data & 2) time_stop((uint64_t)index);
     if (data & 4) {
       pps_global_apply((int)(value_at(0x10220) & 3), write_cycle);

@@ -1,3 +1,4 @@
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -6,6 +7,7 @@
 #include "dm_model.h"
 
 #define MEAS_LEAD 64
+#define START_CHECK_CYCLES 6
 #define PERIOD_MIN 562500u
 #define PERIOD_MAX 56250000u
 #define PERIOD_RESET 56250000u
@@ -49,6 +51,13 @@ typedef struct {
 typedef struct {
   int running;
   uint64_t next_epoch;
+
+  /* epoch_armed and epoch_index as shown before the last start or stop, up to its change cycle */
+  int armed_before;
+  uint64_t index_before;
+  long long change_cycle;
+  long long rise_cycle;
+
   uint32_t epoch;
   uint32_t period;
   uint32_t dropped;
@@ -117,6 +126,8 @@ void time_reset(int channels) {
   model.period = PERIOD_RESET;
   model.channels = channels;
   model.last_filled = BANKS - 1;
+  model.change_cycle = LLONG_MIN;
+  model.rise_cycle = LLONG_MAX;
   faults = 0;
   fault_reason[0] = 0;
 }
@@ -263,10 +274,16 @@ void time_latch(const latch_t *latch) {
   model_emit_meas_record(&record);
 }
 
-/* the next epoch's index and whether epochs run, as dm_time gives them to dm_ifm */
-void time_next_epoch(uint64_t *index, int *armed) {
-  *index = model.running ? model.next_epoch : 0;
-  *armed = model.running;
+/* epoch_armed in a cycle: low from the cycle after a start or stop, high again from the sixth after an accepted start */
+int time_armed_at(long long cycle) {
+  if (cycle < model.change_cycle) return model.armed_before;
+  return model.running && cycle >= model.rise_cycle;
+}
+
+/* epoch_index in a cycle, which keeps the old start's next epoch through the check of a new one */
+uint64_t time_epoch_index_at(long long cycle) {
+  if (cycle < model.change_cycle) return model.index_before;
+  return model.next_epoch;
 }
 
 /* the front-end record of a latched epoch, after its channel records: header flags and words 2 to 7 */
@@ -284,7 +301,12 @@ void time_front_end_record(int flags, const uint64_t *words, uint64_t epoch) {
   model_emit_meas_record(&record);
 }
 
-void time_start(uint64_t origin, uint64_t index) {
+/* a start pulse in a cycle; the testbench gives it at the write's handshake, ahead of any step it affects */
+void time_start(uint64_t origin, uint64_t index, long long cycle) {
+  model.armed_before = time_armed_at(cycle);
+  model.index_before = time_epoch_index_at(cycle);
+  model.change_cycle = cycle + 1;
+  model.rise_cycle = LLONG_MAX;
   model.running = 0;
   model.latching = 0;
   if (origin < index + MEAS_LEAD) {
@@ -297,14 +319,18 @@ void time_start(uint64_t origin, uint64_t index) {
     return;
   }
   model.running = 1;
+  model.rise_cycle = cycle + START_CHECK_CYCLES;
   model.next_epoch = origin;
   model.epoch = 0;
   model.dropped = 0;
 }
 
+/* a stop reaches the model after its write's response, so it acts at once */
 void time_stop(uint64_t index) {
   (void)index;
   model.running = 0;
+  model.change_cycle = LLONG_MIN;
+  model.rise_cycle = LLONG_MAX;
 }
 
 void time_apply(uint32_t period, uint64_t index) {

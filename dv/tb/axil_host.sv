@@ -27,6 +27,8 @@ module axil_host #(
     input  logic                  irq
 );
   import dm_tb_pkg::*;
+  import "DPI-C" function int model_reg_write_cycle(input int address, input int data, input int strb,
+                                                    input longint index, input longint handshake);
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int TIMEOUT_CYCLES = 20000;
@@ -121,9 +123,9 @@ module axil_host #(
       if (address_done && data_done && !handshake_told) begin
         handshake_told = 1;
         if (to_model) begin
-          void'(model_reg_write_at(int'(addr), int'(data), int'(strb), model_fe_index_at(
-                                   longint'(access.address_cycle > access.data_cycle ? access.address_cycle :
-                                                                                      access.data_cycle) - 1)));
+          longint handshake = longint'(access.address_cycle > access.data_cycle ? access.address_cycle :
+                                                                                  access.data_cycle) - 1;
+          void'(model_reg_write_cycle(int'(addr), int'(data), int'(strb), model_fe_index_at(handshake), handshake));
           access.to_model = 1;
         end
       end

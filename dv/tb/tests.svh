@@ -387,14 +387,20 @@
     return address >= IFM_BLOCK_FIRST && address <= IFM_BLOCK_LAST;
   endfunction
 
+  // A START lowers epoch_armed three cycles after its handshake, which can be before the write's response, so the
+  // model takes a START with its handshake cycle, as it takes the mitigation block.
+  function automatic bit at_handshake(input int address, input logic [31:0] data);
+    return in_ifm_block(address) || (address == ADDR_MEAS_CTRL && data == 32'(MEAS_START));
+  endfunction
+
   // a register write whose side effects the model takes at the write's sample index
   task automatic command_write(input int address, input logic [31:0] data, output longint index);
     axil_access_t access;
-    host.write(17'(address), data, 4'hf, access, in_ifm_block(address));
+    host.write(17'(address), data, 4'hf, access, at_handshake(address, data));
     if (access.aborted || access.resp != 2'b00) fail($sformatf("write of %h to %h failed", data, address));
     index = model_fe_index_at(longint'(access.address_cycle > access.data_cycle ? access.address_cycle :
                                                                                     access.data_cycle) - 1);
-    if (!in_ifm_block(address)) void'(model_reg_write_at(address, int'(data), 'hf, index));
+    if (!at_handshake(address, data)) void'(model_reg_write_at(address, int'(data), 'hf, index));
     else if (!access.to_model) fail($sformatf("testbench: the write of %h to %h reached no model", data, address));
   endtask
 
