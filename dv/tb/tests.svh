@@ -1708,6 +1708,7 @@
           "chan_late_start", "chan_restarts", "chan_stop_mode", "chan_start_replace", "chan_run_tags", "sync_stop_close": run_chan_test(name);
       "model_status", "model_twelve", "model_sync_stall": run_model_test(name);
       "epoch_dropped_record": test_epoch_dropped_record();
+      "epoch_restart_record": test_epoch_restart_record();
 `endif
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past", "pps_skip_behind", "pps_skip_rearm", "pps_skip_mode": run_pps_ring_test(name);
