@@ -482,7 +482,9 @@ counts hold the samples before it. In the first cycle of a run of cycles
 with ``latch_epoch`` high, ``rec_flags`` and ``rec_words`` take the flags of
 the sample shown and the counts, and the counts restart at 0, so the sample
 shown starts the next interval. While ``epoch_armed`` is low the counts are
-held at 0. ``latch_epoch`` also comes for an epoch that ``dm_time`` drops,
+held at 0 from the edge that ends the first such cycle, so a start that comes
+while epochs run makes its epoch 0 count from the sample after the start's
+write. ``latch_epoch`` also comes for an epoch that ``dm_time`` drops,
 so the counts restart there as well, and the record of that interval is
 lost with the epoch. The next measurement or front-end record carries
 EPOCH_DROPPED (``time.rst``), which tells firmware that one interval's
@@ -557,7 +559,9 @@ the kind's sent flag is set, and is otherwise queued if the queue holds
 fewer than four records. A queued event sets the sent flag while
 ``epoch_armed`` is high. The sent flags clear in the first cycle of a run of
 ``latch_epoch`` (a flag set in that same cycle stays set) and are held clear
-while ``epoch_armed`` is low, so without epochs there is no limit. A
+while ``epoch_armed`` is low, from the edge that ends the first such cycle,
+so a set flag still leaves an event out in that cycle. Without epochs there
+is no limit. A
 transition left out by the limit is counted for its kind, and the count goes
 into the kind's next record and restarts at 0 when that record is queued.
 Every transition is counted in the front-end record whatever happens to its

@@ -76,8 +76,8 @@ Start and stop
 
 ``meas_start`` in cycle *t* carries ``meas_origin`` (*O*) and
 ``meas_index`` (*c*). It ends any running epochs at once, and no epoch is
-decided in cycle *t* or later under the old start. The check takes four
-cycles:
+decided in cycle *t* or later under the old start. As for a stop,
+``meas_running`` falls in cycle *t* + 1. The check takes four cycles:
 
 * A late start sets ``meas_late`` in cycle *t* + 4 and leaves epochs
   stopped.

@@ -477,7 +477,7 @@ checks.
      - ``pps_time_mark`` and ``time_unit``, ``pps_unit`` (unit)
      - ``dm_time_checker.c_time_mark``, ``dm_time_checker.c_mark_missed``
    * - Event queues of ``dm_time``: the loss count, the LOST flag and dropped epochs
-     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *epoch_dropped_record* (the same with the mitigation active and RECORD set: the dropped epoch's front-end record lost with its channel records, and the next front-end record counting from the dropped epoch), *pps_past* (series far in the past, their reports closed by a new command and a mode change during the search and written), *pps_skip_rearm*, *pps_skip_mode* (a new command or mode change from 5 or 7 to 420 cycles after the arm of a series behind, whose closed report must be written with its count and set SKIPPED and PPS_SKIPPED) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit``, *pps_skip_unit_rearm*, *pps_skip_unit_mode* (the same from 3 cycles on), *pps_skip_unit_held* (a skip report behind a held event port) (unit)
+     - *epoch_dropped* (an epoch dropped under a declared hold of the record port, and PPS records lost before it), *epoch_dropped_record* (the same with the mitigation active and RECORD set: the dropped epoch's front-end record lost with its channel records, and the next front-end record counting from the dropped epoch), *epoch_restart_record* (twelve starts with RECORD and EVENTS set, eleven while epochs run, with the handshake in every slot and one start replacing another before its epoch 0: every front-end record and mitigation event against the model), *pps_past* (series far in the past, their reports closed by a new command and a mode change during the search and written), *pps_skip_rearm*, *pps_skip_mode* (a new command or mode change from 5 or 7 to 420 cycles after the arm of a series behind, whose closed report must be written with its count and set SKIPPED and PPS_SKIPPED) and ``time_unit``, ``time_layout`` (the one-engine build), ``pps_unit``, *pps_skip_unit_rearm*, *pps_skip_unit_mode* (the same from 3 cycles on), *pps_skip_unit_held* (a skip report behind a held event port) (unit)
      - ``dm_time_checker.c_event_lost``, ``dm_time_checker.c_epoch_dropped``
    * - DMA: eight bursts outstanding, backpressure, error responses and halted rings
      - ``ring_error``, ``reset_burst``, ``ring_disable`` and ``dma_random``, ``dma_throughput``, ``dma_stall``, ``dma_smooth`` (no record dropped under moderate backpressure) (unit)
