@@ -331,10 +331,11 @@ defined, which leaves out the top-level tests that the selection never runs
 (the channel and model tests, ``ifm_lock_tone`` and ``ifm_top_slew_sync``),
 so that the compile of its test sequence stays well inside the build limit of
 1,800 s. A test of the selection that the build leaves out fails as an
-unknown test. The only top-level mitigation test of the selection is
-``ifm_top_reset``. ``ifm_top_record`` runs about 18 million cycles, which the
-Verilator build does not finish within the 900 s limit of a coverage run, so
-it runs in ``make test`` only.
+unknown test. The only top-level mitigation test that the coverage run
+runs is ``ifm_top_reset``. ``ifm_top_record`` is in the selection but is listed as
+a known issue, so it is left out: its run of about 14 million cycles takes
+about 3,200 s of CPU in the coverage build, at about 4,300 cycles per second,
+against the 900 s limit of a coverage run.
 
 The target fails on a build or run that does not pass, a missing or unparsed
 coverage file, a stale exclusion, an unhit cover point or a figure under 90%.
