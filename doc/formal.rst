@@ -311,11 +311,12 @@ machine.
      - 24
      - 19
 
-``time_pps_search`` was added after that run and is not in the table. Run
-on its own by the formal script (one proof, ``--one``) on the shared machine
-at a load average of about 26, it passed in 230 s of wall time, and in about
-400 s while a second proof shared the machine, against the script's limit
-of 600 s per proof.
+``time_pps_search`` was added after that run and is not in the table. In
+the ``make formal`` step of the last CI run (four proofs at a time,
+``tools/README.rst``, CI run) it passed in 103 s of wall time, against the
+script's limit of 600 s per proof, and ``ifm_latency`` and ``ifm_blanked``
+in 4 s and 18 s. Run on its own on the shared machine at a load average of
+about 26, ``time_pps_search`` had taken 230 s.
 
 The proofs of ``dma_ring_pointers``, ``dma_axi_order`` and the two
 ``trk_slots`` tasks did not close by abc pdr within 2,400 s. They close by

@@ -344,7 +344,7 @@ misses into ``build/coverage``.
 
 The figures below come from the ``make coverage`` step of one CI run
 (``bash .ci/run``, JOBS=8), which passed with every cover point hit
-(``tools/README.rst``, CI run). The 44 lines and 25 branches not
+(``tools/README.rst``, CI run). The 46 lines and 30 branches not
 covered are listed in ``build/coverage/misses.txt``. They are arms of the
 generated twiddle and sine tables, constant functions that are evaluated at
 elaboration, default arms of state machines, and paths that no test of the
@@ -359,13 +359,13 @@ in the loop processor.
      - Measured (make coverage)
    * - lines of ``rtl/full.f``
      - 90%
-     - 99.3% (6,629 of 6,673)
+     - 99.4% (7,798 of 7,844)
    * - branches of ``rtl/full.f``
      - 90%
-     - 99.2% (3,209 of 3,234)
+     - 99.2% (3,806 of 3,836)
    * - cover points
      - all hit
-     - 62 of 62 hit
+     - 105 of 105 hit
 
 Test plan
 ---------
