@@ -312,9 +312,10 @@ Every datapath value is a 16-bit complex number. The first butterfly of a pair
 clips its sum and difference to 16 bits, and the second halves them. The
 second butterfly keeps 17-bit sums in its delay line and rounds half to even
 on the way out, because rounding half up in the feedback loop biases the low
-bins by several LSB. The twiddles are 16-bit values of
-``round(32767 cos)`` and ``round(32767 sin)``, and a twiddle product is
-rounded half up by 2^15 and clipped.
+bins by several LSB. The twiddles are 16-bit values. The RAM stages hold the
+CORDIC's values below, and the constant tables ``round(32767 cos)`` and
+``round(32767 sin)``. A twiddle product is rounded half up by 2^15 and
+clipped.
 
 Twiddles are stored for the first octant only (N_s / 8 entries of cosine and
 sine) and the other octants are found by symmetry, with the angle pi/4 as the
@@ -322,9 +323,8 @@ constant 23,170. The first two stage pairs read RAMs of N / 8 and N / 32
 entries (2,048 and 512 at 16,384 points). The two lanes read the same
 address in every cycle, so they share one pair of RAMs and the octant logic,
 and each lane has its own copy of the twiddle register after the octant step. A CORDIC of 18 iterations fills the RAMs after
-every reset, one entry each 20 cycles, which takes ``20 N / 8`` cycles
-(40,960 at 16,384 points) and then raises ``twiddle_ready``. The smaller
-stages use constant tables of 128, 32, 8 and 2 entries, which
+every reset, one entry each 20 cycles, and then raises ``twiddle_ready``
+(see Status). The smaller stages use constant tables of 128, 32, 8 and 2 entries, which
 ``syn/gen_twiddle.py`` writes into ``rtl/dm_acq_twiddle_rom.v``. The same
 script writes the prerotation table ``rtl/dm_acq_sine_rom.v``.
 
@@ -380,8 +380,9 @@ opposite signs otherwise. The cosine and sine are ``(x + 4) >> 3`` and
      - 41
      - 20
 
-A constant table entry is ``round(32767 cos)`` and ``round(32767 sin)`` of
-its angle, so the two kinds of stage may differ by one LSB at the same angle.
+Many of the CORDIC's entries differ from the rounded values by one LSB in the
+cosine or the sine, and none by more, so the two kinds of stage may differ by
+one LSB at the same angle.
 
 A delay line of 256 samples or more is a single-port RAM two samples wide that
 writes a pair in one cycle and reads a pair in the next, with ``N_s / 2 - 1``
@@ -424,7 +425,8 @@ Fixed-point summary
      - first butterfly clipped, second halved and rounded half to even
    * - twiddle
      - 16
-     - round(32767 cos), round(32767 sin)
+     - CORDIC values in the RAM stages, round(32767 cos) and
+       round(32767 sin) in the constant tables
    * - stored spectrum, code spectrum
      - 16 + 16
      - transform output, the code's conjugated
@@ -570,13 +572,15 @@ effect. A reset clears ``cmd_hold``.
 Status
 ------
 
-``twiddle_ready`` rises when the fill ends and stays high until reset.
-``capture_busy`` is high from the cycle after an accepted capture's decision
-until its last dwell is written, and ``capture_done`` pulses in the cycle
-after that write. ``search_busy`` is high from the cycle after an accepted
-search's decision until the last beat of its record has been accepted, and
-``search_done`` pulses in the cycle after that beat, when ``search_busy``
-falls. A search command is refused until then.
+``twiddle_ready`` rises 20 *N* / 8 + 1 cycles after the first cycle in which
+``rst_n`` is high (40,961 at 16,384 points, 10,241 at 4,096) and stays high
+until reset. ``capture_busy`` is high from the cycle after an accepted
+capture's decision until its last dwell is written, and ``capture_done``
+pulses in the cycle after that write. ``search_busy`` is high from the cycle
+after an accepted search's decision through the cycle after the one in which
+the last beat of its record is accepted, and ``search_done`` pulses in the
+next cycle, when ``search_busy`` falls. A search command is refused until
+then.
 
 A reset stops a running capture or search at once and empties the refusal
 queue and the record writer. The snapshot becomes invalid, the twiddle fill

@@ -329,11 +329,13 @@ cycle after its last beat. ``m_evt_data`` and ``m_evt_last`` are stable while
 
 Each feed beat gives at most one event and beats are at least 16 cycles
 apart. ``dm_dma`` holds its channel-event port ready, and ``dm_rec_mux``
-shares it with ``dm_sync`` by whole eight-beat records, so a record of dm_bj
-waits at most for one record of the other source. The writer therefore
-drains one record in at most 18 cycles, and in a burst of all 32 channels
-deciding back to back the FIFO holds at most four events. Eight entries
-leave room for longer stalls of the record port.
+shares it with ``dm_sync`` and ``dm_ifm`` by whole eight-beat records in
+turn, so a record of dm_bj waits at most for one record of each other
+source. The writer therefore drains one record in at most 27 cycles, or 18
+while ``dm_ifm`` sends nothing. In a burst of all 32 channels deciding back
+to back the FIFO then holds at most 13 events, or four, so eight entries
+hold such a burst only while ``dm_sync`` and ``dm_ifm`` do not both send a
+record in every turn. Events beyond that are lost and counted as below.
 
 An event that finds the FIFO full is lost. The loss count (16 bits,
 saturating) increments, and the next event that enters the FIFO carries LOST

@@ -140,7 +140,7 @@ always accepted. Every unit registers its outputs.
        ``latch_data[255:0]``
    * - record
      - ``dm_time``, ``dm_trk``, ``dm_acq``, ``dm_rec_mux`` to ``dm_dma``;
-       ``dm_bj``, ``dm_sync`` to ``dm_rec_mux``
+       ``dm_bj``, ``dm_sync``, ``dm_ifm`` to ``dm_rec_mux``
      - 64-bit beats, ``valid``, ``ready``, ``last``
    * - dump feed
      - ``dm_trk`` to ``dm_bj`` and ``dm_sync``

@@ -59,7 +59,8 @@ Record queues
      - 64 beats (8 records)
      - record dropped
    * - ``s_chan_evt``
-     - ``dm_rec_mux`` (dm_bj events, dm_sync events and symbol records)
+     - ``dm_rec_mux`` (dm_bj events, dm_sync events and symbol records,
+       dm_ifm events)
      - 3
      - 8 beats
      - 512 beats (64 records)
@@ -336,15 +337,17 @@ an error response.
 Record merge
 ------------
 
-``dm_rec_mux`` merges the record streams of ``dm_bj`` and ``dm_sync`` into
-the ``s_chan_evt`` port. Its parameter ``SOURCES`` (2 in ``dm_top``) sets the
-number of input streams, which use the same 64-bit beats and ``valid``,
-``ready`` and ``last`` as every record port.
+``dm_rec_mux`` merges the record streams of ``dm_bj``, ``dm_sync`` and
+``dm_ifm`` into the ``s_chan_evt`` port. Its parameter ``SOURCES`` (3 in
+``dm_top``) sets the number of input streams, which use the same 64-bit beats
+and ``valid``, ``ready`` and ``last`` as every record port. In ``dm_top``
+source 0 is ``dm_bj``, 1 ``dm_sync`` and 2 ``dm_ifm``.
 
 The merge works on whole records. While no record is open, the mux grants
 the first source after the one it granted last, in index order and cyclically,
-that presents a beat, and takes that beat in the same cycle. The grant then
-stays with that source until its beat with ``last`` is taken, and only the
+that presents a beat, and takes that beat in the same cycle. After a reset
+source 0 counts as granted last, so source 1 has the first turn. The grant
+then stays with that source until its beat with ``last`` is taken, and only the
 granted source sees ``ready``. A source that drops ``valid`` inside its
 record keeps the grant, so records are never interleaved. The first beat of
 the next record can be taken in the cycle after the last beat of the one

@@ -522,10 +522,9 @@ Interrupts
 ----------
 
 ``irq`` is the OR of the interrupt status bits that are enabled. The status
-bits are set by hardware events and cleared by writing one. A hardware set in
-the same cycle as a clear leaves the bit set. Each ring sets its bit when the
-count of records published since the bit was last cleared reaches the ring's
-threshold, or when the oldest of them has waited the ring's timeout. A
+bits are set by hardware events and cleared by writing one. Each ring sets
+its bit when the count of records published since the bit was last cleared
+reaches the ring's threshold, or when the oldest of them has waited the ring's timeout. A
 threshold or timeout of 0 disables that rule. ``registers.rst`` lists the
 bits.
 
@@ -536,7 +535,9 @@ The PPS mode is PPS_MODE of the global shadow set: 0 off, 1 free-running, 2
 steered and 3 time-mark capture. It takes effect at a measurement epoch, or
 at once while epochs are stopped, like the rest of the global set. A change
 of mode disarms an armed command without an event and takes ``pps`` low at
-once, ending a pulse in progress.
+once, ending a pulse in progress. An edge that fires in the cycle of the
+change is not dropped: ``pps`` is high in that cycle only, and the edge is
+reported as any fired edge.
 
 A PPS time is a 64.32 sample time T. The PPS fires at the clock edge nearest
 T, that is at the edge *s* cycles after the capture edge of sample *n*, with

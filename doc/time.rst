@@ -56,8 +56,8 @@ In the decision cycle *D* of an epoch:
    cycles *D* + 1 to *D* + 8 (slots 0 to 7 of sample *E(k)*), the bank
    starts to fill, and ``trk_status`` as it is in cycle *D* is stored for
    the bank. Otherwise the epoch is dropped: ``meas_dropped`` is high in
-   cycle *D* + 1, the dropped count rises by one, saturating at 65,535, and
-   a dropped-epoch event record is written.
+   cycle *D* + 1, the dropped count rises by one from cycle *D* + 1,
+   saturating at 65,535, and a dropped-epoch event record is written.
 3. ``meas_epoch`` is high in cycle *D* + 1 for every epoch, accepted or
    dropped, and ``meas_epoch_number`` shows *k* from that cycle on.
 
@@ -508,9 +508,11 @@ Mode changes
 cycle *t* drops every edge, armed, in its check, in a search or in a series,
 without an event, and closes an open skip report, which is then given as in
 Skip reports. From cycle *t* + 1 ``pps`` and ``pps_armed`` are low, and
-no ``pps_fired`` or ``pps_skipped`` follows for those edges. A ``pps_arm`` in
-cycle *t* is taken under the new mode. ``pps_arm`` is ignored in modes 0 and
-3, so ``pps`` stays low in time-mark capture mode.
+no ``pps_fired`` or ``pps_skipped`` follows for those edges. An edge that
+fires in cycle *t* is not dropped: ``pps`` is high in that cycle only, and
+the edge is reported as any fired edge. A ``pps_arm`` in cycle *t* is taken
+under the new mode. ``pps_arm`` is ignored in modes 0 and 3, so ``pps`` stays
+low in time-mark capture mode.
 
 Time-mark capture
 -----------------
@@ -532,9 +534,9 @@ can be stamped one edge later. The pin must stay high for at least two cycles
 and low for at least two cycles between marks to be seen.
 
 A rise less than 16 cycles after the rise of the previous stored mark is not
-stored. It gives no ``tm_valid`` and no record, and ``tm_missed`` counts it in
-cycle *r* + 1, saturating at 255. With an aligned bus the rise spacing equals
-the stamp spacing. After reset there is no previous stored mark. Rises
+stored. It gives no ``tm_valid`` and no record, and ``tm_missed`` shows the
+new count from cycle *r* + 1, saturating at 255. With an aligned bus the
+rise spacing equals the stamp spacing. After reset there is no previous stored mark. Rises
 outside mode 3 are ignored and are not stored marks.
 
 Event records
