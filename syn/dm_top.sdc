@@ -11,8 +11,11 @@ set output_max [expr {0.25 * $clock_period}]
 set output_min [expr {0.02 * $clock_period}]
 
 set clock_port [get_ports clk]
+set async_inputs [get_ports {rst_n time_mark}]
 set inputs [all_inputs]
-set inputs [lsearch -all -inline -not -exact $inputs $clock_port]
+foreach port [concat $clock_port $async_inputs] {
+  set inputs [lsearch -all -inline -not -exact $inputs $port]
+}
 
 set_input_delay -max $input_max -clock clk $inputs
 set_input_delay -min $input_min -clock clk $inputs
@@ -20,10 +23,17 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 # asynchronous inputs
-# rst_n and time_mark are asynchronous to clk and enter the two-register
-# synchronizers dm_rst_sync and dm_sync2, so no path from them is timed
-set_false_path -from [get_ports rst_n]
-set_false_path -from [get_ports time_mark]
+# rst_n and time_mark are asynchronous to clk and each drives only the first
+# flop of its two-flop synchronizer (dm_rst_sync, dm_sync2). The time-mark
+# stamp and the reset timing count clock edges at that flop, so the pin's delay
+# to it, less the clock's own delay to it, is held between 0 and 250 ps. With
+# an input delay of 0 the max and min delays below check exactly that.
+set async_max 250
+set async_min 0
+set_input_delay -max 0 -clock clk $async_inputs
+set_input_delay -min 0 -clock clk $async_inputs
+set_max_delay $async_max -from $async_inputs
+set_min_delay $async_min -from $async_inputs
 
 # reset tree before placement
 # The synchronized reset reaches every register unbuffered until placement

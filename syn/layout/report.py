@@ -9,6 +9,13 @@ PLATFORM = 'asap7'
 VARIANT = 'base'
 CORNERS = ('WC', 'BC')
 CORNER_LINE = re.compile(r'^(\w+) (max|min) worst (-?[0-9.]+) total (-?[0-9.]+)$')
+ASYNC_LINE = re.compile(r'^(\w+) (\w+) (max|min) endpoint (\S+) arrival (-?[0-9.]+) required (-?[0-9.]+) '
+                        r'slack (-?[0-9.]+)$')
+# each asynchronous pin and the first flop of its synchronizer
+ASYNC_PINS = {
+    'rst_n': re.compile(r'u_rst_sync\W+meta_reg'),
+    'time_mark': re.compile(r'u_time_mark_sync\W+meta_reg'),
+}
 FINISH_KEYS = {
     'cells': 'finish__design__instance__count__stdcell',
     'taps': 'finish__design__instance__count__class:tap_cell',
@@ -65,6 +72,30 @@ def read_corners(path):
     return slacks
 
 
+def read_async(path):
+    if not path.is_file():
+        raise ReportError(f'{path}: missing')
+    paths = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = ASYNC_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f'{path}:{number}: cannot parse "{line}"')
+        corner, port, check, endpoint, arrival, required, slack = match.groups()
+        if port not in ASYNC_PINS:
+            raise ReportError(f'{path}:{number}: unknown pin {port}')
+        if (corner, port, check) in paths:
+            raise ReportError(f'{path}:{number}: {port} reaches a second endpoint {endpoint}')
+        if not ASYNC_PINS[port].search(endpoint):
+            raise ReportError(f'{path}:{number}: {port} ends at {endpoint}, not at its synchronizer')
+        paths[corner, port, check] = (endpoint, float(arrival), float(required), float(slack))
+    for corner in CORNERS:
+        for port in ASYNC_PINS:
+            for check in ('max', 'min'):
+                if (corner, port, check) not in paths:
+                    raise ReportError(f'{path}: no {check} path from {port} at corner {corner}')
+    return paths
+
+
 def count_drc(path):
     # one 'violation type' line per violation; the router leaves the file empty when there is none
     if not path.is_file():
@@ -88,6 +119,7 @@ def main():
         finish = read_metrics(logs / '6_report.json', FINISH_KEYS)
         route = read_metrics(logs / '5_2_route.json', ROUTE_KEYS)
         slacks = read_corners(reports / '6_corners.rpt')
+        async_paths = read_async(reports / '6_async_pins.rpt')
         drc = count_drc(reports / '5_route_drc.rpt')
     except ReportError as error:
         print(f'report.py: {error}')
@@ -108,6 +140,14 @@ def main():
             print(f'{corner} {name:5}          worst {worst:9.2f} ps  total {total:11.2f} ps')
             if worst < 0:
                 failed.append(f'{name} at {corner}')
+    for corner in CORNERS:
+        for port in ASYNC_PINS:
+            for check in ('max', 'min'):
+                endpoint, arrival, required, slack = async_paths[corner, port, check]
+                print(f'{corner} {port:9} {check}   arrival {arrival:8.2f} ps  required {required:8.2f} ps  '
+                      f'slack {slack:8.2f} ps  at {endpoint}')
+                if slack < 0:
+                    failed.append(f'{check} delay of {port} at {corner}')
     if route['drc'] != 0 or drc != 0:
         failed.append('router DRC')
     if failed:
