@@ -432,6 +432,9 @@ checks.
    * - An access in the first cycle after the reset ends
      - ``reg_reset_traffic``, ``reset_burst``, ``pps_reset``, ``acq_irq`` and ``acq_refuse``, ``dma_reset`` (unit)
      - ``dm_regs_checker.c_first_cycle_write``, ``dm_regs_checker.c_first_cycle_read``
+   * - A low pulse on ``rst_n`` at exactly one clock edge, and one between two edges
+     - *reset_pulse* (the handshake outputs in every cycle around the pulse, the registers and a code word after it, an access in the first cycle after the reset ends)
+     - none
    * - **Targets**
      -
      -

@@ -18,6 +18,8 @@ module dm_fe_checker (
   endclocking
 
   // strobe and slots
+  // the antecedents also take rst_n as sampled, because a one-cycle core reset
+  // ends at the edge that starts an attempt on the reset cycle's values
   a_strobe_in_slot0 :
   assert property (disable iff (!rst_n) sample_valid |-> slot == 3'd0);
 
@@ -26,16 +28,16 @@ module dm_fe_checker (
 
   a_strobe_period :
   assert property (disable iff (!rst_n || fe_realign)
-    sample_valid |=> (!sample_valid) [* 7] ##1 sample_valid);
+    rst_n && sample_valid |=> (!sample_valid) [* 7] ##1 sample_valid);
 
   a_slot_sequence :
   assert property (disable iff (!rst_n || fe_realign)
-    sample_valid |=> slot == 3'd1 ##1 slot == 3'd2 ##1 slot == 3'd3 ##1 slot == 3'd4
+    rst_n && sample_valid |=> slot == 3'd1 ##1 slot == 3'd2 ##1 slot == 3'd3 ##1 slot == 3'd4
                      ##1 slot == 3'd5 ##1 slot == 3'd6 ##1 slot == 3'd7);
 
   // held sample and time base
   a_sample_held :
-  assert property (disable iff (!rst_n || fe_realign) sample_valid |=> ($stable(
+  assert property (disable iff (!rst_n || fe_realign) rst_n && sample_valid |=> ($stable(
       sample_index
   ) && $stable(
       sample_i

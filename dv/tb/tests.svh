@@ -865,6 +865,214 @@
              int'(alloc) - EPOCH_RECORDS, drops);
   endtask
 
+`ifndef TB_COVERAGE_SUBSET
+  localparam int PULSE_ACROSS_EDGE = 0;
+  localparam int PULSE_EDGE_TO_EDGE = 1;
+  localparam int PULSE_NO_EDGE = 2;
+
+  // handshake outputs in the middle of every cycle while watched
+  bit pulse_watch;
+  logic [3:0] ready_at[longint];
+  logic [5:0] quiet_at[longint];
+  always @(negedge clk) begin
+    if (pulse_watch) begin
+      ready_at[longint'(cycle)] = {s_axil_awready, s_axil_wready, s_axil_arready, m_axi_bready};
+      quiet_at[longint'(cycle)] = {s_axil_bvalid, s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, pps, irq};
+    end
+  end
+
+  // pin low across one rising edge, or across none; pulse_edge is the cycle count after
+  // that edge, or the cycle in which a pulse with no edge lies
+  task automatic drive_reset_pulse(input int kind, output longint pulse_edge);
+    longint now;
+    repeat (3) @(negedge clk);
+    now = longint'(cycle);
+    /* verilator lint_off ZERODLY */
+    case (kind)
+      PULSE_ACROSS_EDGE: begin
+        #(urandom_range_int(1, CLOCK_PERIOD / 2 - 2));
+        rst_n = 1'b0;
+        @(posedge clk);
+        #(urandom_range_int(1, CLOCK_PERIOD / 2 - 2));
+        rst_n = 1'b1;
+        pulse_edge = now + 1;
+      end
+      PULSE_EDGE_TO_EDGE: begin
+        @(posedge clk);
+        #(urandom_range_int(1, 8));
+        rst_n = 1'b0;
+        @(posedge clk);
+        #(urandom_range_int(1, 8));
+        rst_n = 1'b1;
+        pulse_edge = now + 2;
+      end
+      default: begin
+        @(posedge clk);
+        #(urandom_range_int(1, CLOCK_PERIOD / 2));
+        rst_n = 1'b0;
+        #(urandom_range_int(1, CLOCK_PERIOD / 2 - 4));
+        rst_n = 1'b1;
+        pulse_edge = now + 1;
+      end
+    endcase
+    /* verilator lint_on ZERODLY */
+  endtask
+
+  function automatic void show_outputs(input longint edge_k, input string what);
+    string line = "";
+    for (longint at = edge_k - 2; at <= edge_k + 6; at++) begin
+      if (ready_at.exists(at)) line = {line, $sformatf(" %0d:%b/%b", at - edge_k, ready_at[at], quiet_at[at])};
+    end
+    $display("%s, cycles from edge k:%s", what, line);
+  endfunction
+
+  function automatic void expect_outputs(input longint at, input logic [3:0] ready, input logic [3:0] ready_mask,
+                                         input logic [5:0] quiet_mask, input string what);
+    if (!ready_at.exists(at)) begin
+      fail($sformatf("%s: cycle %0d was not sampled", what, at));
+      return;
+    end
+    if ((ready_at[at] & ready_mask) !== (ready & ready_mask)) begin
+      fail($sformatf("%s: awready, wready, arready, m_axi_bready %b in cycle %0d, expected %b (mask %b)", what,
+                     ready_at[at], at, ready, ready_mask));
+    end
+    if ((quiet_at[at] & quiet_mask) !== 6'b0) begin
+      fail($sformatf("%s: bvalid, rvalid, m_axi_awvalid, m_axi_wvalid, pps, irq %b in cycle %0d", what,
+                     quiet_at[at], at));
+    end
+  endfunction
+
+  task automatic expect_register_map();
+    int address;
+    int rw_mask;
+    for (int k = 0; k < model_reg_count(); k++) begin
+      void'(register_entry(k, address, rw_mask));
+      model_read(address, read_mask(address));
+    end
+    for (int ifm_address = 'h10100; ifm_address < 'h10180; ifm_address += 4) begin
+      model_read(ifm_address, ifm_read_mask(ifm_address));
+    end
+  endtask
+
+  // registers away from their reset values, and a code word, which a reset keeps
+  task automatic dirty_registers(input int code_word);
+    int channel = urandom_range_int(0, 8 * ENGINES - 1);
+    for (int k = 0; k < 4; k++) model_write(ADDR_SEC_CODE0 + 4 * k, $urandom | 32'h1, 4'hf);
+    model_write(CHANNEL_PAGES + 'h80 * channel + CH_SPACING, $urandom, 4'hf);
+    model_write(CHANNEL_PAGES + 'h80 * channel + CH_LOOP_CTRL, $urandom, 4'hf);
+    model_write(4 * code_word, $urandom, 4'hf);
+  endtask
+
+  // low pulses of about one cycle on rst_n, where cycle k + n is the cycle after edge k + n. A pin low
+  // at edge k holds the core in reset in cycle k + 1 only, so a request presented in cycle k + 2 is
+  // taken in cycle k + 3. A pulse between two edges resets nothing.
+  task automatic test_reset_pulse();
+    int kinds[$];
+    int code_word = urandom_range_int(0, CODE_WORDS - 1);
+    longint read_latency;
+    longint write_latency;
+    axil_access_t access;
+    int pulses = 0;
+    int quiet_pulses = 0;
+
+    bring_up(urandom_range_int(4, 20));
+    wait_core_out_of_reset();
+    host.set_delays(0, 0);
+
+    // latencies of an ordinary write and read
+    host.write(17'(ADDR_SEC_CODE1), 32'h0, 4'hf, access);
+    void'(model_reg_write(ADDR_SEC_CODE1, 0, 'hf));
+    write_latency = longint'(access.response_cycle - access.address_cycle);
+    host.read(17'(ADDR_SEC_CODE1), access);
+    read_latency = longint'(access.response_cycle - access.address_cycle);
+    if (access.aborted || access.resp != 2'b00 || access.data !== 32'h0) fail("an ordinary read after a write failed");
+
+    for (int k = 0; k < 8; k++) kinds.push_back(k % 3);
+    kinds.shuffle();
+
+    foreach (kinds[n]) begin
+      longint edge_k;
+      bit write_first = n % 2 == 1;
+      logic [31:0] value = $urandom;
+      string what = $sformatf("pulse %0d (kind %0d)", n, kinds[n]);
+
+      dirty_registers(code_word);
+      repeat (urandom_range_int(0, 7)) @(posedge clk);
+      ready_at.delete();
+      quiet_at.delete();
+      pulse_watch = 1;
+      drive_reset_pulse(kinds[n], edge_k);
+
+      if (kinds[n] == PULSE_NO_EDGE) begin
+        repeat (8) @(negedge clk);
+        pulse_watch = 0;
+        show_outputs(edge_k, what);
+        for (longint at = edge_k - 2; at <= edge_k + 6; at++) expect_outputs(at, 4'hf, 4'hf, 6'h3f, what);
+
+        // nothing was reset
+        expect_register_map();
+        model_read(4 * code_word, 32'hffff_ffff);
+        quiet_pulses++;
+        continue;
+      end
+
+      model_reset();
+      model_regs_reset(ENGINES);
+      release_edge = edge_k + 3;
+      model_fe_release(release_edge);
+
+      // first request in the first cycle out of reset
+      while (longint'(cycle) < edge_k + 1) @(negedge clk);
+      if (longint'(cycle) != edge_k + 1) fail($sformatf("%s: testbench late for the first request", what));
+      if (write_first) begin
+        int resp = model_reg_write(ADDR_SEC_CODE1, int'(value), 'hf);
+        host.write(17'(ADDR_SEC_CODE1), value, 4'hf, access);
+        if (access.aborted || int'(access.resp) != resp) begin
+          fail($sformatf("%s: first write answered %0d, expected %0d", what, access.resp, resp));
+        end
+        if (access.data_cycle != access.address_cycle) begin
+          fail($sformatf("%s: first write's address and data taken in different cycles", what));
+        end
+        if (longint'(access.response_cycle - access.address_cycle) != write_latency) begin
+          fail($sformatf("%s: first write answered %0d cycles after its handshake, normally %0d", what,
+                         access.response_cycle - access.address_cycle, write_latency));
+        end
+      end else begin
+        int data;
+        int resp = model_reg_read(ADDR_SEC_CODE0, data);
+        host.read(17'(ADDR_SEC_CODE0), access);
+        if (access.aborted || int'(access.resp) != resp || access.data !== 32'(data)) begin
+          fail($sformatf("%s: first read gave %h (response %0d), expected %h", what, access.data, access.resp, data));
+        end
+        if (longint'(access.response_cycle - access.address_cycle) != read_latency) begin
+          fail($sformatf("%s: first read answered %0d cycles after its handshake, normally %0d", what,
+                         access.response_cycle - access.address_cycle, read_latency));
+        end
+      end
+      if (longint'(access.address_cycle) != edge_k + 4) begin
+        fail($sformatf("%s: pin low at the edge into cycle %0d, first request taken in cycle %0d, expected %0d", what,
+                       edge_k, access.address_cycle - 1, edge_k + 3));
+      end
+      pulse_watch = 0;
+      show_outputs(edge_k, what);
+
+      // high up to the core reset, low in it, slave readies low one cycle more
+      for (longint at = edge_k - 2; at <= edge_k; at++) expect_outputs(at, 4'hf, 4'hf, 6'h3f, what);
+      expect_outputs(edge_k + 1, 4'h0, 4'hf, 6'h3f, what);
+      expect_outputs(edge_k + 2, 4'h1, 4'hf, 6'h3f, what);
+      expect_outputs(edge_k + 3, 4'hf, 4'hf, 6'h3f, what);
+      expect_outputs(edge_k + 4, write_first ? 4'h3 : 4'hd, 4'hf, write_first ? 6'h1f : 6'h2f, what);
+
+      // every register back at its reset value, the code memory kept
+      if (write_first) model_read(ADDR_SEC_CODE1, 32'hffff_ffff);
+      expect_register_map();
+      model_read(4 * code_word, 32'hffff_ffff);
+      pulses++;
+    end
+    $display("test_reset_pulse: %0d pulses across one edge, %0d between edges", pulses, quiet_pulses);
+  endtask
+`endif
+
   // a channel start with a lead of 63 samples is refused, one of 64 runs
   task automatic start_with_lead(input int channel, input int lead, input int sat, input real doppler,
                                  output longint start);
@@ -1709,6 +1917,7 @@
       "model_status", "model_twelve", "model_sync_stall": run_model_test(name);
       "epoch_dropped_record": test_epoch_dropped_record();
       "epoch_restart_record": test_epoch_restart_record();
+      "reset_pulse": test_reset_pulse();
 `endif
       "pps_steered", "pps_free", "pps_time_mark", "pps_mode_epoch", "pps_reset", "ring_disable", "r2_top", "slew_replaced",
           "epoch_dropped", "pps_past", "pps_skip_behind", "pps_skip_rearm", "pps_skip_mode": run_pps_ring_test(name);
