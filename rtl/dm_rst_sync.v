@@ -4,14 +4,13 @@ module dm_rst_sync (
     output rst_n
 );
 
-  // the release is synchronized; assertion reaches the core a cycle later,
-  // which is fine because every consumer uses it as a synchronous reset
+  // assertion and release both pass two flops
   reg meta_reg;
   reg sync_reg;
 
   always @(posedge clk) begin
     meta_reg <= rst_async_n;
-    sync_reg <= meta_reg & rst_async_n;
+    sync_reg <= meta_reg;
   end
 
   assign rst_n = sync_reg;
