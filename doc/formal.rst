@@ -36,9 +36,8 @@ Running
 wall-clock limit of 600 s (``FORMAL_TIMEOUT``). Every proof runs in a session
 of its own. When it ends or times out, whatever is left of that session is
 killed, because SymbiYosys starts each prover in a process group of its own.
-A proof passes only when SymbiYosys ends with PASS. A failed, undecided or
-timed-out proof fails the target unless ``dv/known_issues.list`` names it, in
-which case it is reported as a known issue. Logs and counterexample traces are left in
+A proof passes only when SymbiYosys ends with PASS, and a failed, undecided
+or timed-out proof fails the target. Logs and counterexample traces are left in
 ``build/formal/<proof>/``.
 
 Proofs

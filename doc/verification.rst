@@ -298,8 +298,8 @@ or saturated. ``ifm_float.py selftest --model`` checks that it removes a
 The check's scene has no AGC and holds the tone at a fixed level, where the
 mean of *p* is about 260. With BLANK_MODE 1 about 11% of its samples are
 hot there, and the model removes the tone by 29.7 dB (52.3 dB with
-BLANK_MODE 2), so ``ifm_fig_selftest`` fails and is listed in
-``dv/known_issues.list``.
+BLANK_MODE 2), so ``ifm_fig_selftest`` fails on that figure
+(``model_suppression``) alone, which is listed in ``dv/known_issues.list``.
 
 Coverage
 --------
@@ -322,9 +322,9 @@ testbench elaborates have no coverage points and are not counted, but a file
 of ``rtl/full.f`` without any coverage point fails the target unless it is
 excluded. The exclusions are listed with their reasons in
 ``dv/coverage/exclusions``. They are the four files that hold only instances
-and wiring, and no line or branch is excluded. A test listed in
-``dv/known_issues.list`` is left out of the run, and the target prints that
-it was.
+and wiring, and no line or branch is excluded. A test that
+``dv/coverage/tests.list`` gives ``-`` in place of its seeds is left out of
+the run, and the target prints it with the reason given on its line.
 
 The coverage build of ``tb_top`` is made with ``TB_COVERAGE_SUBSET``
 defined, which leaves out the top-level tests that the selection never runs
@@ -332,10 +332,10 @@ defined, which leaves out the top-level tests that the selection never runs
 so that the compile of its test sequence stays well inside the build limit of
 1,800 s. A test of the selection that the build leaves out fails as an
 unknown test. The only top-level mitigation test that the coverage run
-runs is ``ifm_top_reset``. ``ifm_top_record`` is in the selection but is listed as
-a known issue, so it is left out: its run of about 14 million cycles takes
-about 3,200 s of CPU in the coverage build, at about 4,300 cycles per second,
-against the 900 s limit of a coverage run.
+runs is ``ifm_top_reset``. The selection leaves out ``ifm_top_record``,
+because its run of about 14 million cycles takes about 3,200 s of CPU in the
+coverage build, at about 4,300 cycles per second, against the 900 s limit of
+a coverage run.
 
 The target fails on a build or run that does not pass, a missing or unparsed
 coverage file, a stale exclusion, an unhit cover point or a figure under 90%.
@@ -376,9 +376,9 @@ module. Tests marked (unit) run in a unit testbench only. Tests in
 ``code`` run in ``make coverage`` as well as in ``make test``. Tests in
 *italics* run in ``make test`` or ``make stats`` only, so their lines and
 cover points do not count in the coverage figures. Most of them are too long
-for the coverage run in Verilator. A test listed in ``dv/known_issues.list``
-is marked (known issue). A phrase in parentheses after a test says what it
-checks.
+for the coverage run in Verilator. A test with a figure listed in
+``dv/known_issues.list`` is marked (known issue). A phrase in parentheses
+after a test says what it checks.
 
 .. list-table::
    :header-rows: 1

@@ -11,6 +11,9 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
+FIGURE_VERDICT = re.compile(r'^FIGURE ([a-z0-9_]+)\b.*: (PASS|FAIL)$')
+FIGURES_MISSED = re.compile(r'TEST FAILED: figures missed: ([a-z0-9_]+(?: [a-z0-9_]+)*)$')
+
 
 def read_tests(path):
     tests = []
@@ -37,6 +40,7 @@ def read_tests(path):
 
 
 def read_known_issues(path):
+    """Listed figures by test: {test: {figure: reason}}."""
     known = {}
     if path is None:
         return known
@@ -45,10 +49,50 @@ def read_known_issues(path):
         if not text:
             continue
         fields = text.split(None, 1)
-        if len(fields) != 2:
-            sys.exit(f'{path}:{number}: a known issue needs a test name and a reason')
-        known[fields[0]] = fields[1]
+        match = re.fullmatch(r'([^/\s]+)/([a-z0-9_]+)', fields[0])
+        if len(fields) != 2 or not match:
+            sys.exit(f'{path}:{number}: a known issue needs TEST/FIGURE and a reason')
+        if match[2] in known.get(match[1], {}):
+            sys.exit(f'{path}:{number}: {fields[0]} is listed twice')
+        known.setdefault(match[1], {})[match[2]] = fields[1]
     return known
+
+
+def figure_verdicts(lines):
+    verdicts = {}
+    for line in lines:
+        match = FIGURE_VERDICT.match(line.strip())
+        if match:
+            verdicts[match[1]] = 'FAIL' if 'FAIL' in (verdicts.get(match[1]), match[2]) else 'PASS'
+    return verdicts
+
+
+def judge_listed(result, failures, lines, listed):
+    """The verdict of a run of a test with listed figures, a note, and the listed misses.
+
+    A failed run is a known issue only when its one failure line names the
+    missed figures, every missed figure has its FAIL verdict line, and all of
+    them are listed. A time-out, a build error, a crash, an assertion or an
+    unlisted miss stays a failure.
+    """
+    verdicts = figure_verdicts(lines)
+    unreported = sorted(set(listed) - set(verdicts))
+    passing = sorted(key for key in listed if verdicts.get(key) == 'PASS')
+    if result == 'PASS':
+        if unreported:
+            return 'FAIL', f"no verdict line for listed figure {' '.join(unreported)}", []
+        return 'PASS', f"listed figure {' '.join(passing)} now passes", []
+    if result != 'FAIL' or len(failures) != 1:
+        return result, '', []
+    named = FIGURES_MISSED.search(failures[0].strip())
+    missed = set(named[1].split()) if named else set()
+    failed = {key for key, verdict in verdicts.items() if verdict == 'FAIL'}
+    if not missed or missed != failed:
+        return result, '', []
+    if not missed <= set(listed):
+        return result, f"unlisted figure missed: {' '.join(sorted(missed - set(listed)))}", []
+    note = f"listed figure {' '.join(passing)} now passes" if passing else ''
+    return 'KNOWN', note, sorted(missed)
 
 
 def link_sources(root, build, workdir):
@@ -76,11 +120,11 @@ def run_one(test, seed, root, build, timeout, simulator):
 
     missing = [name for name in [test['files']] + test['csources'] if not (root / name).is_file()]
     if missing:
-        return 'ERROR', f"missing {' '.join(missing)}", 0.0
+        return 'ERROR', f"missing {' '.join(missing)}", 0.0, [], []
     try:
         link_sources(root, build, workdir)
     except OSError as error:
-        return 'ERROR', f'cannot link the sources into {workdir}: {error}', 0.0
+        return 'ERROR', f'cannot link the sources into {workdir}: {error}', 0.0, [], []
 
     plusargs = [arg if arg.startswith('+') else '+' + arg for arg in test['plusargs']]
     if not any(arg.startswith('+seed=') for arg in plusargs):
@@ -101,29 +145,29 @@ def run_one(test, seed, root, build, timeout, simulator):
             process = subprocess.Popen(shlex.split(command), cwd=workdir, stdin=subprocess.DEVNULL,
                                        stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
         except OSError as error:
-            return 'ERROR', str(error), 0.0
+            return 'ERROR', str(error), 0.0, [], []
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return 'TIMEOUT', f'no end after {timeout} s ({log})', time.monotonic() - start
+            return 'TIMEOUT', f'no end after {timeout} s ({log})', time.monotonic() - start, [], []
     elapsed = time.monotonic() - start
 
     state = status.read_text().strip() if status.is_file() else ''
     if not re.search(simulator['ran'], state, re.M):
         first = state.splitlines()[0] if state else 'no status'
-        return 'ERROR', f'did not build or run: {first} ({log})', elapsed
+        return 'ERROR', f'did not build or run: {first} ({log})', elapsed, [], []
 
     lines = log.read_text(errors='replace').splitlines()
     failures = [line for line in lines if re.search(simulator['fail'], line) or 'TEST FAILED' in line]
     if failures:
-        return 'FAIL', f'{failures[0].strip()} ({log})', elapsed
+        return 'FAIL', f'{failures[0].strip()} ({log})', elapsed, failures, lines
     if code != 0:
-        return 'FAIL', f'exit code {code} ({log})', elapsed
+        return 'FAIL', f'exit code {code} ({log})', elapsed, [], []
     if not any(line.strip() == 'TEST PASSED' for line in lines):
-        return 'FAIL', f'no TEST PASSED line ({log})', elapsed
-    return 'PASS', '', elapsed
+        return 'FAIL', f'no TEST PASSED line ({log})', elapsed, [], []
+    return 'PASS', '', elapsed, [], lines
 
 
 def main():
@@ -154,7 +198,8 @@ def main():
         tests = [test for test in tests if test['name'] in wanted]
     else:
         for name in sorted(set(known) - {test['name'] for test in tests}):
-            print(f'note: known issue {name} names no test in {args.list}')
+            print(f"note: known issue {', '.join(f'{name}/{key}' for key in known[name])} names no test in "
+                  f'{args.list}')
 
     runs = [(test, seed) for test in tests for seed in test['seeds']]
     passed = failed = 0
@@ -164,17 +209,21 @@ def main():
                    (test, seed) for test, seed in runs}
         for future in as_completed(futures):
             test, seed = futures[future]
-            result, detail, elapsed = future.result()
+            result, detail, elapsed, failures, lines = future.result()
             name = test['name']
-            line = f'{result:7} {name} seed={seed} {elapsed:.1f} s {detail}'.rstrip()
+            note = ''
+            if name in known:
+                result, note, missed = judge_listed(result, failures, lines, known[name])
+                for key in missed:
+                    known_lines.append(f'known issue: {name}/{key} seed={seed}: {known[name][key]}')
+                if missed:
+                    detail = f"{detail} (known issue: {' '.join(missed)})"
+            line = f"{'FAIL' if result == 'KNOWN' else result:7} {name} seed={seed} {elapsed:.1f} s {detail}".rstrip()
+            if note:
+                line += f' ({note})'
             if result == 'PASS':
                 passed += 1
-                if name in known:
-                    line += ' (listed as a known issue, now passes)'
-            elif name in known:
-                known_lines.append(f'known issue: {name} seed={seed}: {known[name]} [{result} {detail}]')
-                line += ' (known issue)'
-            else:
+            elif result != 'KNOWN':
                 failed += 1
             print(line, flush=True)
 

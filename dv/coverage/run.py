@@ -15,7 +15,7 @@ from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from run_tests import read_known_issues, read_tests  # noqa: E402
+from run_tests import read_tests  # noqa: E402
 
 FAIL_PATTERN = re.compile(r'^(ERROR|FATAL):|%Error|%Fatal|TEST FAILED')
 BRANCH_KINDS = {'if', 'elsif', 'else', 'case', 'cond_then', 'cond_else'}
@@ -25,16 +25,24 @@ TARGET_PERCENT = 90.0
 def read_selection(path, tests):
     by_name = {test['name']: test for test in tests}
     selection = []
+    left_out = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        fields = line.split('#', 1)[0].split()
+        fields = line.split('#', 1)[0].split(None, 2)
         if not fields:
             continue
-        if fields[0] not in by_name or len(fields) > 2:
+        if fields[0] not in by_name:
+            sys.exit(f'{path}:{number}: {fields[0]} is not a test of dv/tests.list')
+        if len(fields) > 1 and fields[1] == '-':
+            if len(fields) != 3:
+                sys.exit(f'{path}:{number}: a test left out with - needs its reason')
+            left_out[fields[0]] = fields[2].strip()
+            continue
+        if len(fields) > 2 or (len(fields) == 2 and not re.fullmatch(r'\d+(,\d+)*', fields[1])):
             sys.exit(f'{path}:{number}: expected a test of dv/tests.list and an optional seed list')
         test = by_name[fields[0]]
         seeds = [int(seed) for seed in fields[1].split(',')] if len(fields) == 2 else test['seeds']
         selection.append((test, seeds))
-    return selection
+    return selection, left_out
 
 
 def read_file_list(path, seen=None):
@@ -233,18 +241,17 @@ def main():
     root = Path(args.root).resolve()
     os.chdir(root)
     tests = read_tests(Path('dv/tests.list'))
-    known = read_known_issues(Path('dv/known_issues.list'))
-    selection = read_selection(args.selection, tests)
+    selection, left_out = read_selection(args.selection, tests)
     exclusions = read_exclusions(args.exclusions)
     rtl_files = read_file_list(args.file_list)
     args.build.mkdir(parents=True, exist_ok=True)
 
+    for name, reason in left_out.items():
+        print(f'left out: {name} ({reason})')
+
     # group the runs by testbench build, longest first as listed
     benches = {}
     for test, seeds in selection:
-        if test['name'] in known:
-            print(f"left out: {test['name']} is a known issue ({known[test['name']]})")
-            continue
         bench = (test['top'], test['files'], tuple(test['csources']))
         benches.setdefault(bench, []).extend((test, seed) for seed in seeds)
 

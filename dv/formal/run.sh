@@ -1,13 +1,12 @@
 #!/usr/bin/env bash
 # runs every proof of dv/formal, each task of a .sby file on its own; a proof
 # passes only if the prover ends with PASS, and a failed, undecided or
-# timed-out proof fails the run unless dv/known_issues.list names it
+# timed-out proof fails the run
 set -euo pipefail
 
 build=build/formal
 jobs=4
 timeout=600
-known=dv/known_issues.list
 one=
 while [ $# -gt 0 ]; do
   case $1 in
@@ -78,17 +77,9 @@ failed=0
 for proof in "${proofs[@]}"; do
   name=${proof%% *}
   result=$(cat "$build/$name.result" 2>/dev/null || echo "ERROR $name no result")
-  reason=$(awk -v name="$name" '{ sub(/#.*/, "") } $1 == name { $1 = ""; print substr($0, 2) }' "$known")
   case $result in
     PASS*) passed=$((passed + 1)); echo "$result" ;;
-    *)
-      if [ -n "$reason" ]; then
-        echo "known issue: $result: $reason"
-      else
-        failed=$((failed + 1))
-        echo "$result (see $build/$name.log)"
-      fi
-      ;;
+    *) failed=$((failed + 1)); echo "$result (see $build/$name.log)" ;;
   esac
 done
 echo "$passed passed, $failed failed"

@@ -382,15 +382,25 @@ TONE_MATCH_HZ = 1.1e6
 
 
 class Figures:
-    def __init__(self):
-        self.failed = False
+    """Verdicts of one run, each under a key that dv/known_issues.list can name."""
 
-    def report(self, name, measured, target, passed, unit=''):
+    def __init__(self):
+        self.missed = []
+
+    @property
+    def failed(self):
+        return bool(self.missed)
+
+    def report(self, key, name, measured, target, passed, unit=''):
         verdict = 'PASS' if passed else 'FAIL'
-        print(f'FIGURE {name}: measured {measured} {unit}, target {target} {unit}: {verdict}'.replace('  ', ' '),
-              flush=True)
+        unit = f' {unit}' if unit else ''
+        print(f'FIGURE {key} ({name}): measured {measured}{unit}, target {target}{unit}: {verdict}', flush=True)
         if not passed:
-            self.failed = True
+            self.missed.append(key)
+
+    def result(self):
+        print(f"RESULT FAIL {' '.join(self.missed)}" if self.missed else 'RESULT PASS', flush=True)
+        return 1 if self.missed else 0
 
 
 def open_run(folder, prefix):
@@ -453,22 +463,22 @@ def figure_tone(figures, runs):
     for section, flag in enumerate((FLAG_DETECT1, FLAG_DETECT2)[:len(phasors)], 1):
         seen = np.nonzero(flags[onset:] & flag)[0]
         delay = seen[0] / SAMPLE_RATE * 1e3 if seen.size else math.inf
-        figures.report(f'section {section} detection after the onset', f'{delay:.3f}', '<= 1.000',
-                       delay <= 1.0, 'ms')
+        figures.report(f'section{section}_detection', f'section {section} detection after the onset',
+                       f'{delay:.3f}', '<= 1.000', delay <= 1.0, 'ms')
     for tone, found in enumerate(tone_detections(run['bus_records'], onset, phasors)):
         delay = found[0] / SAMPLE_RATE * 1e3 if found else math.inf
         print(f'tone {tone}: ' + (f'first found by section {found[1]}, {found[0]} samples after the onset'
                                   if found else 'never found'))
-        figures.report(f'tone {tone} detection after the onset', f'{delay:.3f}', '<= 1.000', delay <= 1.0, 'ms')
+        figures.report(f'tone{tone}_detection', f'tone {tone} detection after the onset', f'{delay:.3f}',
+                       '<= 1.000', delay <= 1.0, 'ms')
     first = onset + TONE_SETTLE
     if run['count'] - first < 16384:
         raise ValueError('the run is too short for the suppression window')
     window = slice(first, run['count'])
     zeros = float(np.mean(run['bus'][window] == 0))
-    print(f'bus samples that are 0 in the suppression window: {100.0 * zeros:.2f}%')
+    figures.report('bus_not_zero', 'bus samples that are not 0 in the suppression window',
+                   f'{100.0 * (1.0 - zeros):.2f}', '>= 50', zeros <= 0.5, '%')
     if zeros > 0.5:
-        figures.report('bus samples that are not 0 in the suppression window', f'{100.0 * (1.0 - zeros):.2f}',
-                       '>= 50', False, '%')
         return
     before = tone_to_noise(run['fe'][window], [phasor[window] for phasor in phasors])
     after = tone_to_noise(run['bus'][window], [phasor[window] for phasor in phasors])
@@ -478,8 +488,9 @@ def figure_tone(figures, runs):
         print(f'tone {tone}: tone-to-noise {10 * math.log10(ratio_in):.2f} dB at the input, '
               + (f'below {10 * math.log10(floor_out):.2f} dB (the floor)' if bounded
                  else f'{10 * math.log10(ratio_out):.2f} dB') + ' at the bus')
-        figures.report(f'tone {tone} suppression', ('at least ' if bounded else '') + f'{suppression:.2f}',
-                       f'>= {target_db:.1f}', suppression >= target_db, 'dB')
+        figures.report(f'tone{tone}_suppression', f'tone {tone} suppression',
+                       ('at least ' if bounded else '') + f'{suppression:.2f}', f'>= {target_db:.1f}',
+                       suppression >= target_db, 'dB')
 
 
 def figure_snr(figures, runs):
@@ -496,12 +507,13 @@ def figure_snr(figures, runs):
     print(f'SNR over {seconds * 1e3:.1f} ms: no tone {clean_snr:.2f} dB, tone {tone_snr:.2f} dB, '
           f'floating-point model on the tone run {float_snr:.2f} dB')
     if not all(math.isfinite(value) for value in (clean_snr, tone_snr, float_snr)):
-        figures.report('SNR figures', 'not measured (no signal left in a scene)', 'finite SNRs', False)
+        figures.report('snr_measured', 'SNR figures', 'not measured (no signal left in a scene)', 'finite SNRs',
+                       False)
         return
-    figures.report('SNR loss to the tone', f'{clean_snr - tone_snr:.2f}', '<= 2.00', clean_snr - tone_snr <= 2.0,
-                   'dB')
-    figures.report('SNR against the floating-point model', f'{tone_snr - float_snr:+.2f}', 'within 0.50',
-                   abs(tone_snr - float_snr) <= 0.5, 'dB')
+    figures.report('snr_loss', 'SNR loss to the tone', f'{clean_snr - tone_snr:.2f}', '<= 2.00',
+                   clean_snr - tone_snr <= 2.0, 'dB')
+    figures.report('snr_model', 'SNR against the floating-point model', f'{tone_snr - float_snr:+.2f}',
+                   'within 0.50', abs(tone_snr - float_snr) <= 0.5, 'dB')
 
 
 def figure_forced(figures, runs):
@@ -513,7 +525,7 @@ def figure_forced(figures, runs):
     reference = snr_of(bypass, bypass['bus'], first)
     measured = snr_of(forced, forced['bus'], first)
     print(f'SNR of the bus with the blanker output {reference:.2f} dB, with section 1 forced on {measured:.2f} dB')
-    figures.report('SNR loss of a forced section', f'{reference - measured:.3f}', '<= 0.300',
+    figures.report('forced_loss', 'SNR loss of a forced section', f'{reference - measured:.3f}', '<= 0.300',
                    reference - measured <= 0.3, 'dB')
 
 
@@ -531,11 +543,12 @@ def figure_pulse(figures, runs):
     pulses = (pulse['input']['flags'][first:] & FLAG_PULSE) != 0
     print(f'pulse samples {100.0 * np.mean(pulses):.2f}% of the window; SNR without pulses {reference:.2f} dB, '
           f'ideal zeroing {ideal:.2f} dB, bus {blanked:.2f} dB')
-    figures.report('SNR against ideal zeroing', f'{ideal - blanked:.3f}', '<= 1.000', ideal - blanked <= 1.0, 'dB')
+    figures.report('zeroing_loss', 'SNR against ideal zeroing', f'{ideal - blanked:.3f}', '<= 1.000',
+                   ideal - blanked <= 1.0, 'dB')
     gain_clean = float(np.mean(clean['input']['gain'][first:]))
     gain_pulse = float(np.mean(pulse['input']['gain'][first:]))
-    figures.report('AGC gain word against no pulses', f'{gain_pulse - gain_clean:+.2f}', 'within 1 step',
-                   abs(gain_pulse - gain_clean) <= 1.0, 'steps')
+    figures.report('agc_gain', 'AGC gain word against no pulses', f'{gain_pulse - gain_clean:+.2f}',
+                   'within 1.00', abs(gain_pulse - gain_clean) <= 1.0, 'steps')
 
 
 def figure_combined(figures, runs):
@@ -548,10 +561,12 @@ def figure_combined(figures, runs):
     print(f'SNR: clean {snr["clean"]:.2f}, tone {snr["tone"]:.2f}, pulses {snr["pulse"]:.2f}, '
           f'both {snr["both"]:.2f} dB; losses tone {loss_tone:.2f}, pulses {loss_pulse:.2f}, both {loss_both:.2f} dB')
     if not all(math.isfinite(value) for value in snr.values()):
-        figures.report('combined loss', 'not measured (no signal left in a scene)', 'finite SNRs', False)
+        figures.report('snr_measured', 'combined loss', 'not measured (no signal left in a scene)', 'finite SNRs',
+                       False)
         return
-    figures.report('combined loss against the sum of the two', f'{loss_both - loss_tone - loss_pulse:+.2f}',
-                   'within 1.00', abs(loss_both - loss_tone - loss_pulse) <= 1.0, 'dB')
+    figures.report('combined_loss', 'combined loss against the sum of the two',
+                   f'{loss_both - loss_tone - loss_pulse:+.2f}', 'within 1.00',
+                   abs(loss_both - loss_tone - loss_pulse) <= 1.0, 'dB')
 
 
 FIGURES = {
@@ -578,12 +593,11 @@ def measure(args):
         print(f'figure {args.figure} not measured: {error}')
         print('RESULT ERROR')
         return 2
-    print('RESULT FAIL' if figures.failed else 'RESULT PASS')
     if not figures.failed and args.clean:
         for prefix in prefixes:
             for path in Path(args.folder).glob(f'{prefix}_*.bin'):
                 path.unlink()
-    return 1 if figures.failed else 0
+    return figures.result()
 
 
 # estimator check on synthetic unquantized samples
@@ -612,7 +626,7 @@ RECOMMENDED = {
 }
 
 
-def model_selftest():
+def model_selftest(figures):
     """The floating-point model removes a +10 dB tone from 4-bit samples."""
     rng = np.random.default_rng(5)
     count = 200000
@@ -626,9 +640,9 @@ def model_selftest():
     before = tone_to_noise(2.0 * quantized[window], [tone[window]])[0][0]
     after, floor = tone_to_noise(modelled[window], [tone[window]])[0]
     suppression = 10.0 * math.log10(before / max(after, floor))
-    print(f'floating-point model: at least {suppression:.1f} dB suppression of a +10 dB tone at -9.1 MHz '
-          '(30 needed)')
-    return suppression < 30.0
+    figures.report('model_suppression', 'floating-point model on a +10 dB tone at -9.1 MHz',
+                   ('at least ' if after < floor else '') + f'{suppression:.1f}', '>= 30.0', suppression >= 30.0,
+                   'dB')
 
 
 def selftest(args):
@@ -636,7 +650,7 @@ def selftest(args):
     count = int(round(args.seconds * SAMPLE_RATE))
     expected = args.cn0 + 10.0 * math.log10(count / SAMPLE_RATE)
     measured = []
-    failed = False
+    figures = Figures()
     for trial in range(args.trials):
         samples, parts, chips, carrier = synthetic_e1(rng, count, args.cn0)
         measured.append(post_correlation_snr(samples, parts, chips, carrier))
@@ -644,21 +658,18 @@ def selftest(args):
         if trial == 0 and args.codes > 0:
             sampled, exact = random_code_noise(samples, parts, chips, carrier, args.codes, args.seed)
             limit = 4.0 / math.sqrt(args.codes)
-            print(f'noise from {args.codes} random codes over the exact mean: {sampled / exact:.4f} '
-                  f'(allowed 1 +/- {limit:.4f})')
-            if abs(sampled / exact - 1.0) > limit:
-                failed = True
+            figures.report('random_code_noise', f'noise from {args.codes} random codes over the exact mean',
+                           f'{sampled / exact:.4f}', f'1 +/- {limit:.4f}', abs(sampled / exact - 1.0) <= limit)
     mean = float(np.mean(measured))
     spread = float(np.std(measured, ddof=1)) if len(measured) > 1 else math.nan
     print(f'mean {mean:.3f} dB, standard deviation {spread:.3f} dB, bias {mean - expected:+.3f} dB')
     # one 100 ms trial at 45 dB-Hz spreads by about 0.12 dB
     allowed = 3.0 * (spread if len(measured) > 1 else 0.15) / math.sqrt(len(measured)) + 0.02
-    if abs(mean - expected) > allowed:
-        failed = True
+    figures.report('estimator_bias', f'bias of the SNR estimate over {len(measured)} trials',
+                   f'{mean - expected:+.3f}', f'within {allowed:.3f}', abs(mean - expected) <= allowed, 'dB')
     if args.model:
-        failed = model_selftest() or failed
-    print('RESULT FAIL' if failed else 'RESULT PASS')
-    return 1 if failed else 0
+        model_selftest(figures)
+    return figures.result()
 
 
 def main():

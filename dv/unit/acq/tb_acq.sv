@@ -176,6 +176,7 @@ module tb_acq #(
 
   int errors;
   string first_error;
+  string figures_missed;
   longint accepted_start;
   longint write_lag;
 
@@ -1045,7 +1046,9 @@ module tb_acq #(
     check_pulses("acq_accuracy");
     $display("acq_accuracy: %0d of %0d snapshots within one sample and 125 Hz at %0.1f dB-Hz", hits, runs,
              cn0);
-    if (hits * 100 < 95 * runs) fail($sformatf("%0d of %0d snapshots correct, the target is 95%%", hits, runs));
+    $display("FIGURE accuracy (snapshots within one sample and 125 Hz): measured %0d of %0d, target %0d: %s", hits,
+             runs, (95 * runs + 99) / 100, hits * 100 < 95 * runs ? "FAIL" : "PASS");
+    if (hits * 100 < 95 * runs) figures_missed = "accuracy";
   endtask
 
   task automatic test_layout();
@@ -1513,6 +1516,7 @@ module tb_acq #(
     watchdog = 400000000;
     errors = 0;
     first_error = "";
+    figures_missed = "";
     accepted_start = 0;
     write_lag = 0;
     code_stalls = 1'b0;
@@ -1596,8 +1600,9 @@ module tb_acq #(
     $display("code spectra: %0d frames compared, %0d and %0d outputs of lanes 0 and 1 differ from the model",
              spectrum_frames, spectrum_errors, turned_errors);
     if (spectrum_frames == 0) fail("no code frame compared with the model");
-    if (errors == 0) $display("TEST PASSED");
-    else $error("TEST FAILED: %s (%0d mismatches)", first_error, errors);
+    if (errors != 0) $error("TEST FAILED: %s (%0d mismatches)", first_error, errors);
+    else if (figures_missed != "") $error("TEST FAILED: figures missed: %s", figures_missed);
+    else $display("TEST PASSED");
     $finish;
   end
 

@@ -2,6 +2,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/wait.h>
 
 #include "../../model/dm_dpi.h"
 
@@ -271,10 +272,13 @@ int fig_close(void) {
   return fig.errors;
 }
 
+static char missed[256];
+
 /*
  * Runs the figure script with the given command and arguments, in this run
- * folder, and echoes its lines. 0 when it ends with RESULT PASS, 1 with RESULT FAIL, 2 when it
- * gives neither (a crash or a missing file).
+ * folder, and echoes its lines. 0 when it ends with RESULT PASS, 1 with RESULT FAIL
+ * and the keys of the missed figures (fig_missed), 2 when it gives neither (a
+ * crash or a missing file).
  */
 int fig_measure(const char *arguments) {
   char command[1024];
@@ -282,6 +286,7 @@ int fig_measure(const char *arguments) {
   FILE *pipe;
   int verdict = 2;
   int status;
+  missed[0] = '\0';
   snprintf(command, sizeof(command),
            "OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1 python3 dv/scripts/ifm_float.py %s 2>&1",
            arguments);
@@ -293,10 +298,17 @@ int fig_measure(const char *arguments) {
   while (fgets(line, sizeof(line), pipe)) {
     fputs(line, stdout);
     if (strncmp(line, "RESULT PASS", 11) == 0) verdict = 0;
-    else if (strncmp(line, "RESULT FAIL", 11) == 0) verdict = 1;
+    else if (strncmp(line, "RESULT FAIL ", 12) == 0) {
+      verdict = 1;
+      snprintf(missed, sizeof(missed), "%s", line + 12);
+      missed[strcspn(missed, "\r\n")] = '\0';
+    }
   }
   fflush(stdout);
   status = pclose(pipe);
   if (status != 0 && verdict == 0) verdict = 2;
+  if (verdict == 1 && (missed[0] == '\0' || !WIFEXITED(status) || WEXITSTATUS(status) != 1)) verdict = 2;
   return verdict;
 }
+
+const char *fig_missed(void) { return missed; }

@@ -48,6 +48,7 @@ module tb_ifm_fig;
   import "DPI-C" function longint fig_bus_count();
   import "DPI-C" function int fig_close();
   import "DPI-C" function int fig_measure(input string arguments);
+  import "DPI-C" function string fig_missed();
 
   localparam real SAMPLE_RATE = 56.25e6;
   localparam int SAMPLE_CYCLES = 8;
@@ -213,11 +214,12 @@ module tb_ifm_fig;
     $finish;
   endtask
 
-  task automatic measure(input string arguments);
-    int verdict = fig_measure({"measure ", arguments});
+  // the failure line of a miss names only the missed figure keys, for dv/run_tests.py
+  task automatic judge(input string arguments);
+    int verdict = fig_measure(arguments);
     if (verdict == 0) $display("TEST PASSED");
-    else if (verdict == 1) $error("TEST FAILED: the figure misses its target");
-    else $error("TEST FAILED: the figure could not be measured");
+    else if (verdict == 1) $error("TEST FAILED: figures missed: %s", fig_missed());
+    else $error("TEST FAILED: the figures could not be measured");
   endtask
 
   function automatic real real_arg(input string name, input real fallback);
@@ -251,35 +253,34 @@ module tb_ifm_fig;
     case (test)
       "tone": begin
         run("tone", cfg, 0, 1, 0);
-        measure("--figure tone --runs tone --clean");
+        judge("measure --figure tone --runs tone --clean");
       end
       "snr": begin
         run("clean", cfg, 1, 0, 0);
         run("tone", cfg, 1, 1, 0);
-        measure("--figure snr --runs clean,tone --clean");
+        judge("measure --figure snr --runs clean,tone --clean");
       end
       "forced": begin
         cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_BLANKER;
         run("bypass", cfg, 1, 0, 0);
         cfg[`DM_IFM_CFG_NOTCH_MODE] = `DM_IFM_NOTCH_SECTION1;
         run("forced", cfg, 1, 0, 0);
-        measure("--figure forced --runs bypass,forced --clean");
+        judge("measure --figure forced --runs bypass,forced --clean");
       end
       "pulse": begin
         run("clean", cfg, 1, 0, 0);
         run("pulse", cfg, 1, 0, 1);
-        measure("--figure pulse --runs clean,pulse --clean");
+        judge("measure --figure pulse --runs clean,pulse --clean");
       end
       "combined": begin
         run("clean", cfg, 1, 0, 0);
         run("tone", cfg, 1, 1, 0);
         run("pulse", cfg, 1, 0, 1);
         run("both", cfg, 1, 1, 1);
-        measure("--figure combined --runs clean,tone,pulse,both --clean");
+        judge("measure --figure combined --runs clean,tone,pulse,both --clean");
       end
       "selftest": begin
-        if (fig_measure("selftest --trials 4 --codes 1024 --model") == 0) $display("TEST PASSED");
-        else $error("TEST FAILED: the SNR estimator or the floating-point model failed its check");
+        judge("selftest --trials 4 --codes 1024 --model");
       end
       default: fail($sformatf("unknown test '%s'", test));
     endcase
