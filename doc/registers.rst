@@ -35,12 +35,13 @@ Address map
 Every address that no table below lists is unmapped, except the two kinds
 named at the end of this paragraph. Unmapped addresses include code memory
 words 13,824 to 16,383 (0x0D800 to 0x0FFFC), the offsets 0x78 to 0x7C of
-every channel page, the offsets 0x30 to 0x3C of every ring and the gaps
-between the blocks. The pages of channels 8 x ``ENGINES`` to 31 exist in a
-smaller build only as address space. They read as zero, ignore writes, and a
-command to them has no effect. The addresses of the interference mitigation
-block (0x10100 to 0x1017F) that its table does not list also read as zero
-and ignore writes, with OKAY.
+every channel page, present or absent, the offsets 0x30 to 0x3C of every
+ring and the gaps between the blocks. The pages of channels 8 x ``ENGINES``
+to 31 exist in a smaller build only as address space. They read as zero,
+ignore writes, and a command to them has no effect. A CH_CMD write to them
+is answered as on a present page. The addresses of the interference
+mitigation block (0x10100 to 0x1017F) that its table does not list also read
+as zero and ignore writes, with OKAY.
 
 Access rules
 ~~~~~~~~~~~~
@@ -64,7 +65,8 @@ Access rules
      - 0
      - acts on the bits written as 1, stores nothing
    * - W1C
-     - the status bit
+     - the status bit, which an event pulse in cycle *t* sets from cycle
+       *t* + 1
      - a 1 clears the bit and a 0 leaves it, and a hardware set in the same
        cycle as the clear leaves the bit set
 
@@ -74,7 +76,7 @@ the type of each field. Responses follow these rules:
 * A read or write of an unmapped address returns SLVERR. A read returns
   data 0 with it, and a write changes nothing.
 * A write whose ``s_axil_wstrb`` is not 4'b1111 is ignored and answered
-  SLVERR, in the code memory window as well as on a register, because no
+  SLVERR at every address, those that read as zero included, because no
   register and no code-memory word takes a partial write.
 * A write to a command register (CH_CMD, MEAS_CTRL, ACQ_CMD) with more than
   one command bit set is ignored and answered SLVERR. A write with no command
@@ -114,8 +116,13 @@ handshake.
    * - ACQ_CMD write
      - ``s_axil_bvalid`` 2 cycles after the handshake cycle, one cycle later
        for each cycle that the write waits
-   * - unmapped or refused code memory access
+   * - unmapped address
      - as a register access
+   * - code memory words 13,824 and up
+     - a write as a register write, a read ``s_axil_rvalid`` 2 cycles after
+       the address handshake
+   * - code memory write with a partial strobe
+     - as a register write
 
 A register write is performed at the end of the cycle after its handshake
 cycle, so its register values, configuration outputs and command pulses are
@@ -566,9 +573,8 @@ Interrupt
 ~~~~~~~~~
 
 IRQ_STATUS bits are set by one-cycle events from the units and cleared by
-writing 1. An event pulse in cycle *t* sets its bit from cycle *t* + 1, and
-a clear in the same cycle as a set leaves the bit set. ``irq`` is registered,
-and in cycle *t* + 1 it is the OR of IRQ_STATUS AND IRQ_ENABLE in cycle *t*.
+writing 1 (see Access rules). ``irq`` is registered, and in cycle *t* + 1 it
+is the OR of IRQ_STATUS AND IRQ_ENABLE in cycle *t*.
 A write of 1 to IRQ_STATUS bit *r* (0 to 3) also pulses ``coal_clear[r]``
 two cycles after its handshake cycle, which restarts the coalescing count and
 timer of ring *r* in ``dm_dma``.
