@@ -478,7 +478,9 @@ module tb_regs_sync;
   loop_set_t active_set[PAGES];
   loop_set_t pending_set[PAGES];
   loop_set_t start_set[PAGES];
+  loop_set_t replaced_set[PAGES];
   bit apply_pending[PAGES];
+  bit replaced_held[PAGES];
   longint guard_first[PAGES];
   longint guard_last[PAGES];
   int apply_due[longint];
@@ -489,6 +491,7 @@ module tb_regs_sync;
   longint starts_refused;
   longint applied_taken;
   longint applied_ignored;
+  longint applied_replaced;
   int applied_pct;
 
   function automatic loop_set_t shadow_set(input int channel);
@@ -541,6 +544,12 @@ module tb_regs_sync;
   bit force_applied;
   int force_applied_channel;
 
+  // pulses at given offsets from the next APPLY handshake cycle of a channel
+  int pulse_offsets[$];
+  int pulse_channel;
+  int applied_due[longint];
+  longint command_cycle[PAGES];
+
   task automatic drive_applied();
     for (int e = 0; e < ENGINES; e++) begin
       mode_applied_valid[e] <= chance(applied_pct);
@@ -551,6 +560,17 @@ module tb_regs_sync;
       mode_applied_channel[5*(force_applied_channel/8)+:5] <= 5'(force_applied_channel);
       force_applied = 0;
     end
+  endtask
+
+  // after the write monitor, so that a pulse can fall in the cycle after a
+  // handshake
+  task automatic drive_scheduled();
+    int channel;
+    if (!applied_due.exists(cycle + 1)) return;
+    channel = applied_due[cycle+1];
+    mode_applied_valid[channel/8] <= 1'b1;
+    mode_applied_channel[5*(channel/8)+:5] <= 5'(channel);
+    applied_due.delete(cycle + 1);
   endtask
 
   // the outputs of the cycle that ended against the model, then that
@@ -570,11 +590,15 @@ module tb_regs_sync;
       if (mode_applied_valid[e] !== 1'b1) continue;
       channel = int'(mode_applied_channel[5*e+:5]);
       if (taken && start_answer[cycle] == channel) continue;
-      if (!apply_pending[channel]) continue;
       if (cycle >= guard_first[channel] && cycle <= guard_last[channel]) begin
-        applied_ignored++;
+        if (replaced_held[channel]) begin
+          active_set[channel] = replaced_set[channel];
+          replaced_held[channel] = 0;
+          applied_replaced++;
+        end else if (apply_pending[channel]) applied_ignored++;
         continue;
       end
+      if (!apply_pending[channel]) continue;
       active_set[channel] = pending_set[channel];
       apply_pending[channel] = 0;
       applied_taken++;
@@ -585,12 +609,17 @@ module tb_regs_sync;
       else begin
         active_set[channel] = start_set[channel];
         apply_pending[channel] = 0;
+        replaced_held[channel] = 0;
         guard_last[channel] = -1;
         starts_taken++;
       end
     end
     if (apply_due.exists(cycle)) begin
       channel = apply_due[cycle];
+      if (!(cycle >= guard_first[channel] && cycle <= guard_last[channel])) begin
+        replaced_set[channel]  = pending_set[channel];
+        replaced_held[channel] = apply_pending[channel];
+      end
       pending_set[channel] = apply_due_set[cycle];
       apply_pending[channel] = 1;
       guard_first[channel] = cycle + 1;
@@ -639,6 +668,11 @@ module tb_regs_sync;
       if (bits[3]) begin
         apply_due[cycle+1] = channel;
         apply_due_set[cycle+1] = shadow_set(channel);
+      end
+      command_cycle[channel] = cycle;
+      if (channel == pulse_channel) begin
+        foreach (pulse_offsets[k]) applied_due[cycle+pulse_offsets[k]] = channel;
+        pulse_offsets.delete();
       end
     end else begin
       pending_write = 1;
@@ -935,6 +969,7 @@ module tb_regs_sync;
       end
 
       if (hold_running) drive_hold();
+      drive_scheduled();
 
       // engine SLEW_PENDING and dm_trk stale bits
       if (chance(state_pct)) ch_state[4*$urandom_range(CHANNELS-1, 0)+2] <= $urandom_range(1, 0);
@@ -1404,6 +1439,128 @@ module tb_regs_sync;
     if (applied_taken != 1) fail($sformatf("%0d pulses taken, expected 1", applied_taken));
   endtask
 
+  // A mode_applied pulse in the 16 cycles from the MODE of an APPLY on the bus
+  // makes the set that the APPLY replaced active and leaves the new set
+  // pending. A further APPLY in the window keeps the set from before the
+  // first, and an accepted START or the end of the window drops it.
+  task automatic apply_with_pulses(input int channel, input int offsets[$]);
+    pulse_channel = channel;
+    pulse_offsets = offsets;
+    write_command(channel, 32'h8);
+  endtask
+
+  task automatic take_pending(input int channel, input loop_set_t want, input string name);
+    force_applied = 1;
+    force_applied_channel = channel;
+    repeat (4) @(posedge clk);
+    expect_active(channel, want, name);
+    expect_apply_pending(channel, 0, name);
+  endtask
+
+  task automatic replaced_cases();
+    localparam int CHANNEL = 10;
+    localparam logic [31:0] MODE_X = 32'h0000_0001;
+    localparam logic [31:0] MODE_A = 32'h0110_0002;
+    localparam logic [31:0] MODE_B = 32'h0020_0003;
+    loop_set_t set_x;
+    loop_set_t set_a;
+    loop_set_t set_b;
+    loop_set_t set_c;
+    longint first;
+    string name;
+    set_x = written_set(MODE_X, 16'h0101, 32'h0000_0000);
+    set_a = written_set(MODE_A, 16'haaaa, 32'h0800_0001);
+    set_b = written_set(MODE_B, 16'hbbbb, 32'h0000_0002);
+    set_c = written_set(MODE_B, 16'hbbbb, 32'h0fff_077f);
+
+    // run with set X
+    write_set(CHANNEL, MODE_X, 16'h0101, 32'h0000_0000);
+    write_start_index(CHANNEL, SAMPLE_BASE + 64'(sample_now) + 64'd5000);
+    write_command(CHANNEL, 32'h1);
+    repeat (4) @(posedge clk);
+    expect_active(CHANNEL, set_x, "accepted START");
+
+    // A pending, then B applied with a pulse in each cycle around the window
+    for (int k = 1; k <= 18; k++) begin
+      name = $sformatf("pulse %0d cycles after the handshake", k);
+      write_set(CHANNEL, MODE_A, 16'haaaa, 32'h0800_0001);
+      write_command(CHANNEL, 32'h8);
+      repeat (20) @(posedge clk);
+      write_set(CHANNEL, MODE_B, 16'hbbbb, 32'h0000_0002);
+      apply_with_pulses(CHANNEL, '{k});
+      repeat (20) @(posedge clk);
+      if (k <= 17) begin
+        expect_active(CHANNEL, set_a, name);
+        expect_apply_pending(CHANNEL, 1, name);
+        take_pending(CHANNEL, set_b, {name, ", later pulse"});
+      end else begin
+        expect_active(CHANNEL, set_b, name);
+        expect_apply_pending(CHANNEL, 0, name);
+      end
+    end
+
+    // a second pulse in the window finds no replaced set
+    write_set(CHANNEL, MODE_A, 16'haaaa, 32'h0800_0001);
+    write_command(CHANNEL, 32'h8);
+    repeat (20) @(posedge clk);
+    write_set(CHANNEL, MODE_B, 16'hbbbb, 32'h0000_0002);
+    apply_with_pulses(CHANNEL, '{3, 9});
+    repeat (20) @(posedge clk);
+    expect_active(CHANNEL, set_a, "two pulses in the window");
+    expect_apply_pending(CHANNEL, 1, "two pulses in the window");
+    take_pending(CHANNEL, set_b, "two pulses in the window, later pulse");
+
+    // a third APPLY keeps A, and its own window extends the hold
+    write_set(CHANNEL, MODE_A, 16'haaaa, 32'h0800_0001);
+    write_command(CHANNEL, 32'h8);
+    repeat (20) @(posedge clk);
+    write_set(CHANNEL, MODE_B, 16'hbbbb, 32'h0000_0002);
+    write_command(CHANNEL, 32'h8);
+    first = command_cycle[CHANNEL];
+    write_page(CHANNEL, OFF_LOOP, 32'h0fff_077f);
+    apply_with_pulses(CHANNEL, '{17});
+    if (command_cycle[CHANNEL] - first > 15) fail("the third APPLY fell outside the window");
+    repeat (20) @(posedge clk);
+    expect_active(CHANNEL, set_a, "third APPLY");
+    expect_apply_pending(CHANNEL, 1, "third APPLY");
+    take_pending(CHANNEL, set_c, "third APPLY, later pulse");
+
+    // the window ends with A never taken
+    write_set(CHANNEL, MODE_A, 16'haaaa, 32'h0800_0001);
+    write_command(CHANNEL, 32'h8);
+    repeat (20) @(posedge clk);
+    write_set(CHANNEL, MODE_B, 16'hbbbb, 32'h0000_0002);
+    write_command(CHANNEL, 32'h8);
+    repeat (20) @(posedge clk);
+    expect_active(CHANNEL, set_c, "window without a pulse");
+    take_pending(CHANNEL, set_b, "window without a pulse, later pulse");
+
+    // an accepted START in the window drops A and the pending set
+    write_set(CHANNEL, MODE_A, 16'haaaa, 32'h0800_0001);
+    write_command(CHANNEL, 32'h8);
+    repeat (20) @(posedge clk);
+    write_set(CHANNEL, MODE_X, 16'h0101, 32'h0000_0000);
+    write_start_index(CHANNEL, SAMPLE_BASE + 64'(sample_now) + 64'd5000);
+    write_command(CHANNEL, 32'h8);
+    first = command_cycle[CHANNEL];
+    pulse_channel = CHANNEL;
+    pulse_offsets = '{5};
+    write_command(CHANNEL, 32'h1);
+    if (command_cycle[CHANNEL] + 5 - first > 17) fail("the START pulse fell outside the window");
+    repeat (20) @(posedge clk);
+    expect_active(CHANNEL, set_x, "START in the window");
+    expect_apply_pending(CHANNEL, 0, "START in the window");
+
+    // nothing pending at the APPLY, so its window ignores the pulse
+    write_set(CHANNEL, MODE_A, 16'haaaa, 32'h0800_0001);
+    apply_with_pulses(CHANNEL, '{4});
+    repeat (20) @(posedge clk);
+    expect_active(CHANNEL, set_x, "nothing pending");
+    expect_apply_pending(CHANNEL, 1, "nothing pending");
+    take_pending(CHANNEL, set_a, "nothing pending, later pulse");
+    pulse_channel = -1;
+  endtask
+
   // ------------------------------------------------------------------
   // mitigation registers, written from registers.rst and the settings layout
   // of dm_ifm_defs.vh
@@ -1668,7 +1825,9 @@ module tb_regs_sync;
       active_set[c] = '0;
       pending_set[c] = '0;
       start_set[c] = '0;
+      replaced_set[c] = '0;
       apply_pending[c] = 0;
+      replaced_held[c] = 0;
       guard_first[c] = -1;
       guard_last[c] = -1;
     end
@@ -1680,11 +1839,13 @@ module tb_regs_sync;
     mode_applied_channel = '0;
     force_applied = 0;
     force_applied_channel = 0;
+    pulse_channel = -1;
     applied_pct = 3;
     starts_taken = 0;
     starts_refused = 0;
     applied_taken = 0;
     applied_ignored = 0;
+    applied_replaced = 0;
     for (int c = 0; c < PAGES; c++) fw_slew_sample[c] = -2;
     acq_cmd_hold = 1'b0;
     acq_checks = mode == "hold";
@@ -1730,6 +1891,14 @@ module tb_regs_sync;
         state_pct = 0;
         stale_pct = 0;
       end
+      // an APPLY whose guard window meets the pulse of the set it replaced
+      "replaced": begin
+        request_pct = 0;
+        gap_max = 0;
+        state_pct = 0;
+        stale_pct = 0;
+        applied_pct = 0;
+      end
       // refused and accepted STARTs around a pending set
       "refused": begin
         request_pct = 0;
@@ -1747,6 +1916,7 @@ module tb_regs_sync;
     register_checks();
     if (mode == "restart") restart_cases();
     else if (mode == "refused") refused_cases();
+    else if (mode == "replaced") replaced_cases();
     else if (mode == "ifm") ifm_cases();
     else if (mode == "hold") begin
       hold_running = 1;
@@ -1770,8 +1940,9 @@ module tb_regs_sync;
     $display(
         "sync requests discarded on a stale channel %0d (%0d in a sample with a firmware command), held by a SLEW %0d",
         sync_void_stale, sync_void_with_command, sync_held);
-    $display("STARTs accepted %0d, refused %0d, mode_applied taken %0d, ignored in the guard %0d",
-             starts_taken, starts_refused, applied_taken, applied_ignored);
+    $display(
+        "STARTs accepted %0d, refused %0d, mode_applied taken %0d, of a replaced set %0d, ignored in the guard %0d",
+        starts_taken, starts_refused, applied_taken, applied_replaced, applied_ignored);
     if (mode == "hold") begin
       $display("writes %0d answered %0d, ACQ_CMD held %0d times for %0d cycles, at most %0d",
                writes_issued, writes_answered, writes_held, held_cycles, longest_wait);
@@ -1784,6 +1955,9 @@ module tb_regs_sync;
         fail("an ACQ_CMD hold case was not reached");
     end else if (mode == "refused") begin
       if (starts_taken != 2 || starts_refused != 1) fail("a START case was not reached");
+    end else if (mode == "replaced") begin
+      if (applied_replaced != 18 || applied_ignored != 2 || starts_taken != 2)
+        fail("a replaced-set case was not reached");
     end else if (mode == "ifm") begin
       $display("mitigation: %0d applies checked, %0d restart pulses, %0d status reads", ifm_applies,
                ifm_restarts, ifm_status_reads);
