@@ -180,10 +180,18 @@ the ten loop words CH_LOOP_CTRL to CH_OVR_CARR_RATE.
   CH_STATUS.APPLY_PENDING, set by the APPLY, clears.
 * A ``mode_applied`` pulse of the channel in the 16 cycles from the cycle in
   which the MODE command is on the bus (2 to 17 cycles after the handshake
-  cycle) is ignored. Such a pulse belongs to the MODE that the APPLY
-  replaced, because a MODE applies at least ``CMD_LEAD`` samples (25 cycles
-  or more) after it is on the bus. A pulse 1 cycle after the handshake cycle
-  makes the previous pending set active before the new one is stored.
+  cycle) belongs to the MODE that the APPLY replaced, which the engine
+  applied in the APPLY's own sample, because a MODE applies at least
+  ``CMD_LEAD`` samples (25 cycles or more) after it is on the bus. The page
+  holds the replaced pending set through these 16 cycles, and the pulse
+  makes it active on the loop buses in the next cycle. The new set stays
+  pending and CH_STATUS.APPLY_PENDING stays set. A further APPLY inside the
+  window starts a new window of 16 cycles and keeps the set that was pending
+  before the first APPLY, because the MODE that it replaces can no longer
+  apply. The replaced set is dropped when it has been taken, when the window
+  ends or when a START is accepted, and a pulse in the window with no
+  replaced set is ignored. A pulse 1 cycle after the handshake cycle makes
+  the previous pending set active before the new one is stored.
 * CH_CMD.START sends the START command with the shadow set. The page acts
   on it only when the engine reports it accepted, with a ``run_valid`` pulse
   of the channel in the cycle after the command is on the bus (3 cycles

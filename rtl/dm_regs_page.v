@@ -66,7 +66,8 @@ module dm_regs_page (
 
   // an earlier MODE can still apply in the engine just after a new one is
   // sent, and a new MODE cannot apply within 25 cycles of its command, so a
-  // pulse inside this window belongs to the replaced MODE and is ignored
+  // pulse inside this window belongs to the replaced MODE and takes the
+  // replaced set, which is held until the window closes
   localparam GUARD_CYCLES = 16;
   localparam GUARD_W = 5;
 
@@ -129,6 +130,15 @@ module dm_regs_page (
   reg [1:0] act_pilot_reg;
   reg [1:0] act_sec_reg;
 
+  // replaced set inside the guard window
+  wire [32*LOOP_WORDS-1:0] held_loop;
+  reg [15:0] held_bj_reg;
+  reg held_bj_enable_reg;
+  reg [1:0] held_pilot_reg;
+  reg [1:0] held_sec_reg;
+  reg held_reg;
+  reg held_next;
+
   reg [GUARD_W-1:0] guard_reg;
   reg [GUARD_W-1:0] guard_next;
 
@@ -143,6 +153,8 @@ module dm_regs_page (
   wire clear_run_refused = status_write & wr_data[STATUS_RUN_REFUSED];
   wire guarded = guard_reg != {GUARD_W{1'b0}};
   wire take_pending = mode_applied & apply_pending_reg & ~guarded & ~start_accepted;
+  wire take_held = mode_applied & held_reg & ~start_accepted;
+  wire hold_replaced = apply & ~guarded;
 
   always @* begin
     apply_pending_next = apply_pending_reg;
@@ -162,6 +174,16 @@ module dm_regs_page (
     end
     if (apply) begin
       guard_next = GUARD_CYCLES;
+    end
+
+    // an APPLY inside the window keeps the set from before the first one,
+    // because a MODE replaced within 25 cycles of its command never applies
+    held_next = held_reg;
+    if (take_held || guard_next == {GUARD_W{1'b0}}) begin
+      held_next = 1'b0;
+    end
+    if (hold_replaced) begin
+      held_next = apply_pending_reg & ~take_pending & ~start_accepted;
     end
   end
 
@@ -202,6 +224,7 @@ module dm_regs_page (
 
   // loop words through their three sets
   genvar word;
+  genvar position;
   generate
     for (word = 0; word < LOOP_WORDS; word = word + 1) begin : g_loop
       localparam [4:0] OFFSET = OFF_LOOP_FIRST + word;
@@ -221,6 +244,23 @@ module dm_regs_page (
         end
       end
 
+      // held copy keeps only the stored bits
+      for (position = 0; position < 32; position = position + 1) begin : g_bit
+        if (MASK[position]) begin : g_kept
+          reg held_bit_reg;
+
+          always @(posedge clk) begin
+            if (hold_replaced) begin
+              held_bit_reg <= pend_loop_reg[word][position];
+            end
+          end
+
+          assign held_loop[32*word+position] = held_bit_reg;
+        end else begin : g_reserved
+          assign held_loop[32*word+position] = 1'b0;
+        end
+      end
+
       always @(posedge clk) begin
         if (!rst_n) begin
           act_loop_reg[word] <= 32'd0;
@@ -228,6 +268,8 @@ module dm_regs_page (
           act_loop_reg[word] <= loop_reg[word];
         end else if (take_pending) begin
           act_loop_reg[word] <= pend_loop_reg[word];
+        end else if (take_held) begin
+          act_loop_reg[word] <= held_loop[32*word+:32];
         end
       end
 
@@ -242,6 +284,15 @@ module dm_regs_page (
       pend_bj_enable_reg <= mode_reg[MODE_BJ_ENABLE];
       pend_pilot_reg <= mode_reg[MODE_PILOT_LSB+:2];
       pend_sec_reg <= mode_reg[MODE_SEC_LSB+:2];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_replaced) begin
+      held_bj_reg <= pend_bj_reg;
+      held_bj_enable_reg <= pend_bj_enable_reg;
+      held_pilot_reg <= pend_pilot_reg;
+      held_sec_reg <= pend_sec_reg;
     end
   end
 
@@ -261,6 +312,11 @@ module dm_regs_page (
       act_bj_enable_reg <= pend_bj_enable_reg;
       act_pilot_reg <= pend_pilot_reg;
       act_sec_reg <= pend_sec_reg;
+    end else if (take_held) begin
+      act_bj_reg <= held_bj_reg;
+      act_bj_enable_reg <= held_bj_enable_reg;
+      act_pilot_reg <= held_pilot_reg;
+      act_sec_reg <= held_sec_reg;
     end
   end
 
@@ -268,12 +324,14 @@ module dm_regs_page (
   always @(posedge clk) begin
     if (!rst_n) begin
       apply_pending_reg <= 1'b0;
+      held_reg <= 1'b0;
       guard_reg <= {GUARD_W{1'b0}};
       start_late_reg <= 1'b0;
       update_late_reg <= 1'b0;
       run_refused_reg <= 1'b0;
     end else begin
       apply_pending_reg <= apply_pending_next;
+      held_reg <= held_next;
       guard_reg <= guard_next;
       start_late_reg <= (start_late_reg & ~clear_start_late) | start_late;
       update_late_reg <= (update_late_reg & ~clear_update_late) | update_late;

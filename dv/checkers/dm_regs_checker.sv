@@ -373,6 +373,38 @@ module dm_regs_checker #(
 
       c_start_refused :
       cover property (@(posedge clk) disable iff (!rst_n) start_last && late_here);
+
+      // replaced set of the page
+      wire page_apply = u_chan.g_page[channel].u_page.apply;
+      wire page_pending = u_chan.g_page[channel].u_page.apply_pending_reg;
+      wire page_held = u_chan.g_page[channel].u_page.held_reg;
+      wire page_take_held = u_chan.g_page[channel].u_page.take_held;
+      wire [4:0] page_guard = u_chan.g_page[channel].u_page.guard_reg;
+      wire [20:0] page_held_fields = {
+        u_chan.g_page[channel].u_page.held_bj_reg,
+        u_chan.g_page[channel].u_page.held_bj_enable_reg,
+        u_chan.g_page[channel].u_page.held_pilot_reg,
+        u_chan.g_page[channel].u_page.held_sec_reg
+      };
+
+      a_held_window :
+      assert property (@(posedge clk) disable iff (!rst_n) page_held |-> page_guard != 5'd0 && page_pending);
+
+      a_held_rise :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(page_held) |-> $past(page_apply && page_guard == 5'd0));
+
+      // an APPLY inside the window keeps the set from before the first one
+      a_held_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        page_held && $past(page_held) |-> $stable(page_held_fields));
+
+      // the replaced set is taken once and the new set stays pending
+      a_held_taken :
+      assert property (@(posedge clk) disable iff (!rst_n) page_take_held |=> !page_held && page_pending);
+
+      c_held_taken :
+      cover property (@(posedge clk) disable iff (!rst_n) page_take_held);
     end
   endgenerate
 
