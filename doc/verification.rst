@@ -411,6 +411,9 @@ after a test says what it checks.
    * - A code epoch, a measurement latch and a shadow update in one sample
      - *meas_epochs*, *sync_coh* and ``engine_r2_e1``, *engine_r2_apply* (unit)
      - ``dm_engine_checker.c_epoch_latch_apply``
+   * - An APPLY written in the sample of the boundary at which the MODE of the previous APPLY applies
+     - *chan_apply_meet* (the second handshake in cycle *t0(nb)*, *t0(nb)* + 1 or *t0(nb)* + 2 on a channel in slot 7, with OVERRIDE set and cleared: the dump that ends at *nb* carries the first set's OVERRIDE, APPLY_PENDING stays set and the second set is active from the next boundary), ``regs_apply_replaced`` (unit, pulses 1 to 18 cycles after the handshake, a third APPLY, an untaken window and a START in it)
+     - ``dm_regs_checker.c_held_taken``
    * - A bump jump across the 4,092-chip wrap and the secondary-code boundary
      - *bj_top_early*, *bj_top_late*, *bj_top_queue* and ``engine_r2_late``, ``engine_r2_e1``, *engine_r2_early* (unit)
      - ``dm_engine_checker.c_jump_at_code_wrap``, ``dm_engine_checker.c_jump_at_secondary_wrap``

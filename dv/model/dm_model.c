@@ -16,7 +16,7 @@ extern void chan_reset(void) __attribute__((weak));
 extern void chan_dump_record(record_t *record) __attribute__((weak));
 extern void chan_update(update_t *update) __attribute__((weak));
 extern void chan_event(int channel, int code, uint64_t *words) __attribute__((weak));
-extern void chan_mode_applied(int channel) __attribute__((weak));
+extern void chan_mode_applied(int channel, const loop_set_t *set) __attribute__((weak));
 extern void chan_run(int channel) __attribute__((weak));
 
 static record_list_t expected[MODEL_RINGS];
@@ -88,9 +88,8 @@ void model_emit_run(int channel, uint32_t tag) {
   if (chan_run) chan_run(channel);
 }
 
-void model_emit_mode_applied(int channel) {
-  regs_mode_applied(channel);
-  if (chan_mode_applied) chan_mode_applied(channel);
+void model_emit_mode_applied(int channel, const loop_set_t *set) {
+  if (regs_mode_applied(channel, set) && chan_mode_applied) chan_mode_applied(channel, set);
 }
 
 void model_reset(void) {
@@ -119,7 +118,7 @@ void model_engine_command(int op, int channel, long long index, long long start_
   phase.code_count = (uint32_t)code_count;
   phase.second = (uint32_t)second & 0xffff;
   engine_command(op, channel, (uint64_t)index, (uint64_t)start_index, phase, (uint32_t)carr_phase,
-                 (uint32_t)code_rate, (int32_t)carr_rate, (uint64_t)mode, (int64_t)slew);
+                 (uint32_t)code_rate, (int32_t)carr_rate, (uint64_t)mode, (int64_t)slew, NULL);
 }
 
 void model_trk_config(int channel, int word, int value) { trk_config(channel, word, (uint32_t)value); }

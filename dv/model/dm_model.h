@@ -89,6 +89,14 @@ typedef struct {
   uint64_t not_before;
 } update_t;
 
+/* the loop fields of an APPLY, which travel with its MODE command; number 0 for a MODE without them */
+typedef struct {
+  uint32_t number;
+  uint32_t words[10];
+  uint32_t ch_mode;
+  uint32_t ch_bj;
+} loop_set_t;
+
 typedef struct {
   int channel;
   uint64_t index;
@@ -109,7 +117,8 @@ int model_code_chip(int slot, int chip);
 /* engines */
 void engine_reset(void);
 int engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
-                   uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew);
+                   uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew,
+                   const loop_set_t *set);
 void engine_sample(uint64_t index, int sample_i, int sample_q, int latch_now);
 void engine_update(const update_t *update);
 int engine_running(int channel);
@@ -135,7 +144,7 @@ void model_emit_event(int channel, int code, uint64_t index, const uint64_t *wor
 void model_emit_event_record(const record_t *record);
 void model_emit_update(const update_t *update);
 void model_emit_latch(const latch_t *latch);
-void model_emit_mode_applied(int channel);
+void model_emit_mode_applied(int channel, const loop_set_t *set);
 void model_emit_run(int channel, uint32_t tag);
 
 /* measurement epochs */
@@ -154,7 +163,7 @@ uint64_t time_epoch_index_at(long long cycle);
 void time_front_end_record(int flags, const uint64_t *words, uint64_t epoch);
 
 /* registers */
-void regs_mode_applied(int channel);
+int regs_mode_applied(int channel, const loop_set_t *set);
 void regs_meas_event(int late, int epoch, int dropped);
 void regs_start_late(int channel);
 void regs_run_refused(int channel);

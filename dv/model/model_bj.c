@@ -37,8 +37,6 @@ typedef struct {
 
 static bj_channel_t state[MODEL_CHANNELS];
 static bj_config_t active[MODEL_CHANNELS];
-static bj_config_t pending[MODEL_CHANNELS];
-static int pending_valid[MODEL_CHANNELS];
 static int verify_failures;
 
 static void clear_channel(bj_channel_t *ch) { memset(ch, 0, sizeof(*ch)); }
@@ -47,34 +45,16 @@ void bj_reset(void) {
   int channel;
   for (channel = 0; channel < MODEL_CHANNELS; channel++) clear_channel(&state[channel]);
   memset(active, 0, sizeof(active));
-  memset(pending, 0, sizeof(pending));
-  memset(pending_valid, 0, sizeof(pending_valid));
   verify_failures = 0;
 }
 
-/* CH_BJ, BJ_ENABLE and PILOT_REPLICA follow the channel's shadow-set rules */
-void bj_config_start(int channel, uint32_t ch_bj, uint32_t ch_mode) {
+/* CH_BJ, BJ_ENABLE and PILOT_REPLICA become active with the rest of the channel's loop fields */
+static void bj_config_active(int channel, uint32_t ch_bj, uint32_t ch_mode) {
   if (channel < 0 || channel >= MODEL_CHANNELS) return;
   active[channel].config = ch_bj & 0xffff;
   active[channel].enable = (int)((ch_mode >> 24) & 1);
   active[channel].replica = (int)(ch_mode & 3);
   active[channel].mode = ch_mode;
-  pending_valid[channel] = 0;
-}
-
-void bj_config_apply(int channel, uint32_t ch_bj, uint32_t ch_mode) {
-  if (channel < 0 || channel >= MODEL_CHANNELS) return;
-  pending[channel].config = ch_bj & 0xffff;
-  pending[channel].enable = (int)((ch_mode >> 24) & 1);
-  pending[channel].replica = (int)(ch_mode & 3);
-  pending[channel].mode = ch_mode;
-  pending_valid[channel] = 1;
-}
-
-void bj_mode_applied(int channel) {
-  if (channel < 0 || channel >= MODEL_CHANNELS || !pending_valid[channel]) return;
-  active[channel] = pending[channel];
-  pending_valid[channel] = 0;
 }
 
 int chan_secondary_select(int channel) { return (int)((active[channel].mode >> 20) & 3); }
@@ -362,18 +342,18 @@ void chan_event(int channel, int code, uint64_t *words) {
     chan_fault("the loop model gained code lock on a channel that the bump-jump unit has not verified");
 }
 
-void chan_mode_applied(int channel) {
-  bj_mode_applied(channel);
+/* the set of the applied MODE, once the register page has made it active */
+void chan_mode_applied(int channel, const loop_set_t *set) {
+  bj_config_active(channel, set->ch_bj, set->ch_mode);
   if (trk_set_verified) trk_set_verified(channel, bj_verified(channel));
 }
 
-/* firmware's START (1) and APPLY (8) of a channel, taken with the page as the command saw it; a START refused
-   as late changes nothing */
+/* firmware's START (1) of a channel, taken with the page as the command saw it; a refused START changes nothing.
+   An APPLY reaches the unit with its MODE command. */
 void model_chan_command(int channel, int command) {
   uint32_t base = 0x11000 + 0x80 * (uint32_t)channel;
   if (channel < 0 || channel >= MODEL_CHANNELS) return;
-  if (command == 1 && !regs_start_refused(channel)) bj_config_start(channel, regs_value(base + 0x10), regs_value(base + 0x08));
-  if (command == 8) bj_config_apply(channel, regs_value(base + 0x10), regs_value(base + 0x08));
+  if (command == 1 && !regs_start_refused(channel)) bj_config_active(channel, regs_value(base + 0x10), regs_value(base + 0x08));
 }
 
 int model_bj_status(int channel) {

@@ -72,6 +72,7 @@ typedef struct {
   uint64_t index;
   uint64_t mode;
   int slot_change;
+  loop_set_t set;
 } mode_command;
 
 typedef struct {
@@ -452,7 +453,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
       ch->mode = ch->mode_cmd.mode;
       ch->mode_cmd.valid = 0;
       flags |= DUMP_MODE_APPLIED;
-      model_emit_mode_applied(channel);
+      model_emit_mode_applied(channel, &ch->mode_cmd.set);
     }
   } else if (boundary) {
     int ends_at_cap = !ch->crossing;
@@ -484,7 +485,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
       ch->mode = ch->mode_cmd.mode;
       ch->mode_cmd.valid = 0;
       flags |= DUMP_MODE_APPLIED;
-      model_emit_mode_applied(channel);
+      model_emit_mode_applied(channel, &ch->mode_cmd.set);
     }
 
     if (ch->update_valid && n >= ch->update.not_before) {
@@ -524,7 +525,7 @@ static void channel_sample(int channel, uint64_t n, int sample_i, int sample_q, 
         ch->mode = ch->mode_cmd.mode;
         ch->mode_cmd.valid = 0;
         flags |= DUMP_MODE_APPLIED;
-        model_emit_mode_applied(channel);
+        model_emit_mode_applied(channel, &ch->mode_cmd.set);
       }
       if (moved) {
         wide_t whole = (wide_t)ch->length << 32;
@@ -601,7 +602,8 @@ static int run_tag_refused(channel_t *ch, int channel, uint64_t index) {
 }
 
 int engine_command(int op, int channel, uint64_t index, uint64_t start_index, code_phase_t phase,
-                   uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew) {
+                   uint32_t carr_phase, uint32_t code_rate, int32_t carr_rate, uint64_t mode, int64_t slew,
+                   const loop_set_t *set) {
   channel_t *ch;
   if (channel < 0 || channel >= MODEL_CHANNELS) return 0;
   ch = &channels[channel];
@@ -657,6 +659,11 @@ int engine_command(int op, int channel, uint64_t index, uint64_t start_index, co
       ch->mode_cmd.mode = mode;
       ch->mode_cmd.slot_change =
           mode_pilot_slot(mode) != mode_pilot_slot(before) || mode_data_slot(mode) != mode_data_slot(before);
+      if (set) {
+        ch->mode_cmd.set = *set;
+      } else {
+        memset(&ch->mode_cmd.set, 0, sizeof(ch->mode_cmd.set));
+      }
       break;
     }
 

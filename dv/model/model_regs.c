@@ -62,8 +62,9 @@ static long long access_index = -1;
 static reg_t *regs;
 static int reg_count;
 static int reg_capacity;
-static uint32_t pending_loop[CHANNELS][10];
 static int pending_valid[CHANNELS];
+static uint32_t applies[CHANNELS];
+static uint32_t discarded[CHANNELS];
 static int start_refused[CHANNELS];
 static int engines = 4;
 static uint32_t code_window[CODE_WORDS];
@@ -240,6 +241,8 @@ static uint32_t command_bits(uint32_t address) {
 void model_regs_reset(int build_engines) {
   engines = build_engines;
   memset(pending_valid, 0, sizeof(pending_valid));
+  memset(applies, 0, sizeof(applies));
+  memset(discarded, 0, sizeof(discarded));
   memset(start_refused, 0, sizeof(start_refused));
   memset(status_history, 0, sizeof(status_history));
   memset(status_changes, 0, sizeof(status_changes));
@@ -396,9 +399,6 @@ static uint32_t value_at(uint32_t address) {
   return r ? r->value : 0;
 }
 
-
-static uint32_t pending_select[CHANNELS];
-
 static void set_bits(uint32_t address, uint32_t bits) {
   reg_t *r = find(address);
   if (r) r->value |= bits;
@@ -478,13 +478,18 @@ static void load_loop_words(int channel, uint32_t base) {
   trk_set_secondary_select(channel, (int)((value_at(base + 0x08) >> 20) & 3));
 }
 
-/* the engine applied the MODE of an APPLY, so its loop fields become active */
-void regs_mode_applied(int channel) {
+/*
+ * The engine applied a MODE, and the set that came with it becomes active;
+ * returns 1 when it did. A later APPLY written in the boundary's own sample
+ * stays pending, and a set that an accepted START discarded changes nothing.
+ */
+int regs_mode_applied(int channel, const loop_set_t *set) {
   int word;
-  if (channel < 0 || channel >= CHANNELS || !pending_valid[channel]) return;
-  for (word = 0; word < 10; word++) trk_config(channel, word, pending_loop[channel][word]);
-  trk_set_secondary_select(channel, (int)pending_select[channel]);
-  pending_valid[channel] = 0;
+  if (channel < 0 || channel >= CHANNELS || set->number == 0 || set->number <= discarded[channel]) return 0;
+  for (word = 0; word < 10; word++) trk_config(channel, word, set->words[word]);
+  trk_set_secondary_select(channel, (int)((set->ch_mode >> 20) & 3));
+  if (set->number == applies[channel]) pending_valid[channel] = 0;
+  return 1;
 }
 
 /* the last START of a channel was refused, as late or for its run tag */
@@ -499,6 +504,7 @@ int model_apply_pending(int channel) {
 static void channel_command(int channel, uint32_t command, uint64_t index) {
   uint32_t base = 0x11000 + 0x80 * (uint32_t)channel;
   code_phase_t phase;
+  loop_set_t set;
   uint64_t start_index = ((uint64_t)value_at(base + 0x40) << 32) | value_at(base + 0x3C);
   uint64_t mode = (uint64_t)(value_at(base + 0x08) & 0xfffff) | ((uint64_t)value_at(base + 0x0C) << 20);
   int64_t slew = (int64_t)(((uint64_t)value_at(base + 0x60) << 32) | value_at(base + 0x5C));
@@ -507,6 +513,7 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
   int accepted;
 
   if (channel >= 8 * engines) return;
+  memset(&set, 0, sizeof(set));
   phase.fraction = value_at(base + 0x44);
   phase.chip = value_at(base + 0x48) & 0xfff;
   phase.code_count = (value_at(base + 0x48) >> 12) & 0x1f;
@@ -524,8 +531,10 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
       break;
     case 8:
       op = OP_MODE;
-      for (word = 0; word < 10; word++) pending_loop[channel][word] = value_at(base + 0x14 + 4 * (uint32_t)word);
-      pending_select[channel] = (value_at(base + 0x08) >> 20) & 3;
+      for (word = 0; word < 10; word++) set.words[word] = value_at(base + 0x14 + 4 * (uint32_t)word);
+      set.ch_mode = value_at(base + 0x08);
+      set.ch_bj = value_at(base + 0x10);
+      set.number = ++applies[channel];
       pending_valid[channel] = 1;
       break;
     default:
@@ -533,13 +542,14 @@ static void channel_command(int channel, uint32_t command, uint64_t index) {
   }
   if (sync_firmware_command) sync_firmware_command(channel, op, index);
   accepted = engine_command(op, channel, index, start_index, phase, value_at(base + 0x50), value_at(base + 0x54),
-                            (int32_t)value_at(base + 0x58), mode, slew);
+                            (int32_t)value_at(base + 0x58), mode, slew, op == OP_MODE ? &set : NULL);
 
   /* only a START that the engine accepts makes the shadow loop fields active */
   if (op == OP_START) start_refused[channel] = !accepted;
   if (op == OP_START && accepted) {
     load_loop_words(channel, base);
     pending_valid[channel] = 0;
+    discarded[channel] = applies[channel];
   }
 }
 

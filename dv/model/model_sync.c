@@ -136,7 +136,7 @@ static int examine(uint64_t c) {
                      (firmware_slew_sample[channel] != NO_SAMPLE && firmware_slew_sample[channel] + 1 == c);
   if (firmware_pending || command_sample == c) return 0;
   memset(&none, 0, sizeof(none));
-  engine_command(OP_SLEW, channel, c, 0, none, 0, 0, 0, 0, (int64_t)request.chips * ((int64_t)1 << 32));
+  engine_command(OP_SLEW, channel, c, 0, none, 0, 0, 0, 0, (int64_t)request.chips * ((int64_t)1 << 32), NULL);
   sync_slew_in_engine[channel] = 1;
   state[channel].slew_sent = 1;
   slews_sent++;

@@ -1913,7 +1913,8 @@
       "ring_full_32": test_ring_full_32();
 `ifndef TB_COVERAGE_SUBSET
       "chan_gps_track", "chan_replicas", "chan_mode_regs", "chan_acq_gps", "bj_top_early", "bj_top_queue", "bj_top_late", "bj_top_fail", "bj_top_meet", "sync_coh", "chan_closed_loop",
-          "chan_late_start", "chan_restarts", "chan_stop_mode", "chan_start_replace", "chan_run_tags", "sync_stop_close": run_chan_test(name);
+          "chan_late_start", "chan_restarts", "chan_stop_mode", "chan_start_replace", "chan_run_tags", "sync_stop_close",
+          "chan_apply_meet": run_chan_test(name);
       "model_status", "model_twelve", "model_sync_stall": run_model_test(name);
       "epoch_dropped_record": test_epoch_dropped_record();
       "epoch_restart_record": test_epoch_restart_record();

@@ -1655,6 +1655,125 @@
              target, boundary[0], restart[0], refused[0], refused[1], late[0], late[1], ring_compared[1], ring_compared[3]);
   endtask
 
+  // a CH_CMD write whose handshake falls in a planned cycle, which the bump-jump and sync models also see
+  task automatic chan_command_in_cycle(input int channel, input int command, input longint planned);
+    timed_write_planned(channel_register(channel, CH_CMD), 32'(command), planned);
+    model_chan_command(channel, command);
+  endtask
+
+  task automatic expect_apply_pending(input int channel, input bit pending, input string what);
+    if (model_apply_pending(channel) != int'(pending)) begin
+      fail($sformatf("%s: the model holds APPLY_PENDING %0d, expected %0d", what, model_apply_pending(channel), pending));
+    end
+    expect_register(channel_register(channel, CH_STATUS), chan_status_model(channel), CH_APPLY_PENDING, what);
+  endtask
+
+  // the dump of a channel that ends at a sample index, or the one that starts there
+  function automatic bit chan_dump_at(input int channel, input longint index, input bit ending, output chan_dump_t found);
+    foreach (chan_dumps[k]) begin
+      if (chan_dumps[k].channel != channel) continue;
+      if ((ending ? chan_dumps[k].first + chan_dumps[k].length : chan_dumps[k].first) == longint'(index)) begin
+        found = chan_dumps[k];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A GPS channel in slot 7 of its engine gets APPLY 1, which flips OVERRIDE, and then APPLY 2 with its handshake
+  // in cycle t0(nb), t0(nb) + 1 or t0(nb) + 2 of APPLY 1's boundary nb, with OVERRIDE as APPLY 1 set it or flipped
+  // back. The dump that ends at nb runs with APPLY 1's set, and APPLY 2's set stays pending until the next boundary.
+  task automatic test_chan_apply_meet();
+    int channel = 8 * urandom_range_int(0, ENGINES - 1) + 7;
+    int slot = GPS_BASE + urandom_range_int(0, 31);
+    real doppler = real'(urandom_range_int(-3000, 3000));
+    int offsets[6] = '{0, 0, 1, 1, 2, 2};
+    bit first[6] = '{1, 0, 0, 1, 1, 0};
+    bit second[6] = '{1, 1, 0, 0, 1, 1};
+    bit active = 0;
+    logic [31:0] words[10];
+    longint boundary[6];
+    longint next_boundary[6];
+    longint start;
+    int sat;
+
+    chan_bring_up(8);
+    start = sample_now() + 3000;
+    sat = add_gps_before_epoch(slot, 45.0, doppler, start, 20.0 + real'(urandom_range_int(0, 200)));
+    chan_loop(1, 0, doppler, words);
+    chan_shadow(channel, chan_mode(REPLICA_BPSK, REPLICA_BPSK, slot, slot, 0), 32'h8000_4000, 32'd0, words);
+    chan_start(channel, sat, 1, 0.0, doppler, start);
+    chan_run_until(start + longint'(3.0 * GPS_EPOCH_SAMPLES));
+    chan_run_until(model_next_boundary(channel) + 300);
+
+    foreach (offsets[k]) begin
+      longint planned;
+      longint index;
+
+      // APPLY 1 early in an integration, so that it applies at the boundary that ends it
+      if (first[k] == active) fail("testbench: APPLY 1 leaves OVERRIDE as it is");
+      words[0][4] = first[k];
+      channel_write(channel, CH_LOOP_CTRL, words[0]);
+      chan_command(channel, CMD_APPLY, index);
+      boundary[k] = model_next_boundary(channel);
+      if (boundary[k] < index + 4 || boundary[k] < sample_now() + 2000) begin
+        fail($sformatf("testbench: APPLY 1 in sample %0d is too close to the boundary at %0d", index, boundary[k]));
+      end
+      expect_apply_pending(channel, 1, "CH_STATUS.APPLY_PENDING after APPLY 1");
+      if (second[k] != first[k]) begin
+        words[0][4] = second[k];
+        channel_write(channel, CH_LOOP_CTRL, words[0]);
+      end
+
+      // APPLY 2 in its cycle of sample nb
+      host.set_delays(0, 0);
+      wait_sample(boundary[k] - 20);
+      planned = bus_slot0(boundary[k]) + longint'(offsets[k]);
+      if (model_fe_index_at(planned) != boundary[k]) fail($sformatf("testbench: cycle %0d is not in sample %0d", planned, boundary[k]));
+      chan_command_in_cycle(channel, CMD_APPLY, planned);
+      host.set_delays(1, 1);
+
+      // APPLY 2's set pending after nb and active from the next boundary
+      wait_sample(boundary[k] + 300);
+      expect_apply_pending(channel, 1, "CH_STATUS.APPLY_PENDING after nb");
+      next_boundary[k] = model_next_boundary(channel);
+      chan_run_until(next_boundary[k] + 300);
+      expect_apply_pending(channel, 0, "CH_STATUS.APPLY_PENDING after APPLY 2's boundary");
+      active = second[k];
+    end
+    chan_run_until(model_next_boundary(channel) + 20000);
+
+    // OVERRIDE of the dumps that end at nb and at APPLY 2's boundary, and MODE_APPLIED on those that start there
+    foreach (offsets[k]) begin
+      chan_dump_t earlier;
+      chan_dump_t ending;
+      chan_dump_t starting;
+      chan_dump_t later;
+      chan_dump_t applied;
+      if (!chan_dump_at(channel, boundary[k], 1, ending) || !chan_dump_at(channel, ending.first, 1, earlier) ||
+          !chan_dump_at(channel, boundary[k], 0, starting) || !chan_dump_at(channel, next_boundary[k], 1, later)) begin
+        chan_print_dumps(channel);
+        fail($sformatf("case %0d: dumps around %0d and %0d missing", k, boundary[k], next_boundary[k]));
+        continue;
+      end
+      if (earlier.header[15] === first[k] || ending.header[15] !== first[k] || ending.loop_word[53] !== first[k] ||
+          ending.header[9] !== 1'b0) begin
+        fail($sformatf("case %0d: APPLY 2 in cycle t0 + %0d, OVERRIDE %0d set by APPLY 1 for %0d; dumps ending there and earlier have headers %h and %h",
+                       k, offsets[k], first[k], boundary[k], ending.header, earlier.header));
+      end
+      if (!starting.header[11] || !chan_dump_at(channel, next_boundary[k], 0, applied) || !applied.header[11]) begin
+        fail($sformatf("case %0d: no MODE_APPLIED at %0d or %0d", k, boundary[k], next_boundary[k]));
+      end
+      if (later.header[15] !== second[k]) begin
+        fail($sformatf("case %0d: the dump ending at APPLY 2's boundary %0d has header %h, APPLY 2's OVERRIDE %0d", k,
+                       next_boundary[k], later.header, second[k]));
+      end
+    end
+    chan_finish(60000);
+    $display("test_chan_apply_meet: channel %0d on slot %0d, APPLY 2 at t0 + 0, 1, 2 of boundaries %0d to %0d, %0d dump records",
+             channel, slot, boundary[0], boundary[5], ring_compared[1]);
+  endtask
+
   task automatic run_chan_test(input string name);
     case (name)
       "chan_gps_track": test_chan_gps_track();
@@ -1674,6 +1793,7 @@
       "chan_start_replace": test_chan_start_replace();
       "chan_run_tags": test_chan_run_tags();
       "sync_stop_close": test_sync_stop_close();
+      "chan_apply_meet": test_chan_apply_meet();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
