@@ -586,10 +586,10 @@ it with the time of the clock edge at which the synchronized level rose,
 less the latency of the synchronizer and edge detector, as a 64.32 sample
 time whose fraction is a multiple of 1/8 sample. For a mark whose edge is at time *t*
 and not within a flop's setup window, the stamp S is the first clock edge at
-or after *t* + *d*, where *d* is the pin's delay to the wrapper's first flop
-less the clock's delay to that flop. The layout holds *d* between 0 and
-0.25 ns, so 0 <= S - *t* < 1/8 sample + 0.25 ns. Near a clock edge the stamp
-can be one edge later. A mark whose stamp is less than 16 cycles after the previous
+or after *t* + *d*, where *d* is the pin's delay to the wrapper's first flop,
+which the layout holds between 0 and 0.25 ns, so
+0 <= S - *t* < 1/8 sample + 0.25 ns. Near a clock edge the stamp can be one
+edge later. A mark whose stamp is less than 16 cycles after the previous
 stored mark's stamp is not stored and counts in TM_STATUS.MISSED. Time marks
 are ignored in the other modes.
 

@@ -525,16 +525,17 @@ and ``tm_valid`` is high in cycle *r* + 2 with
    ``tm_time`` = {*S* >> 3, *S* [2:0], 29 zero bits},
 
 a 64.32 sample time whose fraction is a multiple of 1/8. ``tm_time`` holds
-until the next mark. The layout constraints hold the delay from the pin to the
-wrapper's first flop, less the clock's delay to that flop, between 0 and
-0.25 ns at both corners, setup and hold included (``make pnr``). A pin edge at
-time *t* is therefore taken by the first flop at the first clock edge *e* at
-or after *t* + *d*, with 0 <= *d* <= 0.25 ns, the wrapper output rises in
-cycle *e* + 1 = *r*, and *Q(r* + 1) is edge *e*. Taking the stamp from cycle
-*r* + 1 removes the synchronizer latency, so the stamp meets
-0 <= *S* - *t* < 1/8 sample + 0.25 ns. A pin edge inside the flop's setup
-window can be stamped one edge later. The pin must stay high for at least two cycles
-and low for at least two cycles between marks to be seen.
+until the next mark. The layout constraints hold the delay *d* from the pin
+to the wrapper's first flop between 0 and 0.25 ns at both corners, setup and
+hold included (``make pnr``). Clock edges are counted as they reach the
+flops, where the front-end samples are also captured, so the latency of the
+clock tree is common to both and is not part of *d*. A pin edge at time *t*
+is taken by the first flop at the first clock edge *e* at or after *t* + *d*,
+the wrapper output rises in cycle *e* + 1 = *r*, and *Q(r* + 1) is edge *e*.
+Taking the stamp from cycle *r* + 1 removes the synchronizer latency, so the
+stamp meets 0 <= *S* - *t* < 1/8 sample + 0.25 ns. A pin edge inside the
+flop's setup window can be stamped one edge later. The pin must stay high for
+at least two cycles and low for at least two cycles between marks to be seen.
 
 A rise less than 16 cycles after the rise of the previous stored mark is not
 stored. It gives no ``tm_valid`` and no record, and ``tm_missed`` shows the

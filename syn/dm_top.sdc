@@ -26,14 +26,14 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # rst_n and time_mark are asynchronous to clk and each drives only the first
 # flop of its two-flop synchronizer (dm_rst_sync, dm_sync2). The time-mark
 # stamp and the reset timing count clock edges at that flop, so the pin's delay
-# to it, less the clock's own delay to it, is held between 0 and 250 ps. With
-# an input delay of 0 the max and min delays below check exactly that.
+# to it is held between 0 and 250 ps. The clock's latency is left out, because
+# the front-end inputs that set the sample time are taken on the same tree.
 set async_max 250
 set async_min 0
 set_input_delay -max 0 -clock clk $async_inputs
 set_input_delay -min 0 -clock clk $async_inputs
-set_max_delay $async_max -from $async_inputs
-set_min_delay $async_min -from $async_inputs
+set_max_delay $async_max -ignore_clock_latency -from $async_inputs
+set_min_delay $async_min -ignore_clock_latency -from $async_inputs
 
 # reset tree before placement
 # The synchronized reset reaches every register unbuffered until placement
