@@ -66,9 +66,11 @@ module dm_acq_checker #(
     end
   end
 
+  // The hold rules take rst_n as sampled in the antecedent, because a one-cycle
+  // reset ends at the edge that starts an attempt on the reset cycle's values.
   code_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_code_valid && !m_code_ready |=> m_code_valid && $stable(
+      rst_n && m_code_valid && !m_code_ready |=> m_code_valid && $stable(
       m_code_addr
   ));
 
@@ -88,7 +90,7 @@ module dm_acq_checker #(
 
   record_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
+      rst_n && m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
       m_rec_data
   ) && $stable(
       m_rec_last

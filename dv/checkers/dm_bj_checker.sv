@@ -92,9 +92,11 @@ module dm_bj_checker #(
   end
 
   // record port
+  // rst_n as sampled is part of the antecedent, because a one-cycle reset ends
+  // at the edge that starts an attempt on the reset cycle's values
   a_evt_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
+    rst_n && m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
       m_evt_data
   ) && $stable(
       m_evt_last
@@ -242,14 +244,15 @@ module dm_bj_evt_checker #(
   a_pointers :
   assert property (@(posedge clk) disable iff (!rst_n) 3'(tail_reg - head_reg) == count_reg[2:0]);
 
+  // the loss count clears at the edge that ends a one-cycle reset
   a_loss_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push && full && lost_count_reg != 16'hffff |=> lost_count_reg == $past(
+    rst_n && push && full && lost_count_reg != 16'hffff |=> lost_count_reg == $past(
       lost_count_reg
   ) + 16'd1);
 
   a_no_silent_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) !(push && full) |=> lost_count_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !(push && full) |=> lost_count_reg == $past(
       lost_count_reg
   ));
 

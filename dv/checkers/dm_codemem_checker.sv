@@ -45,9 +45,12 @@ module dm_codemem_checker #(
   a_engine_priority :
   assert property (disable iff (!rst_n) (|s_eng_valid) |-> !s_acq_ready && !cm_ready);
 
+  // Every ready is low in reset while the clients' requests still show, so
+  // these antecedents take rst_n as sampled for the reset cycle that a
+  // one-cycle reset leaves to the attempt at its last edge.
   a_work_conserving :
   assert property (disable iff (!rst_n)
-    (|s_eng_valid || s_acq_valid || cm_valid) |-> (|engine_take || acq_take || firmware_take));
+    rst_n && (|s_eng_valid || s_acq_valid || cm_valid) |-> (|engine_take || acq_take || firmware_take));
 
   // acquisition and firmware alternate when both wait
   logic last_firmware;
@@ -72,7 +75,7 @@ module dm_codemem_checker #(
   ));
 
   a_acq_held :
-  assert property (disable iff (!rst_n) s_acq_valid && !s_acq_ready |=> s_acq_valid && $stable(
+  assert property (disable iff (!rst_n) rst_n && s_acq_valid && !s_acq_ready |=> s_acq_valid && $stable(
       s_acq_addr
   ));
 
@@ -97,7 +100,7 @@ module dm_codemem_checker #(
 
       a_engine_held :
       assert property (disable iff (!rst_n)
-        s_eng_valid[e] && !s_eng_ready[e] |=> s_eng_valid[e] && $stable(
+        rst_n && s_eng_valid[e] && !s_eng_ready[e] |=> s_eng_valid[e] && $stable(
           s_eng_addr[14*e+:14]
       ));
 
@@ -108,7 +111,7 @@ module dm_codemem_checker #(
       assert property (disable iff (!rst_n) s_eng_rvalid[e] |-> $past(engine_take[e], LATENCY));
 
       a_engine_wait :
-      assert property (disable iff (!rst_n) s_eng_valid[e] |-> ##[0:ENGINES-1] s_eng_ready[e]);
+      assert property (disable iff (!rst_n) rst_n && s_eng_valid[e] |-> ##[0:ENGINES-1] s_eng_ready[e]);
 
       // age within a run of back-to-back requests at one engine port
       always_ff @(posedge clk) begin

@@ -259,9 +259,11 @@ module dm_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) decide_valid |-> !decide_slew_waiting);
 
   // fetch port
+  // rst_n as sampled is part of the antecedent, because a one-cycle reset ends
+  // at the edge that starts an attempt on the reset cycle's values
   a_fetch_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_code_valid && !m_code_ready |=> m_code_valid && $stable(
+    rst_n && m_code_valid && !m_code_ready |=> m_code_valid && $stable(
       m_code_addr
   ));
 

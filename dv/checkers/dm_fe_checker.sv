@@ -63,8 +63,10 @@ module dm_fe_checker (
   ) <= 6'sd30);
 
   // the automatic gain moves only two cycles after a window closes
+  // After a reset of one or two cycles, an attempt that rst_n no longer
+  // disables sees the gain return to 32, so the cycle before must be out of reset.
   a_gain_step_time :
-  assert property (disable iff (!rst_n) !fe_agc_manual && !$past(
+  assert property (disable iff (!rst_n) $past(rst_n) && !fe_agc_manual && !$past(
       fe_agc_manual
   ) && fe_agc_gain != $past(
       fe_agc_gain

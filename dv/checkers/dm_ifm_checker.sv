@@ -118,8 +118,10 @@ module dm_ifm_checker #(
   cover property (disable iff (!rst_n) fe_realign && cfg_take);
 
   // event port
+  // rst_n as sampled is part of the antecedent, because a one-cycle reset ends
+  // at the edge that starts an attempt on the reset cycle's values
   a_evt_hold :
-  assert property (disable iff (!rst_n) m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
+  assert property (disable iff (!rst_n) rst_n && m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
       m_evt_data
   ) && $stable(
       m_evt_last

@@ -53,9 +53,12 @@ module dm_rec_mux_checker #(
     open_record |-> (accepted & ~owner_mask) == '0);
 
   // a waiting beat is taken whenever the output buffer has room
+  // The ready and m_valid gating of the reset reaches these rules in the reset
+  // cycle of a one-cycle reset, whose attempt its last edge starts, so they
+  // take rst_n as sampled.
   a_no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_room && (open_record ? (s_valid & owner_mask) != '0 : s_valid != '0) |->
+    rst_n && buffer_room && (open_record ? (s_valid & owner_mask) != '0 : s_valid != '0) |->
       accepted != '0);
 
   // output held until taken
@@ -70,7 +73,7 @@ module dm_rec_mux_checker #(
   for (genvar i = 0; i < SOURCES; i++) begin : g_source
     a_source_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid[i] && !s_ready[i] |=> s_valid[i] && $stable(
+      rst_n && s_valid[i] && !s_ready[i] |=> s_valid[i] && $stable(
         s_data[64*i+:64]
     ) && $stable(
         s_last[i]
@@ -120,7 +123,7 @@ module dm_rec_mux_checker #(
     m_valid |-> taken_count > 0 && {m_last, m_data} == taken_beats[0]);
 
   a_out_count :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_count <= 2 && m_valid == (taken_count > 0));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> taken_count <= 2 && m_valid == (taken_count > 0));
 
   for (genvar i = 0; i < SOURCES; i++) begin : g_fair
     a_record_length :

@@ -200,9 +200,11 @@ module dm_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     acq_cmd_executing && acq_cmd_hold |=> !s_axil_bvalid && !capture_start && !search_start);
 
+  // rst_n as sampled is part of the antecedents below, because a one-cycle
+  // reset ends at the edge that starts an attempt on the reset cycle's values
   a_acq_cmd_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acq_cmd_executing && !acq_cmd_hold |=> s_axil_bvalid);
+    rst_n && acq_cmd_executing && !acq_cmd_hold |=> s_axil_bvalid);
 
   a_acq_cmd_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,7 +233,7 @@ module dm_regs_checker #(
   // sync slew
   a_sync_slew_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sync_slew_valid && !sync_slew_ready |=> sync_slew_valid && $stable(
+    rst_n && sync_slew_valid && !sync_slew_ready |=> sync_slew_valid && $stable(
       sync_slew_channel
   ) && $stable(
       sync_slew_chips
@@ -401,7 +403,7 @@ module dm_regs_checker #(
 
       // the replaced set is taken once and the new set stays pending
       a_held_taken :
-      assert property (@(posedge clk) disable iff (!rst_n) page_take_held |=> !page_held && page_pending);
+      assert property (@(posedge clk) disable iff (!rst_n) rst_n && page_take_held |=> !page_held && page_pending);
 
       c_held_taken :
       cover property (@(posedge clk) disable iff (!rst_n) page_take_held);
@@ -423,7 +425,9 @@ module dm_regs_checker #(
   ));
 
   a_global_once :
-  assert property (@(posedge clk) disable iff (!rst_n) global_applied |=> global_pending == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && global_applied |=> global_pending == ($past(
       global_apply, 2
   ) || $past(
       global_apply
@@ -475,13 +479,15 @@ module dm_regs_checker #(
   // mitigation settings: the pending set changes only with an APPLY, is taken
   // only while valid, and leaves only by a take
   a_ifm_pending_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(cfg_pending) |-> $past(ifm_apply));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $changed(cfg_pending) |-> $past(ifm_apply));
 
   a_ifm_taken_valid :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_taken |-> $past(cfg_pending_valid));
 
   a_ifm_pending_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
       cfg_pending_valid
   ) |-> $past(
       cfg_taken

@@ -145,9 +145,11 @@ module dm_sync_checker #(
   assert property (@(posedge clk) !rst_n |=> !m_rec_valid && !sync_slew_valid && !sync_step_valid && !sync_irq);
 
   // record port
+  // The hold rules take rst_n as sampled in the antecedent, because a one-cycle
+  // reset ends at the edge that starts an attempt on the reset cycle's values.
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
+    rst_n && m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
       m_rec_data
   ) && $stable(
       m_rec_last
@@ -174,7 +176,7 @@ module dm_sync_checker #(
   // slew request
   a_slew_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sync_slew_valid && !sync_slew_ready |=> sync_slew_valid && $stable(
+    rst_n && sync_slew_valid && !sync_slew_ready |=> sync_slew_valid && $stable(
       sync_slew_channel
   ) && $stable(
       sync_slew_chips

@@ -66,11 +66,14 @@ module dm_time_checker #(
   endclocking
 
   // latch strobe on the eight cycles of the epoch sample
+  // Rules that look past their first cycle take rst_n as sampled in the
+  // antecedent, because a one-cycle reset ends at the edge that starts an
+  // attempt on the reset cycle's values.
   a_latch_on_strobe :
   assert property (disable iff (!rst_n) $rose(latch_now) |-> sample_valid);
 
   a_latch_length :
-  assert property (disable iff (!rst_n) $rose(latch_now) |-> latch_now [* 8] ##1 !latch_now);
+  assert property (disable iff (!rst_n) rst_n && $rose(latch_now) |-> latch_now [* 8] ##1 !latch_now);
 
   a_latch_is_epoch :
   assert property (disable iff (!rst_n) $rose(latch_now) |-> meas_epoch && !meas_dropped);
@@ -105,7 +108,7 @@ module dm_time_checker #(
   assert property (disable iff (!rst_n) $rose(latch_now) |-> latched == {CHANNELS{1'b1}});
 
   a_latched_index :
-  assert property (disable iff (!rst_n) $rose(latch_now) |=> latched_index == strobe_index);
+  assert property (disable iff (!rst_n) rst_n && $rose(latch_now) |=> latched_index == strobe_index);
 
   genvar g;
   generate
@@ -166,7 +169,7 @@ module dm_time_checker #(
   end
 
   a_record_held :
-  assert property (disable iff (!rst_n) m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
+  assert property (disable iff (!rst_n) rst_n && m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
       m_rec_data
   ) && $stable(
       m_rec_last
@@ -286,7 +289,7 @@ module dm_time_checker #(
   // a report that closes with room and no edge due is given in the next cycle
   a_pps_report_prompt :
   assert property (disable iff (!rst_n)
-    pps_series_close && pps_queue_empty && !pps_fired && !pps_skipped && !pps_due && !$past(pps_due)
+    rst_n && pps_series_close && pps_queue_empty && !pps_fired && !pps_skipped && !pps_due && !$past(pps_due)
       |=> pps_skipped);
 
   // a report leaves its register only as a skipped record, also when a new
@@ -469,7 +472,7 @@ module dm_time_checker #(
   end
 
   a_event_held :
-  assert property (disable iff (!rst_n) m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
+  assert property (disable iff (!rst_n) rst_n && m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(
       m_evt_data
   ) && $stable(
       m_evt_last

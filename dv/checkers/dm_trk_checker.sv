@@ -49,10 +49,13 @@ module dm_trk_checker #(
   end
 
   // record streams hold their beat until accepted
+  // Rules that reach past their first cycle take rst_n as sampled in the
+  // antecedent, because a one-cycle reset ends at the edge that starts an
+  // attempt on the reset cycle's values.
   a_rec_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(m_rec_data) && $stable(m_rec_last));
+      rst_n && m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(m_rec_data) && $stable(m_rec_last));
   a_evt_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(m_evt_data) && $stable(m_evt_last));
+      rst_n && m_evt_valid && !m_evt_ready |=> m_evt_valid && $stable(m_evt_data) && $stable(m_evt_last));
 
   // record lengths and headers
   a_rec_last: assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,7 +93,7 @@ module dm_trk_checker #(
   // dump feed, one beat per dispatch of a dump that is not stale and at least
   // 16 cycles between beats
   a_feed_dispatch: assert property (@(posedge clk) disable iff (!rst_n)
-      feed_valid == $past(disp_valid && !disp_stale));
+      feed_valid == $past(rst_n && disp_valid && !disp_stale));
   a_feed_gap: assert property (@(posedge clk) disable iff (!rst_n)
       feed_valid |=> !feed_valid [* 15]);
 
@@ -99,11 +102,11 @@ module dm_trk_checker #(
   generate
     for (genvar c = 0; c < 8 * ENGINES; c++) begin : g_restart
       a_restart_stale: assert property (@(posedge clk) disable iff (!rst_n)
-          restart_hit[c] |=> trk_stale[c]);
+          rst_n && restart_hit[c] |=> trk_stale[c]);
     end
   endgenerate
   a_stale_record_only: assert property (@(posedge clk) disable iff (!rst_n)
-      disp_valid && disp_stale |=> step_reg == S_PARTIAL);
+      rst_n && disp_valid && disp_stale |=> step_reg == S_PARTIAL);
   // The flags of the cycle before are registered whole and indexed by the channel of the
   // update, because $past of an indexed wire would index with the previous cycle's channel.
   logic [          31:0] stale_before;
