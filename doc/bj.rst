@@ -345,11 +345,13 @@ port.
 Reset
 -----
 
-``rst_n`` is synchronous and active low. While it is low the feed is ignored,
-``bj_valid``, ``bj_irq_jump``, ``bj_irq_fail`` and ``m_evt_valid`` are low,
-every channel's state returns to that after a start (not frozen, counters 0,
-VERIFY), the FIFO and the writer are emptied and the loss count is cleared. A
-record in the middle of being sent is abandoned. A feed beat in the first
+``rst_n`` is synchronous and active low. While it is low the feed is
+ignored. At each edge at which it is low ``bj_valid``, ``bj_irq_jump``,
+``bj_irq_fail`` and ``m_evt_valid`` go low, every channel's state returns to
+that after a start (not frozen, counters 0, VERIFY), the FIFO and the writer
+are emptied and the loss count is cleared, so these hold from the cycle after
+the first cycle of the reset. A record in the middle of being sent is
+abandoned. A feed beat in the first
 cycle after reset is handled normally. The datapath registers of the pipeline
 and the FIFO entries are not reset, because each is written before it is
 read.

@@ -448,9 +448,10 @@ refuses leaves a held request as it was.
 
 ``sync_step_valid`` is high for one cycle with its channel and direction.
 ``sync_done``, ``sync_polarity``, ``sync_status`` and ``sync_irq`` are
-registers, updated at the end of a beat. ``m_rec_valid`` is low while
-``rst_n`` is low and in the first cycle after it, and a feed beat in the first
-cycle after reset is processed normally.
+registers, updated at the end of a beat. ``m_rec_valid`` is low from the
+cycle after the first cycle in which ``rst_n`` is low through the first cycle
+after the reset, and a feed beat in the first cycle after reset is processed
+normally.
 
 Ports
 -----
