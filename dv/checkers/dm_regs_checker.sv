@@ -377,7 +377,6 @@ module dm_regs_checker #(
       cover property (@(posedge clk) disable iff (!rst_n) start_last && late_here);
 
       // replaced set of the page
-      wire page_apply = u_chan.g_page[channel].u_page.apply;
       wire page_pending = u_chan.g_page[channel].u_page.apply_pending_reg;
       wire page_held = u_chan.g_page[channel].u_page.held_reg;
       wire page_take_held = u_chan.g_page[channel].u_page.take_held;
@@ -392,9 +391,19 @@ module dm_regs_checker #(
       a_held_window :
       assert property (@(posedge clk) disable iff (!rst_n) page_held |-> page_guard != 5'd0 && page_pending);
 
+      // the previous values are kept here, because the coverage build
+      // misreads $rose and $past of these hierarchical terms
+      reg page_held_last;
+      reg [4:0] page_guard_last;
+
+      always @(posedge clk) begin
+        page_held_last <= page_held;
+        page_guard_last <= page_guard;
+      end
+
       a_held_rise :
       assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(page_held) |-> $past(page_apply && page_guard == 5'd0));
+        page_held && !page_held_last |-> page_guard == 5'd16 && page_guard_last == 5'd0);
 
       // an APPLY inside the window keeps the set from before the first one
       a_held_kept :
