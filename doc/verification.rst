@@ -359,13 +359,13 @@ in the loop processor.
      - Measured (make coverage)
    * - lines of ``rtl/full.f``
      - 90%
-     - 99.4% (7,798 of 7,844)
+     - 99.4% (7,822 of 7,868)
    * - branches of ``rtl/full.f``
      - 90%
-     - 99.2% (3,806 of 3,836)
+     - 99.2% (3,816 of 3,846)
    * - cover points
      - all hit
-     - 105 of 105 hit
+     - 106 of 106 hit
 
 Test plan
 ---------
